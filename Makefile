@@ -1,0 +1,51 @@
+# Mindelo-GNSS baseband: lint, elaboration check and tests.
+#   make lint     Verilator -Wall and slang on every shipped file list
+#   make elab     synthesis front end reads the design; no latch, loop or bad net
+#   make test     every cocotb bench on its fixed seeds, assertions on
+#   make test-<bench>   one bench (dv/tests/<bench>/)
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := all
+BUILD := $(CURDIR)/build
+
+# shipped builds: file list and its top module
+SHIPPED := rtl/mgn_top.f:mgn_top
+
+include tools/sim.mk
+include tools/elab.mk
+
+BENCH_MKS := $(sort $(wildcard dv/tests/*/bench.mk))
+BENCHES := $(patsubst dv/tests/%/bench.mk,%,$(BENCH_MKS))
+include $(BENCH_MKS)
+
+.PHONY: all lint elab test clean $(addprefix test-,$(BENCHES))
+all: lint elab test
+
+# bench and seed targets
+define bench_template
+test-$(1): $(foreach s,$(or $($(1)_SEEDS),1),test-$(1)-seed$(s))
+$(foreach s,$(or $($(1)_SEEDS),1),$(eval $(call seed_template,$(1),$(s))))
+endef
+define seed_template
+.PHONY: test-$(1)-seed$(2)
+test-$(1)-seed$(2):
+	$$(call sim_run,$(1),$(2),$(BUILD)/sim/$(1)/seed$(2))
+endef
+$(foreach b,$(BENCHES),$(eval $(call bench_template,$(b))))
+
+test: $(addprefix test-,$(BENCHES))
+	@python3 dv/tests/common/summarize.py $(BUILD)/sim
+
+# lint
+LINT_VERILATOR := verilator --lint-only -Wall --timing -Irtl/include rtl/lint_waivers.vlt
+lint:
+	@set -e; for entry in $(SHIPPED); do \
+	  list=$${entry%%:*}; top=$${entry##*:}; \
+	  echo "verilator lint: $$list ($$top)"; \
+	  $(LINT_VERILATOR) -f $$list --top-module $$top; \
+	  echo "slang lint: $$list ($$top)"; \
+	  slang -Irtl/include -f $$list --top $$top -Wextra -Werror=unused --quiet; \
+	done
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,590 @@
+Interface
+=========
+
+This document specifies everything that can be seen at the ports of
+``mgn_top``: the clocks and resets, the two front-end streams, the APB4
+register slave, the AXI4 write master and the interrupt. It also gives the
+job descriptor and report record layouts, and the outcome wherever two
+requests can meet on one address or resource. The register tables of each
+unit window are in the sections that follow the common part.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_core``
+     - in
+     - Core clock, 61.38 MHz. APB, AXI and all processing run on it.
+   * - ``rst_core_n``
+     - in
+     - Core reset, active low, asserted asynchronously, released through a
+       reset synchronizer. It is also the reset of the APB master and of the
+       AXI slave connected to the block.
+   * - ``clk_fe``
+     - in
+     - Front-end sample clock, 20.46 MHz. Treated as asynchronous to
+       ``clk_core``.
+   * - ``rst_fe_n``
+     - in
+     - Front-end reset, active low, asserted asynchronously, released
+       through a reset synchronizer.
+
+A reset of one domain alone behaves as follows.
+
+* While ``rst_fe_n`` is low, input samples are dropped and the
+  front-end FIFO is held empty on both sides. The tick advances by one for
+  every FIFO entry (one per ``clk_fe`` cycle) and by the drop count after
+  an overflow, so it stands still while the front end is in reset. The
+  first sample of each stream after the reset therefore carries the gap
+  flag, which sets the stream's sticky gap status and its interrupt (see
+  Front end).
+* While ``rst_core_n`` is low, the FIFO write side is held in reset too,
+  ``pready`` stays low, ``pslverr`` and ``prdata`` are zero, and the AXI
+  master drives ``awvalid``, ``wvalid`` low and ``bready`` low. Every
+  register returns to its reset value, the job queue is emptied, the job
+  sequence number restarts at zero and the tick restarts at zero.
+* The FIFO reset is the OR of both domain resets, synchronized into each
+  side, so neither side runs while the other is in reset.
+
+No port accepts a transfer while the logic behind it is in reset. The
+first APB access is accepted in the first ``clk_core`` cycle after
+``rst_core_n`` has been released through its synchronizer (two cycles
+after the rising edge of ``rst_core_n``); an earlier access is held with
+``pready`` low until then.
+
+Front-end streams
+-----------------
+
+Both streams are sampled on the rising edge of ``clk_fe``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``fe_a_i``, ``fe_b_i``
+     - 4
+     - In-phase sample, two's complement, significant bits per mode
+   * - ``fe_a_q``, ``fe_b_q``
+     - 4
+     - Quadrature sample, as ``fe_*_i``
+   * - ``fe_a_mode``, ``fe_b_mode``
+     - 2
+     - Number of significant bits minus one (0 gives 1 bit, 3 gives 4)
+   * - ``fe_a_valid``, ``fe_b_valid``
+     - 1
+     - Sample present in this ``clk_fe`` cycle
+
+The front end may hold ``fe_*_valid`` low in any cycle. The block treats
+a missing sample as a gap (see Front end), because every stream sample is
+tied to a tick of the 20.46 MHz sample clock.
+
+APB4 slave
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``psel``, ``penable``, ``pwrite``
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - 16
+     - Byte address, bits [1:0] ignored
+   * - ``pwdata``, ``prdata``
+     - 32
+     - Write and read data
+   * - ``pstrb``
+     - 4
+     - Byte strobes. Registers take a write only with all four strobes set;
+       a partial write is refused with ``pslverr`` and changes nothing.
+   * - ``pprot``
+     - 3
+     - Ignored
+   * - ``pready``
+     - 1
+     - Inserts wait states. An access completes within 48 cycles.
+   * - ``pslverr``
+     - 1
+     - Error on an unmapped address, a write to a read-only register, a
+       partial write, or a unit window that did not answer in time
+
+Address map
+~~~~~~~~~~~
+
+``paddr[15:12]`` selects a 4 KiB unit window. Windows not listed give
+``pslverr`` on every access, and so do holes inside a window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Base
+     - Unit
+   * - ``0x0000``
+     - Control, job queue, reports, interrupts (``mgn_ctl``)
+   * - ``0x1000``
+     - Front end (``mgn_fe``)
+   * - ``0x2000``
+     - Snapshot (``mgn_snap``)
+   * - ``0x3000``
+     - Code generator (``mgn_cgen``)
+   * - ``0x4000``
+     - Acquisition carrier wipe (``mgn_wipe``)
+   * - ``0x5000``
+     - Correlation engine (``mgn_fft``)
+   * - ``0x6000``
+     - Grid accumulation (``mgn_det``)
+   * - ``0x7000``
+     - Peak search and decision (``mgn_pk``)
+
+Register access types: RW read and write, RO read only (a write gives
+``pslverr``), WO write only (reads return zero), W1C write one to clear,
+W1P write one to pulse.
+
+AXI4 write master
+-----------------
+
+The block writes reports and grid dumps to memory and never reads. It
+uses 64-bit data, 32-bit addresses, one ID (zero), INCR bursts of up to 16
+beats that never cross a 4 KiB boundary, full strobes, and keeps at most
+four bursts in flight. Write responses return in order because one ID is
+used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Description
+   * - ``m_axi_awid``
+     - 4
+     - Always zero
+   * - ``m_axi_awaddr``
+     - 32
+     - Burst start, 8-byte aligned
+   * - ``m_axi_awlen``
+     - 8
+     - Beats minus one, at most 15
+   * - ``m_axi_awsize``
+     - 3
+     - Always 3 (8 bytes)
+   * - ``m_axi_awburst``
+     - 2
+     - Always 1 (INCR)
+   * - ``m_axi_awlock``
+     - 1
+     - Always zero
+   * - ``m_axi_awcache``
+     - 4
+     - Always ``0011``
+   * - ``m_axi_awprot``
+     - 3
+     - Always ``000``
+   * - ``m_axi_awqos``
+     - 4
+     - Always zero
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - 1
+     - Address handshake
+   * - ``m_axi_wdata``
+     - 64
+     - Write data, little endian
+   * - ``m_axi_wstrb``
+     - 8
+     - Always all ones
+   * - ``m_axi_wlast``
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - 1
+     - Data handshake. Write data never leads its address by more than
+       the burst in flight.
+   * - ``m_axi_bid``
+     - 4
+     - Ignored
+   * - ``m_axi_bresp``
+     - 2
+     - ``SLVERR`` or ``DECERR`` counts as an error response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - 1
+     - Response handshake. ``bready`` is high whenever the master is out of
+       reset.
+
+Interrupt
+---------
+
+``irq`` is a level output, high while any bit of ``IRQ_STATUS`` AND
+``IRQ_ENABLE`` is set. Status bits are sticky and cleared by writing one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``REPORT``
+     - A report has been written and its write response returned
+   * - 1
+     - ``REFUSED``
+     - A descriptor push was refused
+   * - 2
+     - ``AXI_ERR``
+     - A write response carried an error
+   * - 3
+     - ``HELD``
+     - A failed report was copied to the holding registers
+   * - 4
+     - ``GAP_A``
+     - Stream A had a gap (front-end reset, missing sample, FIFO overflow,
+       rate or IF change)
+   * - 5
+     - ``GAP_B``
+     - Stream B had a gap
+   * - 6
+     - ``OVF``
+     - The front-end FIFO overflowed
+   * - 7
+     - ``SNAP``
+     - Snapshot capture wrapped in one-shot mode, or a reader stopped with
+       an error
+   * - 8
+     - ``HIST``
+     - A level histogram window completed
+   * - 9
+     - ``QUEUE_EMPTY``
+     - The last queued job ended and the queue is empty
+
+Job descriptor
+--------------
+
+Firmware writes a descriptor into the staging registers ``DESC0`` to
+``DESC31`` of the control window and writes ``PUSH``. The descriptor is
+checked before the ``PUSH`` write completes. A refused descriptor never enters the
+queue, and ``PUSH_RESULT`` gives the reason. Every unit takes its job
+fields at job start, so writes to the staging registers or to unit
+registers during a job never change it.
+
+Samples and periods are counted at the job's stream rate. Sample 0 of a
+job is the first stream sample whose tick is at or after ``START_TICK``.
+Code period j begins at sample position j × ``SPP``. Block (p, h) of plane
+h and pass p covers the ``P`` code periods that begin with period
+p × ``P`` + h × ``HOFF``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 68
+
+   * - Word
+     - Name
+     - Bits
+     - Meaning
+   * - 0
+     - ``CTRL``
+     - [0]
+     - ``STREAM``: 0 stream A, 1 stream B
+   * -
+     -
+     - [2:1]
+     - ``BAND``: 0 L1, 1 L2, 2 L5. Must equal the stream's band, or the job
+       ends at start with status ``CONFIG``.
+   * -
+     -
+     - [4:3]
+     - ``RATE``: 0 2.046, 1 4.092, 2 20.46 Msps. Must equal the stream's
+       rate, or the job ends at start with status ``CONFIG``. 3 is refused.
+   * -
+     -
+     - [7:5]
+     - ``DETECTOR``: 0 coherent, 1 PCND, 2 PCDD, 3 GPCDD, 4 MCDD
+   * -
+     -
+     - [8]
+     - ``DUMP``: write the grid to ``DUMP_ADDR`` after the last pass
+   * -
+     -
+     - [9]
+     - ``EXCISE``: zero the excision bins of the signal spectrum
+   * -
+     -
+     - [10]
+     - ``SEGMENT``: long-code job in segments with zero padding
+   * -
+     -
+     - [15:12]
+     - ``LOG2N``: FFT size N = 2^LOG2N, 8 to 13
+   * -
+     -
+     - [31:24]
+     - ``TAG``: firmware's own label, copied to the report
+   * - 1
+     - ``GRID``
+     - [7:0]
+     - ``NROT``: rotation bins, 1 to 128
+   * -
+     -
+     - [11:8]
+     - ``NSUB``: carrier sub-offsets, 1 to 8. Bins = NROT × NSUB, at most
+       128. Bin b = r × NSUB + s.
+   * -
+     -
+     - [20:16]
+     - ``PLANES``: hypothesis planes H, 1 to 20
+   * -
+     -
+     - [31:24]
+     - ``HOFF``: code periods between successive planes
+   * - 2
+     - ``ROT``
+     - [15:0]
+     - ``ROT_FIRST``: rotation of bin r = 0, signed, in FFT bins
+   * -
+     -
+     - [31:16]
+     - ``ROT_STEP``: rotation between successive r, signed, in FFT bins.
+       Rotation of r is ``ROT_FIRST`` + r × ``ROT_STEP``, modulo N.
+   * - 3
+     - ``PASS``
+     - [15:0]
+     - ``PASSES``: passes per plane, 1 to 2000
+   * -
+     -
+     - [20:16]
+     - ``P``: code periods folded into one block, 1 to 20
+   * - 4
+     - ``WINDOW``
+     - [15:0]
+     - ``WIN_START``: first kept code-phase point, below N
+   * -
+     -
+     - [31:16]
+     - ``WIN_LEN``: kept points, 1 to N; 0 means N. Kept cells =
+       bins × ``WIN_LEN`` × planes, at most 32,768.
+   * - 5, 6
+     - ``START_TICK``
+     - 48
+     - Word 5 bits [31:0], word 6 bits [15:0]: the job's first tick
+   * - 7, 8
+     - ``SPP``
+     - 48
+     - Samples per code period, unsigned Q24.24, word 7 bits [31:0], word 8
+       bits [15:0]. Firmware derives it from the job carrier's code
+       Doppler.
+   * - 9
+     - ``POINT_RATE``
+     - 32
+     - Points per sample, unsigned Q4.28, N / ``SPP`` rounded by firmware
+   * - 10
+     - ``CARR_FREQ``
+     - 32
+     - Carrier frequency, signed, cycles per sample × 2^32
+   * - 11
+     - ``CARR_RATE``
+     - 32
+     - Carrier rate, signed, cycles per sample² × 2^48
+   * - 12
+     - ``CARR_PHASE``
+     - 32
+     - Carrier phase at sample 0, cycles × 2^32
+   * - 13
+     - ``SUB_FREQ``
+     - 32
+     - Carrier step between sub-offsets, signed, as ``CARR_FREQ``
+   * - 14
+     - ``ROT_FREQ``
+     - 32
+     - Frequency of one rotation bin (1 / block duration), as
+       ``CARR_FREQ``; used for the report's peak carriers
+   * - 15
+     - ``CODE_SLIP``
+     - 32
+     - Code-phase slip per pass for one rotation bin of frequency offset,
+       signed Q8.24 points
+   * - 16
+     - ``GEN_CTRL``
+     - [1:0]
+     - ``GEN_MODE``: 0 G1 XOR G2, 1 G1 alone, 2 CM/CL chip multiplex
+   * -
+     -
+     - [8:4]
+     - ``G1_LEN``: stages of G1, 1 to 27
+   * -
+     -
+     - [13:9]
+     - ``G2_LEN``: stages of G2, 1 to 27
+   * -
+     -
+     - [18:14]
+     - ``OVL_LEN``: overlay bits, 0 to 20
+   * -
+     -
+     - [19]
+     - ``OVL_EN``: apply the overlay, one bit per code period
+   * - 17
+     - ``GEN_LEN``
+     - [19:0]
+     - Code length in chips minus one
+   * - 18
+     - ``G1_TAPS``
+     - [26:0]
+     - G1 feedback taps
+   * - 19
+     - ``G1_INIT``
+     - [26:0]
+     - G1 initial state
+   * - 20
+     - ``G2_TAPS``
+     - [26:0]
+     - G2 feedback taps
+   * - 21
+     - ``G2_INIT``
+     - [26:0]
+     - G2 initial state
+   * - 22
+     - ``G1_RESET``
+     - [19:0]
+     - G1 reloads its initial state after this many chips; 0 never
+   * - 23
+     - ``OVERLAY``
+     - [19:0]
+     - Overlay bits, bit 0 first
+   * - 24
+     - ``CHIP_RATE``
+     - 32
+     - Chips per point of the code frame, unsigned Q4.28
+   * - 25
+     - ``CODE_PHASE``
+     - [19:0]
+     - Chip at point 0 of the code frame
+   * - 26
+     - ``SCALE``
+     - 32
+     - FFT scaling schedules (see Correlation engine)
+   * - 27
+     - ``DET_SCALE``
+     - 32
+     - Grid scaling (see Grid accumulation)
+   * - 28
+     - ``THRESH``
+     - [15:0]
+     - Decision threshold, PSNR in dB, unsigned Q8.8
+   * - 29
+     - ``DUMP_ADDR``
+     - 32
+     - Grid dump byte address, 8-byte aligned
+   * - 30
+     - ``EXCL``
+     - [12:0]
+     - Peak exclusion zone, code-phase distance in points
+   * -
+     -
+     - [23:16]
+     - Peak exclusion zone, distance in bins
+   * - 31
+     - ``SUB_SLIP``
+     - 32
+     - Code-phase slip per pass for one sub-offset, signed Q8.24 points
+
+Report record
+-------------
+
+A report is 32 words of 64 bits (256 bytes), written as one 16-beat burst
+pair into the next ring entry. Fields not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - ``SEQ``: job sequence number, given at push, from zero after reset
+   * -
+     - [39:32]
+     - ``TAG`` from the descriptor
+   * -
+     - [47:40]
+     - ``STATUS``: 0 OK, 1 aborted, 2 snapshot lapped, 3 no data,
+       4 stream gap, 5 configuration mismatch
+   * -
+     - [48]
+     - ``DECISION``: PSNR at or above ``THRESH``
+   * -
+     - [49]
+     - ``FFT_SAT``: an FFT stage saturated
+   * -
+     - [50]
+     - ``GRID_SAT``: a grid sum saturated
+   * -
+     - [51]
+     - ``DUMP_ERR``: a grid dump write got an error response
+   * - 1
+     - [47:0]
+     - ``REF_TICK``: the tick the reported code phases refer to (the middle
+       of the job)
+   * -
+     - [63:48]
+     - ``PASSES_DONE``: passes completed in the last plane
+   * - 2
+     - [15:0]
+     - ``PSNR``: signed Q8.8 dB
+   * -
+     - [19:16]
+     - ``PEAKS``: valid peaks, 0 to 8
+   * -
+     - [63:32]
+     - ``NOISE_CELLS``: cells in the noise statistics
+   * - 3
+     - [63:0]
+     - ``NOISE_SUM``: sum of the noise cells
+   * - 4, 5
+     - 128
+     - ``NOISE_SUMSQ``: sum of squares of the noise cells, word 4 low
+   * - 6
+     - [31:0]
+     - ``FFT_SAT_COUNT``
+   * -
+     - [63:32]
+     - ``GRID_SAT_COUNT``
+   * - 8 to 15
+     - [31:0]
+     - Peak i value, strongest first
+   * -
+     - [44:32]
+     - Peak i code-phase point
+   * -
+     - [54:48]
+     - Peak i bin
+   * -
+     - [60:56]
+     - Peak i plane
+   * -
+     - [63]
+     - Peak i valid
+   * - 16 to 23
+     - [31:0]
+     - Peak i carrier: ``CARR_FREQ`` + s × ``SUB_FREQ`` + rotation ×
+       ``ROT_FREQ``, modulo 2^32
+
+Unit registers
+--------------
+
+.. include:: regs/ctl.rst
+.. include:: regs/fe.rst
+.. include:: regs/snap.rst
+.. include:: regs/cgen.rst
+.. include:: regs/wipe.rst
+.. include:: regs/fft.rst
+.. include:: regs/det.rst
+.. include:: regs/pk.rst

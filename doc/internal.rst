@@ -1,0 +1,353 @@
+Internal interfaces
+===================
+
+The units of ``mgn_top`` talk over a few kinds of connection: the register
+bus from ``mgn_ctl`` to every unit window, the job broadcast, sample and
+frame streams, and event pulses to the interrupt controller. This document
+fixes their signals and timing. Every unit port carries the prefix of the
+unit that drives it, so ``mgn_top`` connects them name for name.
+
+Clocks, resets and conventions
+------------------------------
+
+Every unit except the write side of the front end runs on ``clk_core``
+with ``core_rst_n``, the output of the core reset synchronizer in
+``mgn_top``. The front end also gets ``clk_fe`` and ``fe_rst_n``, the
+output of the front-end reset synchronizer. All resets are active low and
+asynchronous.
+
+A *pulse* is high for exactly one ``clk_core`` cycle. A *stream* uses
+valid and ready: a word moves in a cycle where both are high, valid never
+waits for ready, and data holds while valid is high and ready low. Streams
+without a ready (marked "no back-pressure") must be taken in the cycle they
+are offered.
+
+Register bus
+------------
+
+``mgn_ctl`` turns each APB access into one register bus request to the
+unit whose window ``paddr[15:12]`` selects. One request is outstanding at a
+time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Dir (unit)
+     - Meaning
+   * - ``ctl_rb_req``
+     - 1
+     - in
+     - Pulse, request for this unit (``mgn_top`` gives each unit its own)
+   * - ``ctl_rb_write``
+     - 1
+     - in
+     - 1 write, 0 read; valid with ``ctl_rb_req``
+   * - ``ctl_rb_addr``
+     - 12
+     - in
+     - Byte offset in the window, bits [1:0] zero
+   * - ``ctl_rb_wdata``
+     - 32
+     - in
+     - Write data
+   * - ``<unit>_rb_ack``
+     - 1
+     - out
+     - Pulse, the request is done, 1 to 16 cycles after ``ctl_rb_req``
+   * - ``<unit>_rb_rdata``
+     - 32
+     - out
+     - Read data, valid with ``<unit>_rb_ack``, zero otherwise
+   * - ``<unit>_rb_err``
+     - 1
+     - out
+     - With ``<unit>_rb_ack``: unmapped offset or write to a read-only
+       register
+
+A unit that gives no ack within 16 cycles is timed out by ``mgn_ctl`` and
+the APB access ends with ``pslverr``. A write and a hardware update of the
+same register bit in one cycle: the hardware update wins for status bits
+(so a W1C never loses a new event) and the write wins for configuration.
+
+Job broadcast
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``ctl_job_start``
+     - 1
+     - Pulse, a job starts; every unit latches the fields it needs from
+       ``ctl_job_desc`` in this cycle
+   * - ``ctl_job_desc``
+     - 1024
+     - The running descriptor, word w at bits [32w+31:32w], stable from
+       ``ctl_job_start`` to the end of the job
+   * - ``ctl_job_seq``
+     - 32
+     - The running job's sequence number
+   * - ``ctl_job_abort``
+     - 1
+     - Pulse, drop the job: every unit stops issuing, drops what is in
+       flight and returns to idle
+   * - ``<unit>_idle``
+     - 1
+     - The unit has nothing of a job in flight. ``mgn_ctl`` starts a job
+       only when every chain unit is idle, and an abort is complete when
+       they all are.
+
+Front end to consumers
+----------------------
+
+For each stream X (``a``, ``b``), at the stream's rate, no back-pressure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fe_X_out_valid``
+     - 1
+     - Sample present
+   * - ``fe_X_out_i``, ``fe_X_out_q``
+     - 8
+     - Signed sample
+   * - ``fe_X_out_tick``
+     - 48
+     - Tick of the sample (of its last input sample after decimation)
+   * - ``fe_X_out_gap``
+     - 1
+     - First sample after a gap: front-end reset, missing input sample,
+       FIFO overflow, rate or IF change
+   * - ``fe_X_rate``, ``fe_X_band``
+     - 2
+     - The stream's current rate and band settings
+   * - ``fe_tick``
+     - 48
+     - Tick of the newest FIFO entry taken by the core side
+
+Events to ``mgn_ctl`` (pulses): ``fe_evt_gap_a``, ``fe_evt_gap_b``,
+``fe_evt_ovf``, ``fe_evt_hist``.
+
+Snapshot readers
+----------------
+
+Reader 0 serves ``mgn_wipe``; reader 1 serves ``mgn_icm`` and has the same
+signals with ``icm_rd_`` and ``snap_rd1_``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wipe_rd_req``
+     - 1
+     - Pulse, replay a window; ignored while the reader is busy
+   * - ``wipe_rd_tick``
+     - 48
+     - Window start: the first captured sample with tick at or after it
+   * - ``wipe_rd_len``
+     - 24
+     - Window length in samples, at least 1
+   * - ``wipe_rd_cancel``
+     - 1
+     - Pulse, end the window now; the reader is idle the next cycle
+   * - ``snap_rd0_valid``, ``wipe_rd_ready``
+     - 1
+     - Sample stream
+   * - ``snap_rd0_i``, ``snap_rd0_q``
+     - 2
+     - Sample, bit 1 sign (1 negative), bit 0 magnitude (1 gives 3, 0 gives
+       1)
+   * - ``snap_rd0_last``
+     - 1
+     - With the window's last sample
+   * - ``snap_rd0_err``
+     - 2
+     - Pulse on nonzero: 1 lapped, 2 no data, 3 gap inside the window. The
+       window ends with it and no further sample follows.
+
+Code generator, acquisition slice
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wipe_gen_load``
+     - 1
+     - Pulse, load the job's initial states and seek to chip
+       ``wipe_gen_chip``
+   * - ``wipe_gen_chip``
+     - 20
+     - Seek target, below the code length
+   * - ``wipe_gen_step``
+     - 1
+     - Pulse, advance one chip; ``cgen_acq_chip`` shows it the next cycle
+   * - ``cgen_acq_ready``
+     - 1
+     - The seek is done and ``cgen_acq_chip`` is valid
+   * - ``cgen_acq_chip``
+     - 1
+     - Current chip, 1 for a code one (maps to −1 in the replica)
+   * - ``cgen_acq_ovl``
+     - 1
+     - Overlay bit of the current code period
+
+Wipe blocks to the correlation engine
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``wipe_blk_ready``
+     - 1
+     - A complete block waits in the block store
+   * - ``wipe_blk_kind``
+     - 2
+     - 0 code block (the replica), 1 data block
+   * - ``wipe_blk_pass``, ``wipe_blk_plane``, ``wipe_blk_sub``
+     - 11, 5, 3
+     - Pass, plane and carrier sub-offset of a data block
+   * - ``wipe_blk_last_pass``
+     - 1
+     - The block is the last pass of its plane
+   * - ``wipe_blk_last``
+     - 1
+     - The block is the job's last
+   * - ``wipe_blk_exp``
+     - 6
+     - Signed block exponent after normalization
+   * - ``fft_blk_take``
+     - 1
+     - Pulse, the engine takes the waiting block; the block's N samples
+       follow on ``wipe_out_*`` without a gap, the first one 1 to 4 cycles
+       later
+   * - ``wipe_out_valid``
+     - 1
+     - Sample of the block being read, no back-pressure
+   * - ``wipe_out_re``, ``wipe_out_im``
+     - 16
+     - Signed, normalized, natural order
+
+Error pulse to ``mgn_ctl``: ``wipe_job_err`` (2 bits, nonzero for one
+cycle, codes as ``snap_rd0_err``).
+
+Correlation engine to grid accumulation
+---------------------------------------
+
+One inverse frame is one Doppler bin of one pass, output in bit-reversed
+order at one cell per clock, no back-pressure. The engine starts a frame
+only while ``det_frame_ready`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fft_out_valid``
+     - 1
+     - Output cell
+   * - ``fft_out_re``, ``fft_out_im``
+     - 16
+     - Signed
+   * - ``fft_out_idx``
+     - 13
+     - Natural code-phase index of the cell
+   * - ``fft_out_sof``, ``fft_out_eof``
+     - 1
+     - First and last cell of the frame
+   * - ``fft_out_pass``, ``fft_out_plane``, ``fft_out_bin``
+     - 11, 5, 7
+     - Frame tag
+   * - ``fft_out_exp``
+     - 6
+     - Signed frame exponent: the cell's value is the output times
+       2^exponent
+   * - ``fft_out_last_pass``
+     - 1
+     - The frame belongs to the last pass of its plane
+   * - ``fft_out_last``
+     - 1
+     - The job's last frame
+   * - ``fft_sat_count``
+     - 32
+     - Saturations in the running job
+   * - ``det_frame_ready``
+     - 1
+     - The grid can take a whole frame
+
+Grid to peaks and to the dump writer
+------------------------------------
+
+Write-back stream, one cell per clock, no back-pressure: ``det_wb_valid``,
+``det_wb_value`` (32, unsigned statistic), ``det_wb_point`` (13),
+``det_wb_bin`` (7), ``det_wb_plane`` (5), ``det_wb_final`` (the cell's plane
+is on its last pass), ``det_wb_eof`` (last cell of a frame).
+
+Dump stream to ``mgn_ctl`` with back-pressure: ``det_dump_valid``,
+``det_dump_data`` (64), ``det_dump_last``, ``ctl_dump_ready``. The words go
+to ``DUMP_ADDR`` + 8 × index in stream order.
+
+``det_done`` pulses once the job's last frame is accumulated, the dump
+stream has delivered its last word and the peak zone has been read back.
+``det_sat_count`` (32) counts saturated sums. ``pk_done`` pulses when the
+report words are valid. ``mgn_ctl`` reads them with ``ctl_rpt_idx`` (5)
+from ``pk_rpt_word`` (64), combinationally; ``mgn_ctl`` fills ``SEQ``,
+``TAG`` and ``STATUS`` itself.
+
+Library cells
+-------------
+
+Every synchronizer, FIFO and memory goes through these wrappers in
+``rtl/lib``. The RAM wrappers hold a simulation model and map to the
+SG13G2 SRAM macros when ``MGN_SRAM_MACROS`` is defined; arrays of 4,096
+bits or less are built from flops in both cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``mgn_sync2``
+     - ``WIDTH``
+     - ``clk``, ``rst_n``, ``d``, ``q``: two flops, reset to zero
+   * - ``mgn_rst_sync``
+     -
+     - ``clk``, ``rst_n_in``, ``rst_n_out``: asserts asynchronously,
+       releases on the second rising edge
+   * - ``mgn_fifo_sync``
+     - ``WIDTH``, ``ADDR_W``
+     - ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
+       ``out_valid``, ``out_ready``, ``out_data``, ``count``
+       (``ADDR_W`` + 1 bits); depth 2^ADDR_W, first word falls through
+   * - ``mgn_fifo_async``
+     - ``WIDTH``, ``ADDR_W``
+     - ``wr_clk``, ``wr_rst_n``, ``wr_valid``, ``wr_ready``, ``wr_data``,
+       ``rd_clk``, ``rd_rst_n``, ``rd_valid``, ``rd_ready``, ``rd_data``;
+       gray pointers, each side held in reset while either reset is
+       asserted
+   * - ``mgn_ram_1p``
+     - ``WIDTH``, ``DEPTH``, ``ADDR_W``
+     - ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``; a read
+       with ``en`` and not ``we`` returns its word on ``rdata`` two cycles
+       later (macro, then output register); ``rdata`` holds otherwise
+   * - ``mgn_ram_2p``
+     - ``WIDTH``, ``DEPTH``, ``ADDR_W``
+     - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``,
+       ``rd_addr``, ``rd_data``; read latency two cycles; a read of the
+       address written in the same cycle returns the old word
