@@ -104,7 +104,7 @@ localparam integer MGN_DW_DET_SCALE = 27;
 localparam integer MGN_DW_THRESH = 28;
 localparam integer MGN_DW_DUMP_ADDR = 29;
 localparam integer MGN_DW_EXCL = 30;
-localparam integer MGN_DW_RSVD31 = 31;
+localparam integer MGN_DW_SUB_SLIP = 31;
 
 // CTRL word fields
 localparam integer MGN_CTRL_STREAM = 0;

@@ -1,0 +1,187 @@
+Library cells
+=============
+
+Every synchronizer, FIFO and memory in the design is an instance of one of
+the wrappers in ``rtl/lib``. Keeping them in one place lets us swap the
+memory implementation for synthesis without touching the units, and puts the
+clock-domain crossings where reviewers can find them. The port lists are
+fixed in the internal interface document. This page gives the behavior that
+a user of the cells relies on.
+
+Synchronizers
+-------------
+
+``mgn_sync2`` is two flops per bit, reset to zero. It is only safe for
+single-bit levels or for buses where at most one bit changes per source
+clock, such as gray-coded pointers.
+
+``mgn_rst_sync`` asserts its output as soon as ``rst_n_in`` falls and
+releases it on the second rising edge of ``clk`` after ``rst_n_in`` rises.
+Every domain reset in ``mgn_top`` comes out of one of these.
+
+FIFOs
+-----
+
+``mgn_fifo_sync`` holds 2^ADDR_W words in flops. The head word is on
+``out_data`` while ``out_valid`` is high, so the first word falls through
+without a read cycle. ``in_ready`` is low only when the FIFO is full and
+``out_valid`` only when it is empty, and neither depends combinationally on
+the other side of the FIFO. A word can be written into a full FIFO only in a
+later cycle, even when a word is read in the same cycle. ``count`` is the
+number of words held.
+
+``mgn_fifo_async`` moves words between two unrelated clocks. The pointers
+cross in gray code through ``mgn_sync2``, so ``wr_ready`` and ``rd_valid``
+are conservative by the two-flop delay. With equal clocks a word written at
+a steady rate therefore sits in the FIFO for three to four read cycles.
+
+The FIFO has one reset, the AND of ``wr_rst_n`` and ``rd_rst_n``, and it is
+synchronized into each side by its own ``mgn_rst_sync``. A reset on either
+side therefore clears both pointers at once and the FIFO comes back empty.
+Words that were queued are lost. While either side is in reset,
+``wr_ready`` and ``rd_valid`` are both low. Each side leaves reset two of
+its own clock edges after the later of the two reset inputs is released.
+
+RAMs
+----
+
+``mgn_ram_1p`` and ``mgn_ram_2p`` have a read latency of two cycles. The
+first cycle is the array (the macro's own output register when a macro is
+used) and the second is a register in the wrapper, so a macro output never
+feeds logic directly. ``rdata`` changes only two cycles after a read and
+holds its value otherwise. The wrappers have no reset and the array contents
+are undefined after power-up.
+
+In the two-port RAM a read of the address written in the same cycle returns
+the old word. A read in the next cycle returns the new word. The SG13G2
+two-port macros do not resolve a collision between their ports, so the
+macro build holds every write for one cycle and forwards the held word to a
+read of the same address.
+
+Macro mapping
+~~~~~~~~~~~~~
+
+The default build is a behavioral array, which synthesis turns into flops.
+When ``MGN_SRAM_MACROS`` is defined, every array larger than 4,096 bits is
+built from IHP SG13G2 SRAM macros. Smaller arrays stay flops in both builds.
+The wrapper picks one macro size from the depth and width below and tiles it
+by address (rows) and by data bits (columns). Unused columns of the last
+macro are written with zeros.
+
+.. list-table:: Single-port macro choice (``RM_IHPSG13_1P_`` sizes)
+   :header-rows: 1
+
+   * - Depth
+     - Width up to 8
+     - Width 9 to 16
+     - Width 17 to 32
+     - Width over 32
+   * - 8,192 or more
+     - ``4096x8_c3_bm_bist``
+     - ``4096x16_c3_bm_bist``
+     - ``8192x32_c4``
+     - ``8192x32_c4``
+   * - 4,096 to 8,191
+     - ``4096x8_c3_bm_bist``
+     - ``4096x16_c3_bm_bist``
+     - ``4096x16_c3_bm_bist``
+     - ``2048x64_c2_bm_bist``
+   * - 2,048 to 4,095
+     - ``1024x16_c2_bm_bist``
+     - ``1024x16_c2_bm_bist``
+     - ``1024x32_c2_bm_bist``
+     - ``2048x64_c2_bm_bist``
+   * - 1,024 to 2,047
+     - ``1024x16_c2_bm_bist``
+     - ``1024x16_c2_bm_bist``
+     - ``1024x32_c2_bm_bist``
+     - ``1024x64_c2_bm_bist``
+   * - 512 to 1,023
+     - ``512x16_c2_bm_bist``
+     - ``512x16_c2_bm_bist``
+     - ``512x32_c2_bm_bist``
+     - ``512x32_c2_bm_bist``
+   * - 256 to 511
+     - ``256x16_c2_bm_bist``
+     - ``256x16_c2_bm_bist``
+     - ``256x32_c2_bm_bist``
+     - ``256x32_c2_bm_bist``
+   * - below 256
+     - ``64x64_c2_bm_bist``
+     - ``64x64_c2_bm_bist``
+     - ``64x64_c2_bm_bist``
+     - ``64x64_c2_bm_bist``
+
+.. list-table:: Two-port macro choice (``RM_IHPSG13_2P_`` sizes)
+   :header-rows: 1
+
+   * - Depth
+     - Width up to 8
+     - Width 9 to 16
+     - Width over 16
+   * - 1,024 or more
+     - ``1024x16_c2_bm_bist``
+     - ``1024x16_c2_bm_bist``
+     - ``1024x32_c2_bm_bist``
+   * - 512 to 1,023
+     - ``512x16_c2_bm_bist``
+     - ``512x16_c2_bm_bist``
+     - ``512x32_c2_bm_bist``
+   * - 256 to 511
+     - ``256x8_c2_bm_bist``
+     - ``256x16_c2_bm_bist``
+     - ``256x32_c2_bm_bist``
+   * - below 256
+     - ``64x32_c2``
+     - ``64x32_c2``
+     - ``64x32_c2``
+
+The macros with bit masks get a mask of all ones, and their BIST ports are
+tied off. ``A_DLY`` and ``B_DLY`` are tied high as the macro datasheets
+require. The macro instances are in ``mgn_sram_1p_cell`` and
+``mgn_sram_2p_cell``. A size that the table cannot give stops elaboration
+with an error.
+
+Verification
+------------
+
+The bench in ``dv/tests/lib`` runs both FIFOs and both RAMs from cocotb
+(``make test-lib``). It runs twice on seeds 1 and 2 in the flop build and once
+with ``MGN_SRAM_MACROS`` against simple stand-in models of the
+``RM_IHPSG13_1P_256x32_c2_bm_bist`` and ``RM_IHPSG13_2P_512x32_c2_bm_bist``
+macros. The two-port stand-in returns inverted data when its ports collide,
+so the write forwarding is exercised. Only those two macro sizes were
+simulated. The other instantiations were checked by Verilator lint against
+the PDK port lists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``fifo_sync_random``
+     - Order, ``count``, full and empty against a queue model under random
+       valid and ready
+   * - ``fifo_async_slow_writer``, ``fifo_async_fast_writer``
+     - Unrelated clocks (10 ns and 6.13 ns, 4.87 ns and 11.03 ns), random
+       valid and ready, six resets of one side alone mid-traffic. Words read
+       must be consecutive, and after a reset they must have been written
+       after it.
+   * - ``fifo_async_full_empty``
+     - Exactly eight words enter with the reader stalled, and all of them
+       come out before ``rd_valid`` falls
+   * - ``fifo_async_reset_empties``
+     - A write-side reset drops ``rd_valid`` at once and no queued word
+       survives
+   * - ``ram_1p_random``
+     - Random reads and writes on a 300x40 (tiled) and a 64x40 (flop) RAM,
+       data two cycles after a read and held otherwise
+   * - ``ram_2p_random``
+     - Same-cycle and next-cycle reads of a written address on a 600x20
+       (tiled) and a 128x20 (flop) RAM
+
+The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
+instance in every bench. They assert that neither FIFO overflows or
+underflows, that the gray pointers change in one bit at a time, that a
+word offered on the output holds until it is taken, and that the producer
+holds its word until it is taken.

@@ -1,0 +1,4 @@
+-f rtl/lib/lib.f
+dv/checkers/mgn_lib_chk.sv
+dv/tests/lib/sram_models.sv
+dv/tests/lib/mgn_lib_tb.sv

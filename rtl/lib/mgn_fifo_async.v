@@ -1,0 +1,117 @@
+// Dual-clock FIFO with gray-coded pointers.
+// Each side runs on its own reset synchronizer fed by the AND of both
+// active-low domain resets, so a reset on either side empties the FIFO on
+// both sides and neither side runs while the other is in reset.
+module mgn_fifo_async #(
+    parameter integer WIDTH  = 8,
+    parameter integer ADDR_W = 2
+) (
+    input  wire             wr_clk,
+    input  wire             wr_rst_n,
+    input  wire             wr_valid,
+    output wire             wr_ready,
+    input  wire [WIDTH-1:0] wr_data,
+    input  wire             rd_clk,
+    input  wire             rd_rst_n,
+    output wire             rd_valid,
+    input  wire             rd_ready,
+    output wire [WIDTH-1:0] rd_data
+);
+
+  localparam integer DEPTH = 1 << ADDR_W;
+  localparam integer PTR_W = ADDR_W + 1;
+  localparam [PTR_W-1:0] FULL_MASK = 3 << (PTR_W - 2);
+
+  wire             fifo_rst_n;
+  wire             wr_side_rst_n;
+  wire             rd_side_rst_n;
+
+  reg  [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
+
+  reg  [PTR_W-1:0] wr_bin_q;
+  reg  [PTR_W-1:0] wr_gray_q;
+  wire [PTR_W-1:0] wr_bin_next;
+  wire [PTR_W-1:0] wr_rd_gray_sync;
+  wire             wr_full;
+  wire             wr_push;
+
+  reg  [PTR_W-1:0] rd_bin_q;
+  reg  [PTR_W-1:0] rd_gray_q;
+  wire [PTR_W-1:0] rd_bin_next;
+  wire [PTR_W-1:0] rd_wr_gray_sync;
+  wire             rd_empty;
+  wire             rd_pop;
+
+  // combined reset into each domain
+  assign fifo_rst_n = wr_rst_n & rd_rst_n;
+
+  mgn_rst_sync u_wr_rst_sync (
+      .clk      (wr_clk),
+      .rst_n_in (fifo_rst_n),
+      .rst_n_out(wr_side_rst_n)
+  );
+
+  mgn_rst_sync u_rd_rst_sync (
+      .clk      (rd_clk),
+      .rst_n_in (fifo_rst_n),
+      .rst_n_out(rd_side_rst_n)
+  );
+
+  // write side
+  assign wr_full = (wr_gray_q == (wr_rd_gray_sync ^ FULL_MASK));
+  assign wr_ready = wr_side_rst_n & ~wr_full;
+  assign wr_push = wr_valid & wr_ready;
+  assign wr_bin_next = wr_bin_q + 1'b1;
+
+  always @(posedge wr_clk) begin
+    if (wr_push) begin
+      fifo_mem[wr_bin_q[ADDR_W-1:0]] <= wr_data;
+    end
+  end
+
+  always @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_bin_q  <= {PTR_W{1'b0}};
+      wr_gray_q <= {PTR_W{1'b0}};
+    end else if (wr_push) begin
+      wr_bin_q  <= wr_bin_next;
+      wr_gray_q <= wr_bin_next ^ (wr_bin_next >> 1);
+    end
+  end
+
+  mgn_sync2 #(
+      .WIDTH(PTR_W)
+  ) u_rd_ptr_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_side_rst_n),
+      .d    (rd_gray_q),
+      .q    (wr_rd_gray_sync)
+  );
+
+  // read side
+  assign rd_empty = (rd_gray_q == rd_wr_gray_sync);
+  assign rd_valid = rd_side_rst_n & ~rd_empty;
+  assign rd_pop = rd_valid & rd_ready;
+  assign rd_bin_next = rd_bin_q + 1'b1;
+  assign rd_data = fifo_mem[rd_bin_q[ADDR_W-1:0]];
+
+  always @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_bin_q  <= {PTR_W{1'b0}};
+      rd_gray_q <= {PTR_W{1'b0}};
+    end else if (rd_pop) begin
+      rd_bin_q  <= rd_bin_next;
+      rd_gray_q <= rd_bin_next ^ (rd_bin_next >> 1);
+    end
+  end
+
+  mgn_sync2 #(
+      .WIDTH(PTR_W)
+  ) u_wr_ptr_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (wr_gray_q),
+      .q    (rd_wr_gray_sync)
+  );
+
+endmodule
