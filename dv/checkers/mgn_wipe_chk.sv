@@ -1,0 +1,196 @@
+// Handshake and store invariants of the carrier wipe, bound to mgn_wipe
+
+module mgn_wipe_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ctl_job_start,
+    input logic        ctl_job_abort,
+    input logic        wipe_idle,
+    input logic [ 1:0] wipe_job_err,
+    input logic        wipe_rd_req,
+    input logic [23:0] wipe_rd_len,
+    input logic        wipe_rd_cancel,
+    input logic        wipe_rd_ready,
+    input logic        snap_rd0_valid,
+    input logic        snap_rd0_last,
+    input logic [ 1:0] snap_rd0_err,
+    input logic        wipe_gen_step,
+    input logic        cgen_acq_ready,
+    input logic        wipe_blk_ready,
+    input logic [ 1:0] wipe_blk_kind,
+    input logic [10:0] wipe_blk_pass,
+    input logic [ 4:0] wipe_blk_plane,
+    input logic [ 2:0] wipe_blk_sub,
+    input logic [ 5:0] wipe_blk_exp,
+    input logic        fft_blk_take,
+    input logic        wipe_out_valid,
+    input logic [ 3:0] cfg_log2n,
+    input logic        window_open,
+    input logic        merge_push,
+    input logic        queue_in_ready,
+    input logic [ 1:0] fill_ram_en,
+    input logic        fill_half,
+    input logic        read_busy,
+    input logic        read_owner,
+    input logic        head_read,
+    input logic        head_bank,
+    input logic        write_valid,
+    input logic        write_bank
+);
+
+  logic        window_model;
+  logic [13:0] out_left;
+  logic [ 2:0] out_delay;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // reader window as seen on the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_model <= 1'b0;
+    end else if (wipe_rd_req) begin
+      window_model <= 1'b1;
+    end else if ((snap_rd0_valid && wipe_rd_ready && snap_rd0_last) || snap_rd0_err != 2'd0 ||
+                 wipe_rd_cancel) begin
+      window_model <= 1'b0;
+    end
+  end
+
+  // samples owed after a take
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_left  <= '0;
+      out_delay <= '0;
+    end else if (ctl_job_abort) begin
+      out_left  <= '0;
+      out_delay <= '0;
+    end else if (fft_blk_take && wipe_blk_ready) begin
+      out_left  <= 14'd1 << cfg_log2n;
+      out_delay <= 3'd2;
+    end else if (out_delay != 0) begin
+      out_delay <= out_delay - 3'd1;
+    end else if (out_left != 0) begin
+      out_left <= out_left - 14'd1;
+    end
+  end
+
+  // reader handshake
+  one_window :
+  assert property (wipe_rd_req |-> !window_model)
+  else $error("mgn_wipe: window requested while the previous one is open");
+
+  window_not_empty :
+  assert property (wipe_rd_req |-> wipe_rd_len != 24'd0)
+  else $error("mgn_wipe: window of zero samples requested");
+
+  cancel_only_open :
+  assert property (wipe_rd_cancel |-> window_model)
+  else $error("mgn_wipe: cancel without an open window");
+
+  ready_only_open :
+  assert property (wipe_rd_ready |-> window_model || wipe_rd_req)
+  else $error("mgn_wipe: ready without an open window");
+
+  window_tracks :
+  assert property (window_open == (window_model || wipe_rd_req) || wipe_rd_cancel)
+  else $error("mgn_wipe: internal window flag disagrees with the ports");
+
+  // generator
+  step_when_ready :
+  assert property (wipe_gen_step |-> cgen_acq_ready)
+  else $error("mgn_wipe: generator stepped before its seek was done");
+
+  // engine handshake and read-out
+  take_when_ready :
+  assert property (fft_blk_take |-> wipe_blk_ready)
+  else $error("mgn_wipe: block taken while none was ready");
+
+  tags_stable :
+  assert property (wipe_blk_ready && !fft_blk_take && !ctl_job_abort |=> !wipe_blk_ready || $stable(
+      {wipe_blk_kind, wipe_blk_pass, wipe_blk_plane, wipe_blk_sub, wipe_blk_exp}
+  ))
+  else $error("mgn_wipe: tags changed while a block was waiting");
+
+  exp_range :
+  assert property (wipe_blk_ready |-> $signed(wipe_blk_exp) <= 0 && $signed(wipe_blk_exp) >= -15)
+  else $error("mgn_wipe: block exponent %0d out of range", $signed(wipe_blk_exp));
+
+  out_burst :
+  assert property (wipe_out_valid == (out_delay == 0 && out_left != 0))
+  else $error("mgn_wipe: output sample outside its N-cycle burst");
+
+  no_ready_while_reading :
+  assert property (out_left != 0 |-> !wipe_blk_ready)
+  else $error("mgn_wipe: block offered during a read-out");
+
+  // store and queue
+  queue_has_room :
+  assert property (merge_push |-> queue_in_ready)
+  else $error("mgn_wipe: word pushed into a full queue");
+
+  read_meets_no_write :
+  assert property (!(head_read && write_valid && head_bank == write_bank))
+  else $error("mgn_wipe: read and write on one store RAM in the same cycle");
+
+  fill_off_read_half :
+  assert property (read_busy && fill_ram_en != 2'b00 |-> fill_half != read_owner)
+  else $error("mgn_wipe: fill side touched the half being read");
+
+  // job control
+  start_when_idle :
+  assert property (ctl_job_start |-> wipe_idle)
+  else $error("mgn_wipe: job started while busy");
+
+  error_pulse :
+  assert property (wipe_job_err != 2'd0 |=> wipe_job_err == 2'd0)
+  else $error("mgn_wipe: error code held for more than one cycle");
+
+  abort_to_idle :
+  assert property (ctl_job_abort |-> ##[1:16] wipe_idle)
+  else $error("mgn_wipe: not idle within 16 cycles of an abort");
+
+  idle_is_quiet :
+  assert property (wipe_idle |-> !wipe_rd_req && !wipe_rd_ready && !wipe_blk_ready)
+  else $error("mgn_wipe: activity while idle");
+
+endmodule
+
+bind mgn_wipe mgn_wipe_chk u_wipe_chk (
+    .clk           (clk_core),
+    .rst_n         (core_rst_n),
+    .ctl_job_start (ctl_job_start),
+    .ctl_job_abort (ctl_job_abort),
+    .wipe_idle     (wipe_idle),
+    .wipe_job_err  (wipe_job_err),
+    .wipe_rd_req   (wipe_rd_req),
+    .wipe_rd_len   (wipe_rd_len),
+    .wipe_rd_cancel(wipe_rd_cancel),
+    .wipe_rd_ready (wipe_rd_ready),
+    .snap_rd0_valid(snap_rd0_valid),
+    .snap_rd0_last (snap_rd0_last),
+    .snap_rd0_err  (snap_rd0_err),
+    .wipe_gen_step (wipe_gen_step),
+    .cgen_acq_ready(cgen_acq_ready),
+    .wipe_blk_ready(wipe_blk_ready),
+    .wipe_blk_kind (wipe_blk_kind),
+    .wipe_blk_pass (wipe_blk_pass),
+    .wipe_blk_plane(wipe_blk_plane),
+    .wipe_blk_sub  (wipe_blk_sub),
+    .wipe_blk_exp  (wipe_blk_exp),
+    .fft_blk_take  (fft_blk_take),
+    .wipe_out_valid(wipe_out_valid),
+    .cfg_log2n     (cfg_log2n),
+    .window_open   (fill_window_open),
+    .merge_push    (u_fill.merge_push),
+    .queue_in_ready(u_fill.queue_in_ready),
+    .fill_ram_en   (fill_ram_en),
+    .fill_half     (fill_half_q),
+    .read_busy     (u_store.read_busy),
+    .read_owner    (u_store.read_owner),
+    .head_read     (u_fill.head_read),
+    .head_bank     (u_fill.head_bank),
+    .write_valid   (u_fill.upd_valid_s3),
+    .write_bank    (u_fill.upd_word_s3[0])
+);

@@ -1,0 +1,281 @@
+"""Carrier wipe unit tests against wipe_ref."""
+import cocotb
+
+import wipe_ref as ref
+from wipe_env import (REG_BLOCKS_FILLED, REG_BLOCKS_TAKEN, REG_FILL_POS, REG_LAST_EXP,
+                      REG_NCO_FREQ_HI, REG_NCO_FREQ_LO, REG_NCO_PHASE_HI, REG_NCO_PHASE_LO,
+                      REG_SAT_COUNT, REG_STATUS, REG_WIN_LEN, REG_WIN_TICK_HI, REG_WIN_TICK_LO,
+                      SampleSource, WipeEnv, make_cfg)
+
+
+def spp_for(samples_per_period):
+    return round(samples_per_period * 2**24)
+
+
+def point_rate_for(n_points, samples_per_period):
+    return round(n_points / samples_per_period * 2**28)
+
+
+async def new_env(dut):
+    env = WipeEnv(dut, seed=cocotb.RANDOM_SEED)
+    await env.start()
+    await env.cycles(3)
+    return env
+
+
+@cocotb.test()
+async def test_code_block_127(dut):
+    """127-chip code on 256 points, chip rate below one chip a point."""
+    env = await new_env(dut)
+    cfg = make_cfg(code_phase=5)
+    await env.run_job(cfg)
+    assert env.blocks[0]["tags"]["kind"] == 0 and env.blocks[0]["exp"] == 0
+
+
+@cocotb.test()
+async def test_code_block_255(dut):
+    """255-chip code with several generator steps per point and a slow seek."""
+    env = await new_env(dut)
+    env.seek_cycles = 40
+    for chip_rate, log2n in ((round(255 / 256 * 2**28), 8), (round(2.7 * 2**28), 9)):
+        cfg = make_cfg(gen_len=254, code_phase=200, chip_rate=chip_rate, log2n=log2n,
+                       spp=spp_for(510), point_rate=point_rate_for(1 << log2n, 510), rate=1)
+        await env.run_job(cfg)
+
+
+@cocotb.test()
+async def test_fold_orders(dut):
+    """Coherent pre-filter of order 1, 2, 5 and 20 over two passes."""
+    env = await new_env(dut)
+    for periods, passes in ((1, 2), (2, 2), (5, 2), (20, 1)):
+        cfg = make_cfg(P=periods, passes=passes, spp=spp_for(254.37),
+                       point_rate=point_rate_for(256, 254.37), carr_rate=-40000,
+                       start_tick=123457)
+        await env.run_job(cfg)
+    env.log.info("NCO checks passed: %d", env.nco_checks)
+
+
+@cocotb.test()
+async def test_planes_and_subs(dut):
+    """Bit-edge planes and carrier sub-offsets, in pass, plane, sub order."""
+    env = await new_env(dut)
+    cfg = make_cfg(P=2, passes=2, planes=3, hoff=2, nsub=3, sub_freq=0xFFF00000,
+                   carr_rate=12345, carr_phase=0x9ABCDEF0, spp=spp_for(254.5),
+                   point_rate=point_rate_for(256, 254.5))
+    await env.run_job(cfg)
+    assert len(env.blocks) == 1 + 2 * 3 * 3
+
+
+@cocotb.test()
+async def test_point_rates(dut):
+    """Resampling below and above one point a sample, with zero words and bank waits."""
+    env = await new_env(dut)
+    env.reader_gap = 0.0
+    for samples_per_period, periods in ((300.25, 2), (1024.5, 1), (240.3, 2), (232.9, 2),
+                                        (200.75, 2), (150.5, 2), (128.2, 2), (101.3, 3),
+                                        (70.1, 1)):
+        env.accept_cycles.clear()
+        cfg = make_cfg(P=periods, passes=2, spp=spp_for(samples_per_period),
+                       point_rate=point_rate_for(256, samples_per_period), rate=2,
+                       start_tick=77)
+        await env.run_job(cfg)
+        for length, cycles in env.accept_cycles:
+            env.log.info("%.2f points a sample: %d samples in %d cycles",
+                         256 / samples_per_period, length, cycles)
+            if samples_per_period >= 128:
+                assert cycles <= length + 2, f"{length} samples took {cycles} cycles"
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """One sample a clock near one point a sample when the reader never pauses."""
+    env = await new_env(dut)
+    env.reader_gap = 0.0
+    env.take_delay = (0, 0)
+    cfg = make_cfg(P=2, passes=3, log2n=9, gen_len=254, spp=spp_for(510.3),
+                   point_rate=point_rate_for(512, 510.3), rate=1)
+    await env.run_job(cfg)
+    for length, cycles in env.accept_cycles:
+        env.log.info("window of %d samples streamed in %d cycles", length, cycles)
+        assert cycles <= length + 2, f"window of {length} samples took {cycles} cycles"
+    for (_, length, opened), (_, _, following) in zip(env.requests, env.requests[1:]):
+        env.log.info("next request %d cycles after a window of %d samples", following - opened,
+                     length)
+        assert following - opened <= length + 20, "more than 20 cycles between windows"
+
+
+@cocotb.test()
+async def test_nco_exact(dut):
+    """Large frequency and rate, phase at every window start and end against a running sum."""
+    env = await new_env(dut)
+    cfg = make_cfg(P=3, passes=3, planes=2, hoff=1, nsub=2, carr_freq=0x7FFFF123,
+                   carr_rate=-0x7FFF0000, carr_phase=0xFFFFFFFF, sub_freq=0x01000001,
+                   spp=spp_for(254.999), point_rate=point_rate_for(256, 254.999),
+                   start_tick=(1 << 47) + 3)
+    await env.run_job(cfg)
+    windows = len(env.job["requests"])
+    assert env.nco_checks == 2 * windows, f"{env.nco_checks} NCO checks for {windows} windows"
+
+    # register readback matches the NCO after the last window
+    phase_lo = await env.reg_read(REG_NCO_PHASE_LO)
+    phase_hi = await env.reg_read(REG_NCO_PHASE_HI)
+    freq_lo = await env.reg_read(REG_NCO_FREQ_LO)
+    freq_hi = await env.reg_read(REG_NCO_FREQ_HI)
+    last = env.job["requests"][-1]
+    assert (phase_hi << 32) | phase_lo == last["end_phase"]
+    assert (freq_hi << 32) | freq_lo == last["end_freq"]
+
+
+@cocotb.test()
+async def test_normalization_and_saturation(dut):
+    """Coherent sums that reach and pass the 16-bit range, and small sums."""
+    env = await new_env(dut)
+    strong = SampleSource(0, constant=(1, 1))
+    cfg = make_cfg(P=20, passes=1, spp=spp_for(1024.25), point_rate=point_rate_for(256, 1024.25),
+                   carr_freq=0, carr_rate=0, carr_phase=0x10000000, rate=2)
+    job = await env.run_job(cfg, samples=strong)
+    saturations = await env.reg_read(REG_SAT_COUNT)
+    assert job["sat_expected"] > 0, "case does not saturate"
+    assert saturations == job["sat_expected"], f"SAT_COUNT {saturations}, expected {job['sat_expected']}"
+    exponent = await env.reg_read(REG_LAST_EXP)
+    assert ref.signed(exponent, 6) == job["blocks"][-1]["exp"]
+
+    # one period of a weak signal gives a large shift
+    cfg = make_cfg(P=1, passes=2, spp=spp_for(128.5), point_rate=point_rate_for(256, 128.5))
+    job = await env.run_job(cfg, samples=SampleSource(5, constant=(0, 2)))
+    assert all(block["exp"] < -3 for block in job["blocks"][1:])
+
+
+@cocotb.test()
+async def test_reader_errors(dut):
+    """Lapped, no data and gap end the job with the code and no further request."""
+    env = await new_env(dut)
+    cfg = make_cfg(P=2, passes=3)
+    for code, window in ((1, 0), (2, 2), (3, 1)):
+        env.err_at = (37, code, window)
+        job = await env.start_job(cfg)
+        seen = 0
+        for _ in range(40000):
+            await env.cycles(1)
+            value = int(dut.wipe_job_err.value)
+            if value:
+                assert value == code, f"error code {value}, expected {code}"
+                seen += 1
+            if seen and int(dut.wipe_idle.value):
+                break
+        assert seen == 1, f"error pulse seen {seen} times"
+        await env.cycles(200)
+        assert int(dut.wipe_idle.value) == 1
+        assert job["request_index"] == window + 1, "request after the error"
+        status = await env.reg_read(REG_STATUS)
+        assert (status >> 8) & 3 == code
+        env.err_at = None
+        assert not env.errors, env.errors[:3]
+
+    # the next job runs normally
+    await env.run_job(make_cfg(P=1, passes=2))
+
+
+@cocotb.test()
+async def test_abort_mid_block(dut):
+    """Abort while the setup runs, while a window streams and while a block is read out."""
+    env = await new_env(dut)
+    cfg = make_cfg(P=5, passes=2)
+    conditions = (
+        ("setup", lambda: True),
+        ("window", lambda: int(dut.u_fill.window_open_q.value) and int(dut.snap_rd0_valid.value)),
+        ("read-out", lambda: int(dut.wipe_out_valid.value) and int(dut.wipe_blk_kind.value)),
+    )
+    for name, condition in conditions:
+        await env.start_job(cfg)
+        for _ in range(20000):
+            await env.cycles(1)
+            if condition():
+                break
+        assert condition(), f"no {name} to abort"
+        assert not env.errors, env.errors[:3]
+        window_was_open = int(dut.u_fill.window_open_q.value)
+        await env.abort()
+        cancels = 0
+        for cycle in range(17):
+            cancels += int(dut.wipe_rd_cancel.value)
+            if int(dut.wipe_idle.value):
+                break
+            await env.cycles(1)
+        assert int(dut.wipe_idle.value), "not idle 16 cycles after the abort"
+        assert cancels == window_was_open, f"cancel pulses {cancels}, window open {window_was_open}"
+        env.log.info("abort during %s: idle %d cycles after, cancel %d", name, cycle + 1, cancels)
+
+        # a read-out cut by the abort is expected to be short
+        await env.cycles(20)
+        assert int(dut.wipe_idle.value) and not int(dut.wipe_out_valid.value)
+        env.errors.clear()
+    await env.run_job(make_cfg(P=2, passes=2, nsub=2))
+
+
+@cocotb.test()
+async def test_reset_mid_job(dut):
+    """Core reset while a window streams and a block is read out, then a clean job."""
+    env = await new_env(dut)
+    await env.start_job(make_cfg(P=5, passes=2))
+    for _ in range(20000):
+        await env.cycles(1)
+        if int(dut.u_fill.window_open_q.value) and int(dut.wipe_out_valid.value):
+            break
+    assert int(dut.wipe_out_valid.value), "no read-out during a window"
+    assert not env.errors, env.errors[:3]
+    await env.reset_pulse()
+    await env.cycles(1)
+    assert int(dut.wipe_idle.value) and not int(dut.wipe_out_valid.value)
+    assert not int(dut.wipe_rd_ready.value) and not int(dut.wipe_blk_ready.value)
+    assert await env.reg_read(REG_STATUS) == 0
+    env.errors.clear()
+    await env.run_job(make_cfg(P=2, passes=2, planes=2))
+
+
+@cocotb.test()
+async def test_late_consumer(dut):
+    """Back-to-back blocks with the engine taking them late."""
+    env = await new_env(dut)
+    env.take_delay = (100, 1500)
+    env.reader_gap = 0.05
+    cfg = make_cfg(P=1, passes=4, planes=2, hoff=1, nsub=2)
+    await env.run_job(cfg)
+    filled = await env.reg_read(REG_BLOCKS_FILLED)
+    taken = await env.reg_read(REG_BLOCKS_TAKEN)
+    assert filled == taken == len(env.job["blocks"])
+
+
+@cocotb.test()
+async def test_registers(dut):
+    """Read-only window: values, refused writes and holes."""
+    env = await new_env(dut)
+    cfg = make_cfg(P=1, passes=1, nsub=2)
+    await env.run_job(cfg)
+    last = env.job["requests"][-1]
+    assert await env.reg_read(REG_STATUS) == 0
+    assert await env.reg_read(REG_WIN_TICK_LO) == last["tick"] & 0xFFFFFFFF
+    assert await env.reg_read(REG_WIN_TICK_HI) == last["tick"] >> 32
+    assert await env.reg_read(REG_WIN_LEN) == last["length"]
+    position = await env.reg_read(REG_FILL_POS)
+    assert position == (1 << 31) | (1 << 24), f"FILL_POS {position:08x}"
+    for address in (REG_STATUS, REG_SAT_COUNT, REG_LAST_EXP):
+        _, err = await env.reg_access(address, write=True, data=0xFFFFFFFF)
+        assert err == 1, f"write to 0x{address:03x} accepted"
+    for address in (0x034, 0x100, 0xFFC):
+        value, err = await env.reg_access(address)
+        assert err == 1 and value == 0, f"hole 0x{address:03x} answered"
+
+
+@cocotb.test()
+async def test_full_length(dut):
+    """C/A length on 2048 points at 2.046 Msps, and 8192 points at 20.46 Msps."""
+    env = await new_env(dut)
+    cfg = make_cfg(log2n=11, gen_len=1022, chip_rate=round(1023 / 2048 * 2**28), code_phase=700,
+                   spp=spp_for(2046.0007), point_rate=point_rate_for(2048, 2046.0007),
+                   carr_freq=0x00A3D70A, carr_rate=-2000)
+    await env.run_job(cfg)
+    cfg = make_cfg(log2n=13, gen_len=10229, chip_rate=round(10230 / 8192 * 2**28), rate=2,
+                   spp=spp_for(20460.01), point_rate=point_rate_for(8192, 20460.01),
+                   carr_freq=0xFF5C28F6, carr_rate=3000, start_tick=5)
+    await env.run_job(cfg)

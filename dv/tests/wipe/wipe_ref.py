@@ -1,0 +1,154 @@
+"""Carrier wipe reference, written from doc/wipe.rst with Python integers."""
+import math
+
+MASK48 = (1 << 48) - 1
+MASK32 = (1 << 32) - 1
+TABLE_SIZE = 256
+TABLE_AMPLITUDE = 127
+CODE_AMPLITUDE = 16384
+STORE_MAX = 32767
+TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1, 3: 1}
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def cos_table():
+    return [math.floor(TABLE_AMPLITUDE * math.cos(2 * math.pi * m / TABLE_SIZE) + 0.5)
+            for m in range(TABLE_SIZE)]
+
+
+COS = cos_table()
+
+
+def snap_value(code):
+    """2-bit snapshot code: bit 1 sign, bit 0 magnitude."""
+    magnitude = 3 if code & 1 else 1
+    return -magnitude if code & 2 else magnitude
+
+
+def first_tick(start_tick, rate):
+    ticks = TICKS_PER_SAMPLE[rate]
+    return start_tick + (ticks - 1 - start_tick % ticks)
+
+
+def blocks(cfg):
+    """Tags of every block of a job, in wipe order."""
+    out = [dict(kind=0, p=0, h=0, s=0, last_pass=0, last=0)]
+    for p in range(cfg["passes"]):
+        for h in range(cfg["planes"]):
+            for s in range(cfg["nsub"]):
+                last_pass = int(p == cfg["passes"] - 1)
+                last = int(last_pass and h == cfg["planes"] - 1 and s == cfg["nsub"] - 1)
+                out.append(dict(kind=1, p=p, h=h, s=s, last_pass=last_pass, last=last))
+    return out
+
+
+def window(cfg, p, h):
+    """Window of block (p, h): first sample, length, request tick and point phase."""
+    j0 = p * cfg["P"] + h * cfg["hoff"]
+    x0 = j0 * cfg["spp"]
+    x1 = (j0 + cfg["P"]) * cfg["spp"]
+    n0 = -((-x0) >> 24)
+    n1 = -((-x1) >> 24)
+    frac = (n0 << 24) - x0
+    phi0 = (frac * cfg["point_rate"]) >> 24
+    t0 = first_tick(cfg["start_tick"], cfg["rate"])
+    tick = (t0 + n0 * TICKS_PER_SAMPLE[cfg["rate"]]) & MASK48
+    return dict(j0=j0, n0=n0, length=n1 - n0, tick=tick, phi0=phi0)
+
+
+def block_freq32(cfg, s):
+    return (cfg["carr_freq"] + s * cfg["sub_freq"]) & MASK32
+
+
+def nco_closed(cfg, s, n):
+    """phase48(n) and freq48(n) of sub-offset s from the closed form."""
+    f48 = (block_freq32(cfg, s) << 16) & MASK48
+    rate48 = signed(cfg["carr_rate"], 32) & MASK48
+    phase = ((cfg["carr_phase"] << 16) + n * f48 + rate48 * (n * (n - 1) // 2)) & MASK48
+    freq = (f48 + n * rate48) & MASK48
+    return phase, freq
+
+
+def nco_summed(cfg, s, count):
+    """phase48(n) for n = 0 .. count by summing the commanded frequency."""
+    f48 = block_freq32(cfg, s) << 16
+    rate = signed(cfg["carr_rate"], 32)
+    phases = []
+    phase = cfg["carr_phase"] << 16
+    for n in range(count + 1):
+        phases.append(phase & MASK48)
+        phase += f48 + n * rate
+    return phases
+
+
+def saturate(value):
+    return max(-STORE_MAX, min(STORE_MAX, value))
+
+
+def normalize(store, written_max):
+    shift = 0 if written_max == 0 else 14 - (written_max.bit_length() - 1)
+    out = [(re << shift, im << shift) for re, im in store]
+    return out, -shift
+
+
+def data_block(cfg, sample_at, tag):
+    """Wipe, resample and fold one data block. sample_at(n) gives (i code, q code)."""
+    n_points = 1 << cfg["log2n"]
+    limit = cfg["P"] * n_points
+    win = window(cfg, tag["p"], tag["h"])
+    phase, freq = nco_closed(cfg, tag["s"], win["n0"])
+    rate48 = signed(cfg["carr_rate"], 32) & MASK48
+
+    # exact sums per (period, point)
+    sums = {}
+    phi = win["phi0"]
+    for index in range(win["length"]):
+        n = win["n0"] + index
+        k = phi >> 28
+        if k < limit:
+            i_code, q_code = sample_at(n)
+            i_val, q_val = snap_value(i_code), snap_value(q_code)
+            m = phase >> 40
+            c, s = COS[m], COS[(m - 64) % TABLE_SIZE]
+            re = i_val * c + q_val * s
+            im = q_val * c - i_val * s
+            key = (k >> cfg["log2n"], k & (n_points - 1))
+            acc = sums.setdefault(key, [0, 0])
+            acc[0] += re
+            acc[1] += im
+        phase = (phase + freq) & MASK48
+        freq = (freq + rate48) & MASK48
+        phi += cfg["point_rate"]
+
+    # period by period into the store
+    store = [(0, 0)] * n_points
+    written_max = 0
+    saturations = 0
+    for period in range(cfg["P"]):
+        for point in range(n_points):
+            if period > 0 and (period, point) not in sums:
+                continue
+            add_re, add_im = sums.get((period, point), (0, 0))
+            old_re, old_im = store[point] if period > 0 else (0, 0)
+            new_re, new_im = saturate(old_re + add_re), saturate(old_im + add_im)
+            saturations += (new_re != old_re + add_re) + (new_im != old_im + add_im)
+            store[point] = (new_re, new_im)
+            written_max = max(written_max, abs(new_re), abs(new_im))
+    out, exponent = normalize(store, written_max)
+    return dict(out=out, exp=exponent, saturations=saturations, window=win,
+                end_phase=phase, end_freq=freq)
+
+
+def code_block(cfg, code):
+    """Replica block: code is the list of chips of one code period."""
+    n_points = 1 << cfg["log2n"]
+    length = cfg["gen_len"] + 1
+    out = []
+    for k in range(n_points):
+        chip = code[(cfg["code_phase"] + ((k * cfg["chip_rate"]) >> 28)) % length]
+        out.append((-CODE_AMPLITUDE if chip else CODE_AMPLITUDE, 0))
+    return dict(out=out, exp=0, saturations=0)
