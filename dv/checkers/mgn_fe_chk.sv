@@ -1,0 +1,142 @@
+// Front-end invariants: output tick phase and spacing, gap events, register response
+
+module mgn_fe_stream_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        out_valid,
+    input logic        out_gap,
+    input logic [47:0] out_tick,
+    input logic [ 1:0] rate,
+    input logic        evt_gap
+);
+
+  localparam logic [1:0] Rate2M = 2'd0;
+  localparam logic [1:0] Rate4M = 2'd1;
+  localparam logic [1:0] Rate20M = 2'd2;
+
+  logic        seen_q;
+  logic [47:0] last_tick_q;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seen_q      <= 1'b0;
+      last_tick_q <= '0;
+    end else if (out_valid) begin
+      seen_q      <= 1'b1;
+      last_tick_q <= out_tick;
+    end
+  end
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // tick phase of decimated samples
+  phase_4m :
+  assert property (out_valid && rate == Rate4M |-> out_tick % 5 == 4)
+  else $error("mgn_fe: 4.092 Msps sample on tick %0d", out_tick);
+
+  phase_2m :
+  assert property (out_valid && rate == Rate2M |-> out_tick % 10 == 9)
+  else $error("mgn_fe: 2.046 Msps sample on tick %0d", out_tick);
+
+  // spacing inside a run
+  spacing :
+  assert property (out_valid && !out_gap && seen_q |->
+      out_tick - last_tick_q == (rate == Rate20M ? 1 : rate == Rate4M ? 5 : 10))
+  else $error("mgn_fe: tick %0d follows %0d without a gap flag", out_tick, last_tick_q);
+
+  ticks_rise :
+  assert property (out_valid && seen_q |-> out_tick > last_tick_q)
+  else $error("mgn_fe: tick %0d not after %0d", out_tick, last_tick_q);
+
+  // gap event
+  gap_event :
+  assert property (evt_gap == (out_valid && out_gap))
+  else $error("mgn_fe: gap event does not match the gap-flagged sample");
+
+endmodule
+
+module mgn_fe_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        ctl_rb_req,
+    input logic        fe_rb_ack,
+    input logic [31:0] fe_rb_rdata,
+    input logic        fe_rb_err,
+    input logic [47:0] fe_tick,
+    input logic        fe_a_out_valid,
+    input logic        fe_a_out_gap,
+    input logic [47:0] fe_a_out_tick,
+    input logic [ 1:0] fe_a_rate,
+    input logic        fe_evt_gap_a,
+    input logic        fe_b_out_valid,
+    input logic        fe_b_out_gap,
+    input logic [47:0] fe_b_out_tick,
+    input logic [ 1:0] fe_b_rate,
+    input logic        fe_evt_gap_b
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // register bus
+  ack_next_cycle :
+  assert property (ctl_rb_req |=> fe_rb_ack)
+  else $error("mgn_fe: no ack in the cycle after a request");
+
+  ack_only_after_request :
+  assert property (!ctl_rb_req |=> !fe_rb_ack)
+  else $error("mgn_fe: ack without a request");
+
+  rdata_zero_when_idle :
+  assert property (!fe_rb_ack |-> fe_rb_rdata == '0 && !fe_rb_err)
+  else $error("mgn_fe: read data or error outside an ack");
+
+  // tick
+  tick_never_falls :
+  assert property (##1 fe_tick >= $past(fe_tick) || $past(fe_tick) == 48'hFFFF_FFFF_FFFF)
+  else $error("mgn_fe: tick fell from %0d to %0d", $past(fe_tick), fe_tick);
+
+  mgn_fe_stream_chk u_stream_a_chk (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .out_valid (fe_a_out_valid),
+      .out_gap   (fe_a_out_gap),
+      .out_tick  (fe_a_out_tick),
+      .rate      (fe_a_rate),
+      .evt_gap   (fe_evt_gap_a)
+  );
+
+  mgn_fe_stream_chk u_stream_b_chk (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .out_valid (fe_b_out_valid),
+      .out_gap   (fe_b_out_gap),
+      .out_tick  (fe_b_out_tick),
+      .rate      (fe_b_rate),
+      .evt_gap   (fe_evt_gap_b)
+  );
+
+endmodule
+
+bind mgn_fe mgn_fe_chk u_fe_chk (
+    .clk_core      (clk_core),
+    .core_rst_n    (core_rst_n),
+    .ctl_rb_req    (ctl_rb_req),
+    .fe_rb_ack     (fe_rb_ack),
+    .fe_rb_rdata   (fe_rb_rdata),
+    .fe_rb_err     (fe_rb_err),
+    .fe_tick       (fe_tick),
+    .fe_a_out_valid(fe_a_out_valid),
+    .fe_a_out_gap  (fe_a_out_gap),
+    .fe_a_out_tick (fe_a_out_tick),
+    .fe_a_rate     (fe_a_rate),
+    .fe_evt_gap_a  (fe_evt_gap_a),
+    .fe_b_out_valid(fe_b_out_valid),
+    .fe_b_out_gap  (fe_b_out_gap),
+    .fe_b_out_tick (fe_b_out_tick),
+    .fe_b_rate     (fe_b_rate),
+    .fe_evt_gap_b  (fe_evt_gap_b)
+);

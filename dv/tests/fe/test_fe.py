@@ -1,0 +1,457 @@
+"""mgn_fe tests, expected values from fe_ref.py."""
+import cocotb
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import fe_ref
+from fe_env import (CORE_PERIOD_PS, CTRL, DC_CTRL, DC_I, DROP_COUNT, GAP_COUNT, HIST_I, HIST_Q, HIST_WIN, IF_FREQ,
+                    MISS_COUNT, OVF_COUNT, STATUS, STATUS_GAP, STATUS_HIST, STATUS_OVF, STREAM_BASE,
+                    TICK_HI, TICK_LO, FeEnv, Sample, compare, counter_samples, ctrl_word,
+                    entries_from, first_tick_of, random_samples, seeded)
+
+RATE_NAMES = {fe_ref.RATE_2M: "2.046", fe_ref.RATE_4M: "4.092", fe_ref.RATE_20M: "20.46"}
+PHASE = {fe_ref.RATE_2M: (10, 9), fe_ref.RATE_4M: (5, 4)}
+
+
+def mixed_samples(rng, count):
+    """Random codes and modes, then a stretch of full-scale input to drive the outputs into saturation."""
+    samples = random_samples(rng, count // 2)
+    samples += [Sample(1, 7, 8, 3) for _ in range(count // 4)]
+    samples += random_samples(rng, count - len(samples))
+    return samples
+
+
+async def rate_case(dut, rates, salt):
+    rng = seeded(salt)
+    env = FeEnv(dut)
+    await env.start()
+    settings = {}
+    for stream in ("a", "b"):
+        rate = rates[stream]
+        freq = rng.randrange(1 << 32) if rate == fe_ref.RATE_20M else rng.choice(
+            [0, rng.randrange(1 << 25), (1 << 32) - rng.randrange(1 << 25)])
+        dc_shift = rng.choice([0, 3, 6])
+        settings[stream] = (rate, freq, dc_shift)
+        await env.configure(stream, rate, freq, dc_shift)
+
+    count = 1500 if fe_ref.RATE_2M in rates.values() else 500
+    samples = {stream: mixed_samples(rng, count) for stream in ("a", "b")}
+    env.queue(samples["a"], samples["b"])
+    await env.wait_fed()
+
+    # the stream at 20.46 Msps gives the tick of the first sample
+    reference = "b" if rates["b"] == fe_ref.RATE_20M else "a"
+    first_tick = first_tick_of(env.outputs[reference])
+    for stream in ("a", "b"):
+        rate, freq, dc_shift = settings[stream]
+        model = fe_ref.StreamModel(rate, freq, dc_shift)
+        expected = model.run(entries_from(samples[stream], first_tick))
+        compare(f"stream {stream} at {RATE_NAMES[rate]} Msps", env.outputs[stream], expected)
+        if rate in PHASE:
+            ratio, phase = PHASE[rate]
+            assert all(out.tick % ratio == phase for out in env.outputs[stream])
+        dut._log.info("stream %s at %s Msps: %d outputs match, %d saturated", stream, RATE_NAMES[rate],
+                      len(expected), sum(abs(o.i) >= 127 or abs(o.q) >= 127 for o in expected))
+
+
+@cocotb.test()
+async def rate_a_2m(dut):
+    """Stream A at 2.046 Msps, B at 20.46 Msps, every mode mixed per sample, against the model."""
+    await rate_case(dut, {"a": fe_ref.RATE_2M, "b": fe_ref.RATE_20M}, 1)
+
+
+@cocotb.test()
+async def rate_a_4m(dut):
+    """Stream A at 4.092 Msps, B at 20.46 Msps."""
+    await rate_case(dut, {"a": fe_ref.RATE_4M, "b": fe_ref.RATE_20M}, 2)
+
+
+@cocotb.test()
+async def rate_b_2m(dut):
+    """Stream B at 2.046 Msps, A at 20.46 Msps."""
+    await rate_case(dut, {"a": fe_ref.RATE_20M, "b": fe_ref.RATE_2M}, 3)
+
+
+@cocotb.test()
+async def rate_b_4m(dut):
+    """Stream B at 4.092 Msps, A at 20.46 Msps."""
+    await rate_case(dut, {"a": fe_ref.RATE_20M, "b": fe_ref.RATE_4M}, 4)
+
+
+# helpers for runs that are cut by gaps
+
+def counter_lookup():
+    """Output (i, q) of the stream B counter pattern at 20.46 Msps, IF 0, DC off, by pattern index."""
+    table = {}
+    for index in range(256):
+        sample = counter_samples(index, 1)[0]
+        model = fe_ref.StreamModel(fe_ref.RATE_20M)
+        out = model.step(fe_ref.Entry(0, 1, sample.raw_i, sample.raw_q, sample.mode))
+        table[(out.i, out.q)] = index
+    assert len(table) == 256, "the counter pattern does not give distinct outputs"
+    return table
+
+
+def counter_indices(outputs, first_index):
+    """Input index of every counter-pattern output, unwrapped from the 8-bit pattern."""
+    table = counter_lookup()
+    indices = []
+    previous = first_index - 1
+    for out in outputs:
+        pattern = table[(out.i, out.q)]
+        step = (pattern - previous) % 256
+        assert step != 0, f"output at tick {out.tick} repeats input {previous}"
+        previous += step
+        indices.append(previous)
+    return indices
+
+
+def split_runs(outputs):
+    runs = []
+    for out in outputs:
+        if out.gap or not runs:
+            runs.append([])
+        runs[-1].append(out)
+    return runs
+
+
+async def pulse_reset(env, signal, clock, low_cycles):
+    await Timer(env_offset_ps(), unit="ps")
+    signal.value = 0
+    for _ in range(low_cycles):
+        await RisingEdge(clock)
+    await Timer(100, unit="ps")
+    signal.value = 1
+
+
+def env_offset_ps():
+    return 4321
+
+
+# histograms
+
+@cocotb.test()
+async def histograms(dut):
+    """Complete windows only, held until released, valid-low entries not counted, disabled stream counted."""
+    rng = seeded(10)
+    env = FeEnv(dut)
+    await env.start()
+    await env.write(STREAM_BASE["a"] + CTRL, ctrl_word(0, fe_ref.RATE_2M))
+    await env.write(STREAM_BASE["a"] + HIST_WIN, 300)
+    await env.write(STREAM_BASE["b"] + HIST_WIN, 250)
+
+    def with_holes(samples):
+        for sample in samples:
+            if rng.random() < 0.05:
+                sample.valid = 0
+        return samples
+
+    samples_a = with_holes(random_samples(rng, 1400))
+    samples_b = random_samples(rng, 1400)
+    valid_a = [s for s in samples_a if s.valid]
+
+    async def read_bins(stream):
+        base = STREAM_BASE[stream]
+        bins_i = [await env.read(base + HIST_I + 4 * k) for k in range(16)]
+        bins_q = [await env.read(base + HIST_Q + 4 * k) for k in range(16)]
+        return bins_i, bins_q
+
+    def expected(samples):
+        return fe_ref.histogram(entries_from(samples, 0))
+
+    # first windows
+    env.queue(samples_a[:500], samples_b[:500])
+    await env.wait_fed()
+    status = await env.read(STATUS)
+    assert status & STATUS_HIST["a"] and status & STATUS_HIST["b"], f"STATUS {status:#x}"
+    assert env.events["hist"] == 2, f"{env.events['hist']} histogram events"
+    first_a = expected(valid_a[:300])
+    assert await read_bins("a") == first_a, "stream A first window"
+    assert await read_bins("b") == expected(samples_b[:250]), "stream B first window"
+
+    # windows that complete while held are dropped
+    env.queue(samples_a[500:1000], samples_b[500:1000])
+    await env.wait_fed()
+    assert await read_bins("a") == first_a, "stream A read-out changed while held"
+    assert env.events["hist"] == 2
+
+    # release both, the next completed windows are copied
+    await env.write(STATUS, STATUS_HIST["a"] | STATUS_HIST["b"])
+    assert (await env.read(STATUS)) & (STATUS_HIST["a"] | STATUS_HIST["b"]) == 0
+    env.queue(samples_a[1000:], samples_b[1000:])
+    await env.wait_fed()
+    valid_before = sum(s.valid for s in samples_a[:1000])
+    window_end = (valid_before // 300 + 1) * 300
+    assert window_end <= len(valid_a)
+    assert await read_bins("a") == expected(valid_a[window_end - 300:window_end]), "stream A after release"
+    start_b = (1000 // 250) * 250
+    assert await read_bins("b") == expected(samples_b[start_b:start_b + 250]), "stream B after release"
+    assert env.events["hist"] == 4
+    assert not env.outputs["a"], "disabled stream A produced output"
+
+
+# gaps
+
+@cocotb.test()
+async def gap_missing_sample(dut):
+    """Valid low for one or more cycles restarts stream A, flags its next sample and counts the misses."""
+    rng = seeded(20)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32), dc_shift=4)
+    await env.configure("b", fe_ref.RATE_20M)
+    samples_a = random_samples(rng, 1200)
+    for position in rng.sample(range(50, 1150), 10):
+        samples_a[position].valid = 0
+    for position in range(600, 607):
+        samples_a[position].valid = 0
+    missing = sum(1 - s.valid for s in samples_a)
+    samples_b = counter_samples(0, 1200)
+    env.queue(samples_a, samples_b)
+    await env.wait_fed(20)
+
+    first_tick = first_tick_of(env.outputs["b"])
+    compare("stream B", env.outputs["b"], fe_ref.StreamModel(fe_ref.RATE_20M).run(entries_from(samples_b, first_tick)))
+    model = fe_ref.StreamModel(fe_ref.RATE_4M, int(dut.u_regs.a_if_freq.value), 4)
+    expected = model.run(entries_from(samples_a, first_tick))
+    compare("stream A", env.outputs["a"], expected)
+    gaps = sum(out.gap for out in expected)
+    assert gaps >= 10, f"only {gaps} gap flags"
+
+    # freeze the entry stream so that both miss counts are read at the same tick
+    dut.fe_rst_n.value = 0
+    miss_a = await env.read(STREAM_BASE["a"] + MISS_COUNT)
+    miss_b = await env.read(STREAM_BASE["b"] + MISS_COUNT)
+    assert miss_a - miss_b == missing, f"MISS_COUNT A {miss_a}, B {miss_b}, {missing} samples missing"
+    assert await env.read(STREAM_BASE["a"] + GAP_COUNT) == gaps
+    assert env.events["gap_a"] == gaps and env.events["gap_b"] == 1
+    status = await env.read(STATUS)
+    assert status & STATUS_GAP["a"] and status & STATUS_GAP["b"], f"STATUS {status:#x}"
+    await env.write(STATUS, STATUS_GAP["a"] | STATUS_GAP["b"])
+    assert (await env.read(STATUS)) & 3 == 0, "GAP bits did not clear"
+
+
+@cocotb.test()
+async def gap_fe_reset(dut):
+    """A front-end reset alone mid-stream: the tick stands still, both streams restart with a gap flag."""
+    rng = seeded(30)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_2M, freq=rng.randrange(1 << 32))
+    await env.configure("b", fe_ref.RATE_20M)
+    samples_a = random_samples(rng, 2000)
+    samples_b = counter_samples(0, 2000)
+    env.queue(samples_a, samples_b)
+    for _ in range(700):
+        await FallingEdge(dut.clk_fe)
+    await pulse_reset(env, dut.fe_rst_n, dut.clk_fe, 25)
+
+    # the core side was never reset, so a register access right away must work
+    await FallingEdge(dut.clk_core)
+    assert await env.read(STREAM_BASE["a"] + CTRL) == ctrl_word(1, fe_ref.RATE_2M)
+    await env.wait_fed(20)
+
+    runs_b = split_runs(env.outputs["b"])
+    assert len(runs_b) == 2, f"stream B has {len(runs_b)} runs"
+    indices = counter_indices(env.outputs["b"], 0)
+    before = len(runs_b[0])
+    first_after = indices[before]
+    assert indices[:before] == list(range(before)), "stream B lost a sample before the reset"
+    assert runs_b[1][0].tick == runs_b[0][-1].tick + 1, "the tick moved during the front-end reset"
+    assert indices[before:] == list(range(first_after, first_after + len(runs_b[1]))), "stream B lost a sample after the reset"
+    tick_offset = runs_b[0][0].tick
+
+    # stream A is modelled over the same entries, with the break where the reset fell
+    entries = entries_from(samples_a[:before], tick_offset)
+    after = entries_from(samples_a[first_after:first_after + len(runs_b[1])], tick_offset + before)
+    after[0].break_before = True
+    model = fe_ref.StreamModel(fe_ref.RATE_2M, int(dut.u_regs.a_if_freq.value))
+    compare("stream A", env.outputs["a"], model.run(entries + after))
+    assert [out.gap for out in env.outputs["a"]].count(1) == 2
+    assert env.events["gap_a"] == 2 and env.events["gap_b"] == 2
+
+
+@cocotb.test()
+async def gap_core_reset(dut):
+    """A core reset alone mid-stream: registers and tick restart, access in the first cycle after it."""
+    rng = seeded(40)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
+    await env.configure("b", fe_ref.RATE_20M)
+    samples_a = random_samples(rng, 1500)
+    samples_b = counter_samples(0, 1500)
+    env.queue(samples_a, samples_b)
+    for _ in range(500):
+        await FallingEdge(dut.clk_fe)
+    await Timer(env_offset_ps(), unit="ps")
+    dut.core_rst_n.value = 0
+    await Timer(1, unit="ns")
+    assert int(dut.fe_tick.value) == 0, "fe_tick not zero in the core reset"
+    reset_cycle = env.cycle
+    for _ in range(12):
+        await RisingEdge(dut.clk_core)
+    await Timer(100, unit="ps")
+    dut.core_rst_n.value = 1
+    env.clear_outputs()
+
+    # the request goes out at the next falling edge, so the first rising edge after the release takes it
+    data, err = await env.access(STREAM_BASE["a"] + CTRL)
+    assert (data, err) == (ctrl_word(1, fe_ref.RATE_2M), 0), f"first access after the core reset gave {data:#x}, err {err}"
+    await env.wait_fed(20)
+
+    # both streams are back at their reset settings, 2.046 Msps with IF 0
+    assert env.outputs["b"] and env.outputs["b"][0].tick == 9, "stream B did not restart from tick 0"
+    matches = []
+    for start in range(reset_cycle - 10, reset_cycle + 30):
+        model = fe_ref.StreamModel(fe_ref.RATE_2M)
+        expected = model.run(entries_from(samples_b[start:], 0))
+        if [(o.tick, o.i, o.q, o.gap) for o in expected[:len(env.outputs['b'])]] == \
+                [(o.tick, o.i, o.q, o.gap) for o in env.outputs["b"]]:
+            matches.append(start)
+    assert len(matches) == 1, f"stream B after the core reset matches input starts {matches}"
+    start = matches[0]
+    count_b = len(env.outputs["b"])
+    compare("stream A", env.outputs["a"],
+            fe_ref.StreamModel(fe_ref.RATE_2M).run(entries_from(samples_a[start:], 0))[:len(env.outputs["a"])])
+    assert count_b >= 90 and len(env.outputs["a"]) == count_b
+    assert await env.read(STREAM_BASE["b"] + GAP_COUNT) == 1
+
+
+@cocotb.test()
+async def gap_rate_and_if_change(dut):
+    """IF and rate writes each restart stream A at once with a gap flag, and drop the samples in flight."""
+    rng = seeded(50)
+    env = FeEnv(dut)
+    await env.start()
+    freqs = [rng.randrange(1 << 32) for _ in range(6)]
+    await env.configure("a", fe_ref.RATE_20M, freq=freqs[0])
+    await env.configure("b", fe_ref.RATE_20M)
+    samples_a = random_samples(rng, 1600)
+    samples_b = counter_samples(0, 1600)
+    env.queue(samples_a, samples_b)
+    # several writes, because the samples in flight at a write depend on where it falls between entries
+    plan = [(IF_FREQ, freqs[n], fe_ref.RATE_20M, freqs[n]) for n in range(1, 5)]
+    plan += [(CTRL, ctrl_word(1, fe_ref.RATE_4M), fe_ref.RATE_4M, freqs[4]),
+             (IF_FREQ, freqs[5], fe_ref.RATE_4M, freqs[5])]
+    write_times = []
+    for offset, value, _, _ in plan:
+        for _ in range(230 + rng.randrange(3)):
+            await FallingEdge(dut.clk_fe)
+        await Timer(rng.randrange(CORE_PERIOD_PS), unit="ps")
+        await env.write(STREAM_BASE["a"] + offset, value)
+        write_times.append(get_sim_time("ps"))
+    assert int(dut.fe_a_rate.value) == fe_ref.RATE_4M
+    await env.wait_fed(20)
+
+    tick_offset = first_tick_of(env.outputs["b"])
+    runs = split_runs(env.outputs["a"])
+    assert len(runs) == len(plan) + 1, f"stream A has {len(runs)} runs"
+    compare("stream A before the first write", runs[0],
+            fe_ref.StreamModel(fe_ref.RATE_20M, freqs[0]).run(entries_from(samples_a, tick_offset))[:len(runs[0])])
+
+    # a run never outlives the write that ends it, except for the sample shown in the acknowledge cycle
+    position = 0
+    for run, write_time in zip(runs, write_times):
+        position += len(run)
+        late = [t for t in env.output_times["a"][:position] if t > write_time]
+        assert not late, f"{len(late)} samples of the old settings after the write at {write_time} ps"
+
+    previous_tick = runs[0][-1].tick
+    for (offset, _, rate, freq), run in zip(plan, runs[1:]):
+        label = f"stream A after the write to {offset:#x}"
+        ratio = 1 if rate == fe_ref.RATE_20M else 5
+        matches = []
+        for start_tick in range(run[0].tick - ratio + 1, run[0].tick + 1):
+            first = start_tick - tick_offset
+            expected = fe_ref.StreamModel(rate, freq).run(entries_from(samples_a[first:], start_tick))[:len(run)]
+            if [(o.tick, o.i, o.q, o.gap) for o in expected] == [(o.tick, o.i, o.q, o.gap) for o in run]:
+                matches.append(start_tick)
+        assert matches, f"{label} matches no start"
+        assert previous_tick < matches[0] <= previous_tick + 10, (
+            f"{label} starts at tick {matches[0]}, previous run ended at {previous_tick}")
+        previous_tick = run[-1].tick
+    assert env.events["gap_a"] == len(plan) + 1
+
+
+# overflow
+
+@cocotb.test()
+async def overflow_drop_count(dut):
+    """Core clock stopped: entries are dropped, the tick stays exact, status, count and event are set."""
+    rng = seeded(60)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
+    await env.configure("b", fe_ref.RATE_20M)
+    samples_a = random_samples(rng, 1000)
+    samples_b = counter_samples(0, 1000)
+    env.queue(samples_a, samples_b)
+    for _ in range(300):
+        await FallingEdge(dut.clk_fe)
+    env.stop_core_clock()
+    for _ in range(40):
+        await FallingEdge(dut.clk_fe)
+    env.start_core_clock()
+    await env.wait_fed(20)
+
+    indices = counter_indices(env.outputs["b"], 0)
+    tick_offset = env.outputs["b"][0].tick
+    for index, out in zip(indices, env.outputs["b"]):
+        assert out.tick == tick_offset + index, f"tick {out.tick} for input {index}"
+    skipped = sorted(set(range(indices[-1] + 1)) - set(indices))
+    assert skipped and skipped == list(range(skipped[0], skipped[-1] + 1)), f"skipped inputs {skipped}"
+    assert await env.read(DROP_COUNT) == len(skipped), "DROP_COUNT"
+    assert await env.read(OVF_COUNT) == 1 and env.events["ovf"] == 1
+    assert (await env.read(STATUS)) & STATUS_OVF
+    assert [out.gap for out in env.outputs["b"]].count(1) == 2
+
+    entries = entries_from(samples_a[:indices[-1] + 1], tick_offset)
+    entries = [entry for n, entry in enumerate(entries) if n not in skipped]
+    entries[skipped[0]].break_before = True
+    model = fe_ref.StreamModel(fe_ref.RATE_4M, int(dut.u_regs.a_if_freq.value))
+    compare("stream A", env.outputs["a"], model.run(entries))
+    dut._log.info("%d entries dropped", len(skipped))
+
+
+# registers
+
+RW_REGISTERS = {CTRL: 0x1F, IF_FREQ: 0xFFFFFFFF, DC_CTRL: 0xF, HIST_WIN: 0xFFFFF}
+
+
+@cocotb.test()
+async def registers(dut):
+    """Reset values, read back, refused writes to RO registers, errors on unmapped offsets."""
+    rng = seeded(70)
+    env = FeEnv(dut)
+    await env.start()
+    dut.fe_rst_n.value = 0
+    for stream, base in STREAM_BASE.items():
+        assert await env.read(base + CTRL) == 0x1
+        for offset in (IF_FREQ, DC_CTRL, DC_I, HIST_WIN, GAP_COUNT):
+            assert await env.read(base + offset) == 0, f"{stream} offset {offset:#x} not zero after reset"
+        for offset, mask in RW_REGISTERS.items():
+            value = rng.getrandbits(32)
+            await env.write(base + offset, value)
+            assert await env.read(base + offset) == value & mask, f"{stream} offset {offset:#x}"
+        for offset in (DC_I, GAP_COUNT, MISS_COUNT, HIST_I, HIST_Q + 60):
+            before = await env.read(base + offset)
+            _, err = await env.access(base + offset, True, 0x1234)
+            assert err == 1, f"write to RO {base + offset:#x} not refused"
+            assert await env.read(base + offset) == before
+    for offset in (OVF_COUNT, DROP_COUNT, TICK_LO, TICK_HI):
+        _, err = await env.access(offset, True, 1)
+        assert err == 1, f"write to RO {offset:#x} not refused"
+    for offset in (0x014, 0x0FC, 0x120, 0x13C, 0x1C0, 0x1FC, 0x300, 0x800, 0xFFC):
+        for write in (False, True):
+            data, err = await env.access(offset, write, 0xFFFFFFFF)
+            assert (data, err) == (0, 1), f"unmapped {offset:#x} gave data {data:#x}, err {err}"
+
+    # tick registers follow fe_tick while entries flow
+    tick_before = await env.read(TICK_LO)
+    await env.release_fe_reset()
+    for _ in range(30):
+        await FallingEdge(dut.clk_fe)
+    tick_after = await env.read(TICK_LO)
+    assert tick_after > tick_before and await env.read(TICK_HI) == 0
+    assert abs(tick_after - int(dut.fe_tick.value)) <= 1

@@ -1,0 +1,670 @@
+// One front-end stream: mode decode, DC removal, NCO mixer, CIC and
+// half-band decimation and the 8-bit output, all on clk_core.
+// A restart (gap, missing sample or settings write) zeroes the NCO phase and
+// the decimator history before the next processed sample, and the first
+// output after it carries the gap flag. The notches will go between the rate
+// select and the output register.
+module mgn_fe_stream (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         entry_valid,
+    input  wire         entry_gap,
+    input  wire [ 47:0] entry_tick,
+    input  wire [  3:0] entry_phase,
+    input  wire [ 10:0] entry_sample,
+    input  wire         cfg_enable,
+    input  wire [  1:0] cfg_rate,
+    input  wire [ 31:0] cfg_if_freq,
+    input  wire [  3:0] cfg_dc_shift,
+    input  wire         cfg_dc_clear,
+    input  wire         cfg_restart,
+    input  wire [ 19:0] hist_window,
+    input  wire         hist_restart,
+    input  wire         hist_release,
+    output reg          out_valid,
+    output reg  [  7:0] out_i,
+    output reg  [  7:0] out_q,
+    output reg  [ 47:0] out_tick,
+    output reg          out_gap,
+    output wire         miss,
+    output wire [ 21:0] dc_i,
+    output wire [ 21:0] dc_q,
+    output wire         hist_held,
+    output wire         hist_done,
+    output wire [639:0] hist_readout
+);
+
+  `include "mgn_defs.vh"
+
+  localparam integer LEVEL_W = 5;
+  localparam integer DC_W = 22;
+  localparam integer DC_Y_W = 10;
+  localparam integer TRIG_W = 8;
+  localparam integer PROD_W = DC_Y_W + TRIG_W;
+  localparam integer CIC_W = 18;
+  localparam integer HB_TAPS = 11;
+  localparam integer HB_PAIR_W = CIC_W + 1;
+  localparam integer HB_W = 28;
+  localparam integer NCO_W = 32;
+  localparam integer INDEX_W = 9;
+  localparam [3:0] PHASE_CIC_A = 4'd4;
+  localparam [3:0] PHASE_CIC_B = 4'd9;
+  localparam [3:0] PHASE_HB = 4'd9;
+  localparam [1:0] RATE_OFF = 2'd3;
+
+  // sample fields
+  wire [MGN_RAW_W-1:0] raw_i = entry_sample[3:0];
+  wire [MGN_RAW_W-1:0] raw_q = entry_sample[7:4];
+  wire [MGN_MODE_W-1:0] raw_mode = entry_sample[9:8];
+  wire raw_valid = entry_sample[10];
+
+  function [MGN_RAW_W-1:0] decode_code(input [MGN_RAW_W-1:0] raw, input [MGN_MODE_W-1:0] mode);
+    begin
+      case (mode)
+        2'd0: decode_code = {4{raw[0]}};
+        2'd1: decode_code = {{2{raw[1]}}, raw[1:0]};
+        2'd2: decode_code = {raw[2], raw[2:0]};
+        default: decode_code = raw;
+      endcase
+    end
+  endfunction
+
+  function signed [LEVEL_W-1:0] decode_level(input [MGN_RAW_W-1:0] code,
+                                             input [MGN_MODE_W-1:0] mode);
+    begin
+      decode_level = $signed({code, 1'b1}) <<< (2'd3 - mode);
+    end
+  endfunction
+
+  function signed [7:0] round_sat8(input signed [HB_W-1:0] value, input integer shift);
+    reg signed [HB_W-1:0] rounded;
+    begin
+      rounded = (value + (28'sd1 <<< (shift - 1))) >>> shift;
+      if (rounded > 28'sd127) round_sat8 = 8'sd127;
+      else if (rounded < -28'sd128) round_sat8 = -8'sd128;
+      else round_sat8 = rounded[7:0];
+    end
+  endfunction
+
+  // restart control
+  wire stream_on = cfg_enable && (cfg_rate != RATE_OFF);
+  wire sample_take = entry_valid && raw_valid && stream_on;
+  reg  restart_pending_q;
+  wire restart_now = restart_pending_q || entry_gap || cfg_restart;
+
+  assign miss = entry_valid && !raw_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b1;
+    end else if (entry_valid) begin
+      restart_pending_q <= !sample_take;
+    end else if (cfg_restart) begin
+      restart_pending_q <= 1'b1;
+    end
+  end
+
+  // decode
+  wire [MGN_RAW_W-1:0] code_i = decode_code(raw_i, raw_mode);
+  wire [MGN_RAW_W-1:0] code_q = decode_code(raw_q, raw_mode);
+  wire signed [LEVEL_W-1:0] level_i = decode_level(code_i, raw_mode);
+  wire signed [LEVEL_W-1:0] level_q = decode_level(code_q, raw_mode);
+
+  mgn_fe_hist u_hist (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample_valid(entry_valid && raw_valid),
+      .bin_i       ({~code_i[3], code_i[2:0]}),
+      .bin_q       ({~code_q[3], code_q[2:0]}),
+      .window      (hist_window),
+      .restart     (hist_restart),
+      .release_held(hist_release),
+      .held        (hist_held),
+      .done        (hist_done),
+      .readout     (hist_readout)
+  );
+
+  // DC removal
+  reg signed [DC_W-1:0] dc_acc_i_q;
+  reg signed [DC_W-1:0] dc_acc_q_q;
+  wire dc_on = (cfg_dc_shift != 4'd0);
+  wire signed [DC_W-1:0] dc_base_i = cfg_dc_clear ? {DC_W{1'b0}} : dc_acc_i_q;
+  wire signed [DC_W-1:0] dc_base_q = cfg_dc_clear ? {DC_W{1'b0}} : dc_acc_q_q;
+  wire signed [DC_W-1:0] dc_target_i = {
+    {(DC_W - LEVEL_W - 16) {level_i[LEVEL_W-1]}}, level_i, 16'd0
+  };
+  wire signed [DC_W-1:0] dc_target_q = {
+    {(DC_W - LEVEL_W - 16) {level_q[LEVEL_W-1]}}, level_q, 16'd0
+  };
+  wire signed [DC_W-1:0] dc_step_i = (dc_target_i - dc_base_i) >>> cfg_dc_shift;
+  wire signed [DC_W-1:0] dc_step_q = (dc_target_q - dc_base_q) >>> cfg_dc_shift;
+  wire signed [DC_Y_W-1:0] dc_scaled_i = {level_i[LEVEL_W-1], level_i, 4'd0};
+  wire signed [DC_Y_W-1:0] dc_scaled_q = {level_q[LEVEL_W-1], level_q, 4'd0};
+  wire signed [DC_Y_W-1:0] dc_est_i = dc_on ? dc_base_i[DC_W-1-:DC_Y_W] : {DC_Y_W{1'b0}};
+  wire signed [DC_Y_W-1:0] dc_est_q = dc_on ? dc_base_q[DC_W-1-:DC_Y_W] : {DC_Y_W{1'b0}};
+  wire signed [DC_Y_W-1:0] dc_y_i = dc_scaled_i - dc_est_i;
+  wire signed [DC_Y_W-1:0] dc_y_q = dc_scaled_q - dc_est_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_acc_i_q <= {DC_W{1'b0}};
+      dc_acc_q_q <= {DC_W{1'b0}};
+    end else if (sample_take && dc_on) begin
+      dc_acc_i_q <= dc_base_i + dc_step_i;
+      dc_acc_q_q <= dc_base_q + dc_step_q;
+    end else if (cfg_dc_clear) begin
+      dc_acc_i_q <= {DC_W{1'b0}};
+      dc_acc_q_q <= {DC_W{1'b0}};
+    end
+  end
+
+  assign dc_i = dc_acc_i_q;
+  assign dc_q = dc_acc_q_q;
+
+  // NCO
+  reg  [NCO_W-1:0] nco_phase_q;
+  wire [NCO_W-1:0] nco_phase_use = restart_now ? {NCO_W{1'b0}} : nco_phase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_phase_q <= {NCO_W{1'b0}};
+    end else if (sample_take) begin
+      nco_phase_q <= nco_phase_use + cfg_if_freq;
+    end
+  end
+
+  // stage 1: decoded, DC-free sample and table index
+  reg s1_valid;
+  reg s1_restart;
+  reg signed [DC_Y_W-1:0] s1_y_i;
+  reg signed [DC_Y_W-1:0] s1_y_q;
+  reg [INDEX_W-1:0] s1_index;
+  reg [MGN_TICK_W-1:0] s1_tick;
+  reg [3:0] s1_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid   <= 1'b0;
+      s1_restart <= 1'b0;
+    end else begin
+      s1_valid   <= sample_take;
+      s1_restart <= restart_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sample_take) begin
+      s1_y_i   <= dc_y_i;
+      s1_y_q   <= dc_y_q;
+      s1_index <= nco_phase_use[NCO_W-1-:INDEX_W];
+      s1_tick  <= entry_tick;
+      s1_phase <= entry_phase;
+    end
+  end
+
+  // stage 2: sine and cosine from the quarter table
+  wire [1:0] s1_quadrant = s1_index[8:7];
+  wire [6:0] s1_offset = s1_index[6:0];
+  wire [6:0] rom_up_magnitude;
+  wire [6:0] rom_down_magnitude;
+
+  mgn_fe_sine_rom u_rom_up (
+      .index    (s1_offset),
+      .magnitude(rom_up_magnitude)
+  );
+
+  mgn_fe_sine_rom u_rom_down (
+      .index    (~s1_offset),
+      .magnitude(rom_down_magnitude)
+  );
+
+  wire [6:0] sin_magnitude = s1_quadrant[0] ? rom_down_magnitude : rom_up_magnitude;
+  wire [6:0] cos_magnitude = s1_quadrant[0] ? rom_up_magnitude : rom_down_magnitude;
+  wire sin_negative = s1_quadrant[1];
+  wire cos_negative = s1_quadrant[1] ^ s1_quadrant[0];
+
+  reg s2_valid;
+  reg s2_restart;
+  reg signed [DC_Y_W-1:0] s2_y_i;
+  reg signed [DC_Y_W-1:0] s2_y_q;
+  reg signed [TRIG_W-1:0] s2_sin;
+  reg signed [TRIG_W-1:0] s2_cos;
+  reg [MGN_TICK_W-1:0] s2_tick;
+  reg [3:0] s2_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid   <= 1'b0;
+      s2_restart <= 1'b0;
+    end else begin
+      s2_valid   <= s1_valid && !cfg_restart;
+      s2_restart <= s1_restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      s2_y_i   <= s1_y_i;
+      s2_y_q   <= s1_y_q;
+      s2_sin   <= sin_negative ? -$signed({1'b0, sin_magnitude}) : $signed({1'b0, sin_magnitude});
+      s2_cos   <= cos_negative ? -$signed({1'b0, cos_magnitude}) : $signed({1'b0, cos_magnitude});
+      s2_tick  <= s1_tick;
+      s2_phase <= s1_phase;
+    end
+  end
+
+  // stage 3: products
+  reg s3_valid;
+  reg s3_restart;
+  reg signed [PROD_W-1:0] s3_i_cos;
+  reg signed [PROD_W-1:0] s3_q_sin;
+  reg signed [PROD_W-1:0] s3_q_cos;
+  reg signed [PROD_W-1:0] s3_i_sin;
+  reg [MGN_TICK_W-1:0] s3_tick;
+  reg [3:0] s3_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid   <= 1'b0;
+      s3_restart <= 1'b0;
+    end else begin
+      s3_valid   <= s2_valid && !cfg_restart;
+      s3_restart <= s2_restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid) begin
+      s3_i_cos <= s2_y_i * s2_cos;
+      s3_q_sin <= s2_y_q * s2_sin;
+      s3_q_cos <= s2_y_q * s2_cos;
+      s3_i_sin <= s2_y_i * s2_sin;
+      s3_tick  <= s2_tick;
+      s3_phase <= s2_phase;
+    end
+  end
+
+  // stage 4: rotation by minus the NCO phase, rounded
+  wire signed [PROD_W-1:0] mix_sum_i = s3_i_cos + s3_q_sin + 18'sd64;
+  wire signed [PROD_W-1:0] mix_sum_q = s3_q_cos - s3_i_sin + 18'sd64;
+  wire signed [PROD_W-1:0] mix_i = mix_sum_i >>> 7;
+  wire signed [PROD_W-1:0] mix_q = mix_sum_q >>> 7;
+
+  reg s4_valid;
+  reg s4_restart;
+  // The rounded mixer output fits 11 bits, and we keep it sign-extended to
+  // the CIC width.
+  reg signed [CIC_W-1:0] s4_m_i;
+  reg signed [CIC_W-1:0] s4_m_q;
+  reg [MGN_TICK_W-1:0] s4_tick;
+  reg [3:0] s4_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid   <= 1'b0;
+      s4_restart <= 1'b0;
+    end else begin
+      s4_valid   <= s3_valid && !cfg_restart;
+      s4_restart <= s3_restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid) begin
+      s4_m_i   <= mix_i;
+      s4_m_q   <= mix_q;
+      s4_tick  <= s3_tick;
+      s4_phase <= s3_phase;
+    end
+  end
+
+  // stage 5: CIC integrators, idle at 20.46 Msps
+  wire cic_on = (cfg_rate != MGN_RATE_20M);
+  wire cic_take = s4_valid && cic_on && !cfg_restart;
+  reg signed [CIC_W-1:0] cic_i_int1_q;
+  reg signed [CIC_W-1:0] cic_i_int2_q;
+  reg signed [CIC_W-1:0] cic_i_int3_q;
+  reg signed [CIC_W-1:0] cic_q_int1_q;
+  reg signed [CIC_W-1:0] cic_q_int2_q;
+  reg signed [CIC_W-1:0] cic_q_int3_q;
+  wire signed [CIC_W-1:0] cic_i_int1_next = (s4_restart ? {CIC_W{1'b0}} : cic_i_int1_q) + s4_m_i;
+  wire signed [CIC_W-1:0] cic_i_int2_next = (s4_restart ? {CIC_W{1'b0}} : cic_i_int2_q) + cic_i_int1_next;
+  wire signed [CIC_W-1:0] cic_i_int3_next = (s4_restart ? {CIC_W{1'b0}} : cic_i_int3_q) + cic_i_int2_next;
+  wire signed [CIC_W-1:0] cic_q_int1_next = (s4_restart ? {CIC_W{1'b0}} : cic_q_int1_q) + s4_m_q;
+  wire signed [CIC_W-1:0] cic_q_int2_next = (s4_restart ? {CIC_W{1'b0}} : cic_q_int2_q) + cic_q_int1_next;
+  wire signed [CIC_W-1:0] cic_q_int3_next = (s4_restart ? {CIC_W{1'b0}} : cic_q_int3_q) + cic_q_int2_next;
+
+  reg s5_valid;
+  reg s5_restart;
+  reg s5_decimate;
+  reg signed [CIC_W-1:0] s5_int_i;
+  reg signed [CIC_W-1:0] s5_int_q;
+  reg [MGN_TICK_W-1:0] s5_tick;
+  reg [3:0] s5_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cic_i_int1_q  <= {CIC_W{1'b0}};
+      cic_i_int2_q  <= {CIC_W{1'b0}};
+      cic_i_int3_q  <= {CIC_W{1'b0}};
+      cic_q_int1_q <= {CIC_W{1'b0}};
+      cic_q_int2_q <= {CIC_W{1'b0}};
+      cic_q_int3_q <= {CIC_W{1'b0}};
+      s5_valid    <= 1'b0;
+      s5_restart  <= 1'b0;
+    end else begin
+      s5_valid   <= cic_take;
+      s5_restart <= s4_restart;
+      if (cic_take) begin
+        cic_i_int1_q <= cic_i_int1_next;
+        cic_i_int2_q <= cic_i_int2_next;
+        cic_i_int3_q <= cic_i_int3_next;
+        cic_q_int1_q <= cic_q_int1_next;
+        cic_q_int2_q <= cic_q_int2_next;
+        cic_q_int3_q <= cic_q_int3_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cic_take) begin
+      s5_int_i    <= cic_i_int3_next;
+      s5_int_q    <= cic_q_int3_next;
+      s5_decimate <= (s4_phase == PHASE_CIC_A) || (s4_phase == PHASE_CIC_B);
+      s5_tick     <= s4_tick;
+      s5_phase    <= s4_phase;
+    end
+  end
+
+  // stage 6: CIC combs on every fifth sample
+  reg signed [CIC_W-1:0] comb_i_q[0:2];
+  reg signed [CIC_W-1:0] comb_q_q[0:2];
+  reg cic_gap_q;
+  wire signed [CIC_W-1:0] comb_i_base0 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[0];
+  wire signed [CIC_W-1:0] comb_i_base1 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[1];
+  wire signed [CIC_W-1:0] comb_i_base2 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[2];
+  wire signed [CIC_W-1:0] comb_q_base0 = s5_restart ? {CIC_W{1'b0}} : comb_q_q[0];
+  wire signed [CIC_W-1:0] comb_q_base1 = s5_restart ? {CIC_W{1'b0}} : comb_q_q[1];
+  wire signed [CIC_W-1:0] comb_q_base2 = s5_restart ? {CIC_W{1'b0}} : comb_q_q[2];
+  wire signed [CIC_W-1:0] comb_i_1 = s5_int_i - comb_i_base0;
+  wire signed [CIC_W-1:0] comb_i_2 = comb_i_1 - comb_i_base1;
+  wire signed [CIC_W-1:0] comb_i_3 = comb_i_2 - comb_i_base2;
+  wire signed [CIC_W-1:0] comb_q_1 = s5_int_q - comb_q_base0;
+  wire signed [CIC_W-1:0] comb_q_2 = comb_q_1 - comb_q_base1;
+  wire signed [CIC_W-1:0] comb_q_3 = comb_q_2 - comb_q_base2;
+  wire comb_take = s5_valid && !cfg_restart;
+  wire comb_emit = comb_take && s5_decimate;
+
+  reg s6_valid;
+  reg s6_gap;
+  reg signed [CIC_W-1:0] s6_cic_i;
+  reg signed [CIC_W-1:0] s6_cic_q;
+  reg [MGN_TICK_W-1:0] s6_tick;
+  reg [3:0] s6_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_i_q[0] <= {CIC_W{1'b0}};
+      comb_i_q[1] <= {CIC_W{1'b0}};
+      comb_i_q[2] <= {CIC_W{1'b0}};
+      comb_q_q[0] <= {CIC_W{1'b0}};
+      comb_q_q[1] <= {CIC_W{1'b0}};
+      comb_q_q[2] <= {CIC_W{1'b0}};
+      cic_gap_q   <= 1'b0;
+      s6_valid    <= 1'b0;
+      s6_gap      <= 1'b0;
+    end else begin
+      s6_valid <= comb_emit;
+      if (comb_emit) begin
+        comb_i_q[0] <= s5_int_i;
+        comb_i_q[1] <= comb_i_1;
+        comb_i_q[2] <= comb_i_2;
+        comb_q_q[0] <= s5_int_q;
+        comb_q_q[1] <= comb_q_1;
+        comb_q_q[2] <= comb_q_2;
+        cic_gap_q   <= 1'b0;
+        s6_gap      <= cic_gap_q || s5_restart;
+      end else if (comb_take && s5_restart) begin
+        comb_i_q[0] <= {CIC_W{1'b0}};
+        comb_i_q[1] <= {CIC_W{1'b0}};
+        comb_i_q[2] <= {CIC_W{1'b0}};
+        comb_q_q[0] <= {CIC_W{1'b0}};
+        comb_q_q[1] <= {CIC_W{1'b0}};
+        comb_q_q[2] <= {CIC_W{1'b0}};
+        cic_gap_q   <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (comb_emit) begin
+      s6_cic_i <= comb_i_3;
+      s6_cic_q <= comb_q_3;
+      s6_tick  <= s5_tick;
+      s6_phase <= s5_phase;
+    end
+  end
+
+  // stages 7 to 10: half-band, only at 2.046 Msps
+  wire hb_on = (cfg_rate == MGN_RATE_2M);
+  wire hb_take = s6_valid && hb_on && !cfg_restart;
+  reg signed [CIC_W-1:0] hb_line_i_q[0:HB_TAPS-1];
+  reg signed [CIC_W-1:0] hb_line_q_q[0:HB_TAPS-1];
+  reg hb_gap_q;
+
+  reg s7_valid;
+  reg s7_gap;
+  reg [MGN_TICK_W-1:0] s7_tick;
+
+  integer tap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tap = 0; tap < HB_TAPS; tap = tap + 1) begin
+        hb_line_i_q[tap] <= {CIC_W{1'b0}};
+        hb_line_q_q[tap] <= {CIC_W{1'b0}};
+      end
+      hb_gap_q <= 1'b0;
+      s7_valid <= 1'b0;
+      s7_gap   <= 1'b0;
+    end else begin
+      s7_valid <= hb_take && (s6_phase == PHASE_HB);
+      if (hb_take) begin
+        hb_line_i_q[0] <= s6_cic_i;
+        hb_line_q_q[0] <= s6_cic_q;
+        for (tap = 1; tap < HB_TAPS; tap = tap + 1) begin
+          hb_line_i_q[tap] <= s6_gap ? {CIC_W{1'b0}} : hb_line_i_q[tap-1];
+          hb_line_q_q[tap] <= s6_gap ? {CIC_W{1'b0}} : hb_line_q_q[tap-1];
+        end
+        if (s6_phase == PHASE_HB) begin
+          s7_gap   <= hb_gap_q || s6_gap;
+          hb_gap_q <= 1'b0;
+        end else if (s6_gap) begin
+          hb_gap_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hb_take) begin
+      s7_tick <= s6_tick;
+    end
+  end
+
+  // symmetric pairs
+  reg s8_valid;
+  reg s8_gap;
+  reg signed [HB_PAIR_W-1:0] s8_outer_i;
+  reg signed [HB_PAIR_W-1:0] s8_middle_i;
+  reg signed [HB_PAIR_W-1:0] s8_inner_i;
+  reg signed [HB_PAIR_W-1:0] s8_center_i;
+  reg signed [HB_PAIR_W-1:0] s8_outer_q;
+  reg signed [HB_PAIR_W-1:0] s8_middle_q;
+  reg signed [HB_PAIR_W-1:0] s8_inner_q;
+  reg signed [HB_PAIR_W-1:0] s8_center_q;
+  reg [MGN_TICK_W-1:0] s8_tick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s8_valid <= 1'b0;
+      s8_gap   <= 1'b0;
+    end else begin
+      s8_valid <= s7_valid && !cfg_restart;
+      s8_gap   <= s7_gap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s7_valid) begin
+      s8_outer_i  <= hb_line_i_q[0] + hb_line_i_q[10];
+      s8_middle_i <= hb_line_i_q[2] + hb_line_i_q[8];
+      s8_inner_i  <= hb_line_i_q[4] + hb_line_i_q[6];
+      s8_center_i <= {hb_line_i_q[5][CIC_W-1], hb_line_i_q[5]};
+      s8_outer_q  <= hb_line_q_q[0] + hb_line_q_q[10];
+      s8_middle_q <= hb_line_q_q[2] + hb_line_q_q[8];
+      s8_inner_q  <= hb_line_q_q[4] + hb_line_q_q[6];
+      s8_center_q <= {hb_line_q_q[5][CIC_W-1], hb_line_q_q[5]};
+      s8_tick     <= s7_tick;
+    end
+  end
+
+  // coefficient products by shift and add: 3, 25, 150, 256
+  function signed [HB_W-1:0] widen(input signed [HB_PAIR_W-1:0] value);
+    begin
+      widen = {{(HB_W - HB_PAIR_W) {value[HB_PAIR_W-1]}}, value};
+    end
+  endfunction
+
+  reg s9_valid;
+  reg s9_gap;
+  reg signed [HB_W-1:0] s9_outer_i;
+  reg signed [HB_W-1:0] s9_middle_i;
+  reg signed [HB_W-1:0] s9_inner_i;
+  reg signed [HB_W-1:0] s9_center_i;
+  reg signed [HB_W-1:0] s9_outer_q;
+  reg signed [HB_W-1:0] s9_middle_q;
+  reg signed [HB_W-1:0] s9_inner_q;
+  reg signed [HB_W-1:0] s9_center_q;
+  reg [MGN_TICK_W-1:0] s9_tick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s9_valid <= 1'b0;
+      s9_gap   <= 1'b0;
+    end else begin
+      s9_valid <= s8_valid && !cfg_restart;
+      s9_gap   <= s8_gap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s8_valid) begin
+      s9_outer_i <= (widen(s8_outer_i) <<< 1) + widen(s8_outer_i);
+      s9_middle_i <= (widen(s8_middle_i) <<< 4) + (widen(s8_middle_i) <<< 3) + widen(s8_middle_i);
+      s9_inner_i <= (widen(
+          s8_inner_i
+      ) <<< 7) + (widen(
+          s8_inner_i
+      ) <<< 4) + (widen(
+          s8_inner_i
+      ) <<< 2) + (widen(
+          s8_inner_i
+      ) <<< 1);
+      s9_center_i <= widen(s8_center_i) <<< 8;
+      s9_outer_q <= (widen(s8_outer_q) <<< 1) + widen(s8_outer_q);
+      s9_middle_q <= (widen(s8_middle_q) <<< 4) + (widen(s8_middle_q) <<< 3) + widen(s8_middle_q);
+      s9_inner_q <= (widen(
+          s8_inner_q
+      ) <<< 7) + (widen(
+          s8_inner_q
+      ) <<< 4) + (widen(
+          s8_inner_q
+      ) <<< 2) + (widen(
+          s8_inner_q
+      ) <<< 1);
+      s9_center_q <= widen(s8_center_q) <<< 8;
+      s9_tick <= s8_tick;
+    end
+  end
+
+  // tap sum
+  reg s10_valid;
+  reg s10_gap;
+  reg signed [HB_W-1:0] s10_hb_i;
+  reg signed [HB_W-1:0] s10_hb_q;
+  reg [MGN_TICK_W-1:0] s10_tick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s10_valid <= 1'b0;
+      s10_gap   <= 1'b0;
+    end else begin
+      s10_valid <= s9_valid && !cfg_restart;
+      s10_gap   <= s9_gap;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s9_valid) begin
+      s10_hb_i <= s9_outer_i - s9_middle_i + s9_inner_i + s9_center_i;
+      s10_hb_q <= s9_outer_q - s9_middle_q + s9_inner_q + s9_center_q;
+      s10_tick <= s9_tick;
+    end
+  end
+
+  // rate select and output register
+  wire signed [HB_W-1:0] full_rate_i = {{(HB_W - CIC_W) {s4_m_i[CIC_W-1]}}, s4_m_i};
+  wire signed [HB_W-1:0] full_rate_q = {{(HB_W - CIC_W) {s4_m_q[CIC_W-1]}}, s4_m_q};
+  wire signed [HB_W-1:0] cic_rate_i = {{(HB_W - CIC_W) {s6_cic_i[CIC_W-1]}}, s6_cic_i};
+  wire signed [HB_W-1:0] cic_rate_q = {{(HB_W - CIC_W) {s6_cic_q[CIC_W-1]}}, s6_cic_q};
+  reg select_valid;
+  reg select_gap;
+  reg signed [7:0] select_i;
+  reg signed [7:0] select_q;
+  reg [MGN_TICK_W-1:0] select_tick;
+
+  always @(*) begin
+    case (cfg_rate)
+      MGN_RATE_20M: begin
+        select_valid = s4_valid;
+        select_gap   = s4_restart;
+        select_i     = round_sat8(full_rate_i, 2);
+        select_q     = round_sat8(full_rate_q, 2);
+        select_tick  = s4_tick;
+      end
+      MGN_RATE_4M: begin
+        select_valid = s6_valid;
+        select_gap   = s6_gap;
+        select_i     = round_sat8(cic_rate_i, 7);
+        select_q     = round_sat8(cic_rate_q, 7);
+        select_tick  = s6_tick;
+      end
+      default: begin
+        select_valid = s10_valid && hb_on;
+        select_gap   = s10_gap;
+        select_i     = round_sat8(s10_hb_i, 16);
+        select_q     = round_sat8(s10_hb_q, 16);
+        select_tick  = s10_tick;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_gap   <= 1'b0;
+      out_i     <= 8'd0;
+      out_q     <= 8'd0;
+      out_tick  <= {MGN_TICK_W{1'b0}};
+    end else begin
+      out_valid <= select_valid && !cfg_restart;
+      out_gap   <= select_valid && !cfg_restart && select_gap;
+      if (select_valid && !cfg_restart) begin
+        out_i    <= select_i;
+        out_q    <= select_q;
+        out_tick <= select_tick;
+      end
+    end
+  end
+
+endmodule
