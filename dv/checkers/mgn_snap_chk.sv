@@ -1,0 +1,175 @@
+// Snapshot invariants: no read ahead of capture or of a lapped word, no lost capture write,
+// reader stream rules
+
+module mgn_snap_rd_chk (
+    input logic       clk_core,
+    input logic       core_rst_n,
+    input logic       valid,
+    input logic       ready,
+    input logic       cancel,
+    input logic [1:0] sample_i,
+    input logic [1:0] sample_q,
+    input logic       last,
+    input logic [1:0] err
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n); hold_until_taken :
+  assert property (valid && !ready && !cancel |=> valid && $stable({sample_i, sample_q, last}))
+  else $error("mgn_snap: reader sample dropped or changed before it was taken");
+
+  error_alone :
+  assert property (err != 2'd0 |-> !valid)
+  else $error("mgn_snap: reader error together with a sample");
+
+  error_is_pulse :
+  assert property (err != 2'd0 |=> err == 2'd0 && !valid)
+  else $error("mgn_snap: reader error longer than one cycle or followed by a sample");
+
+  nothing_after_last :
+  assert property (valid && ready && last |=> !valid && err == 2'd0)
+  else $error("mgn_snap: reader went on after the last sample");
+
+endmodule
+
+module mgn_snap_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic [ 3:0] bank_en,
+    input logic [ 3:0] bank_we,
+    input logic        cap_wr_en,
+    input logic [14:0] cap_wr_addr,
+    input logic [47:0] cap_wr_first_tick,
+    input logic        cap_complete,
+    input logic [15:0] cap_tag,
+    input logic [ 3:0] cap_tick_step,
+    input logic        rd0_want,
+    input logic        rd0_grant,
+    input logic [14:0] rd0_addr,
+    input logic [47:0] rd0_tick,
+    input logic        rd1_want,
+    input logic        rd1_grant,
+    input logic [14:0] rd1_addr,
+    input logic [47:0] rd1_tick
+);
+
+  localparam int Words = 32768;
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // shadow of what every word holds: tick of lane 0 and session tag
+  logic [47:0] shadow_tick [Words];
+  logic [15:0] shadow_tag  [Words];
+  logic        shadow_valid[Words];
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int word = 0; word < Words; word++) shadow_valid[word] <= 1'b0;
+    end else if (cap_wr_en) begin
+      shadow_tick[cap_wr_addr]  <= cap_wr_first_tick;
+      shadow_tag[cap_wr_addr]   <= cap_tag;
+      shadow_valid[cap_wr_addr] <= 1'b1;
+    end
+  end
+
+  function automatic bit holds(input logic [14:0] addr, input logic [47:0] tick);
+    logic [47:0] first;
+    logic [47:0] offset;
+    first  = shadow_tick[addr];
+    offset = tick - first;
+    return shadow_valid[addr] && shadow_tag[addr] == cap_tag && tick >= first &&
+        offset <= 48'(7 * cap_tick_step) && (offset % cap_tick_step) == 0;
+  endfunction
+
+  logic rd0_fire;
+  logic rd1_fire;
+
+  assign rd0_fire = rd0_want && rd0_grant;
+  assign rd1_fire = rd1_want && rd1_grant;
+
+  // no overtake and no lapped read
+  rd0_reads_written_sample :
+  assert property (rd0_fire |-> holds(rd0_addr, rd0_tick))
+  else
+    $error(
+        "mgn_snap: reader 0 read word %0d for tick %0d, which does not hold it", rd0_addr, rd0_tick
+    );
+
+  rd1_reads_written_sample :
+  assert property (rd1_fire |-> holds(rd1_addr, rd1_tick))
+  else
+    $error(
+        "mgn_snap: reader 1 read word %0d for tick %0d, which does not hold it", rd1_addr, rd1_tick
+    );
+
+  // capture writes
+  word_written_next_cycle :
+  assert property (cap_complete |=> cap_wr_en)
+  else $error("mgn_snap: a complete word was not written in the next cycle");
+
+  write_reaches_bank :
+  assert property (cap_wr_en |-> bank_en[cap_wr_addr[1:0]] && bank_we[cap_wr_addr[1:0]])
+  else $error("mgn_snap: capture write to word %0d did not reach its bank", cap_wr_addr);
+
+  readers_yield_to_capture :
+  assert property (cap_wr_en |-> !(rd0_fire && rd0_addr[1:0] == cap_wr_addr[1:0]) &&
+                   !(rd1_fire && rd1_addr[1:0] == cap_wr_addr[1:0]))
+  else $error("mgn_snap: a reader was granted the bank of a capture write");
+
+  readers_apart :
+  assert property (!(rd0_fire && rd1_fire && rd0_addr[1:0] == rd1_addr[1:0]))
+  else $error("mgn_snap: both readers granted one bank");
+
+  only_capture_writes :
+  assert property ((bank_we & ~bank_en) == 4'd0 && $onehot0(bank_we) && (|bank_we == cap_wr_en))
+  else $error("mgn_snap: bank write without a capture write");
+
+endmodule
+
+bind mgn_snap mgn_snap_chk u_mgn_snap_chk (
+    .clk_core         (clk_core),
+    .core_rst_n       (core_rst_n),
+    .bank_en          (bank_en),
+    .bank_we          (bank_we),
+    .cap_wr_en        (cap_wr_en),
+    .cap_wr_addr      (cap_wr_addr),
+    .cap_wr_first_tick(u_capture.wr_first_tick_q),
+    .cap_complete     (u_capture.cap_complete),
+    .cap_tag          (cap_tag),
+    .cap_tick_step    (cap_tick_step),
+    .rd0_want         (rd0_want),
+    .rd0_grant        (rd0_grant),
+    .rd0_addr         (rd0_addr),
+    .rd0_tick         (u_reader0.issue_tick_q),
+    .rd1_want         (rd1_want),
+    .rd1_grant        (rd1_grant),
+    .rd1_addr         (rd1_addr),
+    .rd1_tick         (u_reader1.issue_tick_q)
+);
+
+bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd0_chk (
+    .clk_core  (clk_core),
+    .core_rst_n(core_rst_n),
+    .valid     (snap_rd0_valid),
+    .ready     (wipe_rd_ready),
+    .cancel    (wipe_rd_cancel || ctl_job_abort),
+    .sample_i  (snap_rd0_i),
+    .sample_q  (snap_rd0_q),
+    .last      (snap_rd0_last),
+    .err       (snap_rd0_err)
+);
+
+bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd1_chk (
+    .clk_core  (clk_core),
+    .core_rst_n(core_rst_n),
+    .valid     (snap_rd1_valid),
+    .ready     (rd1_ready),
+    .cancel    (icm_rd_cancel || reg_rd1_cancel),
+    .sample_i  (snap_rd1_i),
+    .sample_q  (snap_rd1_q),
+    .last      (snap_rd1_last),
+    .err       (snap_rd1_err)
+);
