@@ -1,0 +1,194 @@
+Code generator (mgn_cgen)
+=========================
+
+``mgn_cgen`` makes ranging codes from two linear feedback shift registers
+whose taps, initial states, lengths, short-cycle count and overlay all come
+from the job descriptor. No PRN table is built in, so firmware programs
+C/A, L5 and L2C codes, or short test codes, with the same fields. The
+generator itself is ``mgn_cgen_core``, which the acquisition slice uses
+now and the tracking slices will reuse. ``mgn_cgen`` wraps one core as the
+acquisition generator for ``mgn_wipe`` and holds the register window.
+
+Shift register convention
+-------------------------
+
+Both registers are Fibonacci registers. Stages are numbered 1 to L
+(L = ``G1_LEN`` or ``G2_LEN``, 1 to 27), and stage k is bit k−1 of the
+state and of the ``G1_INIT`` and ``G2_INIT`` fields. On every chip step
+each stage k takes the value of stage k−1, and stage 1 takes the XOR of
+every stage k whose tap bit k−1 is set. The register's output is stage L.
+Tap and state bits above L are ignored.
+
+A polynomial 1 + x^a + ... + x^L, written as in the interface
+specifications, therefore has tap bits a−1, ..., L−1 set. Output chip j
+satisfies
+
+    c(j + L) = XOR over taps k of c(j + L − k)
+
+and the initial state holds the first L output chips, chip 0 in stage L
+and chip L−1 in stage 1. Any code whose register obeys this recurrence can
+be programmed by loading its first L chips, even when the interface
+specification draws the register in another form.
+
+Chip index and reloads
+----------------------
+
+The generator keeps a chip index i from 0 to ``GEN_LEN``. A step moves to
+i + 1, and a step from i = ``GEN_LEN`` wraps to 0 and reloads both
+registers with their initial states. ``G1_RESET`` short-cycles G1: G1 also
+counts the chips since its last load, and the step that would make this
+count equal ``G1_RESET`` reloads G1 with ``G1_INIT`` instead of shifting
+it. A ``G1_RESET`` of 0 never reloads. Every load of G1 clears its count.
+
+Output
+------
+
+``GEN_MODE`` selects the chip:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GEN_MODE``
+     - Chip
+   * - 0
+     - G1 XOR G2 (Gold codes, L5)
+   * - 1
+     - G1 alone
+   * - 2
+     - CM/CL chip multiplex, G1 as CM and G2 as CL (below)
+   * - 3
+     - Treated as 1. The descriptor check refuses it.
+
+A chip value of 1 is a code one (−1 in the replica).
+
+CM/CL multiplex
+~~~~~~~~~~~~~~~
+
+In mode 2 the chip index counts chip pairs, so ``GEN_LEN`` and
+``G1_RESET`` are in CM (or CL) chips. The ``L2C_SEL`` register picks the
+output, and it is latched at job start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``L2C_SEL``
+     - Chips per index
+     - Behavior
+   * - 0 (both)
+     - 2
+     - The first chip of index i is CM (slot 0) and the second is CL
+       (slot 1). A step in slot 0 shifts G1 and moves to slot 1. A step in
+       slot 1 shifts G2, moves to slot 0 and advances i.
+   * - 1 (CM only)
+     - 1
+     - The chip is G1. A step shifts both registers and advances i.
+   * - 2 (CL only)
+     - 1
+     - The chip is G2. A step shifts both registers and advances i.
+   * - 3
+     - 1
+     - As 1
+
+The G1 short cycle counts G1 shifts and the code wrap happens on the step
+that leaves index ``GEN_LEN`` (in slot 1 for "both"). The three choices
+keep index i aligned, so a CL-only generator at index i is in step with a
+CM-only one at the same index. In "both" the 1,023 kchip/s stream starts
+with a CM chip, and a consumer that wants the CM replica with the CL slots
+zeroed uses the slot.
+
+Overlay
+-------
+
+The overlay period p counts completed code periods modulo ``OVL_LEN`` and
+is 0 after a load. With ``OVL_EN`` set and ``OVL_LEN`` from 1 to 20, the
+overlay bit of the current chip is ``OVERLAY`` bit p. With ``OVL_EN``
+clear or ``OVL_LEN`` = 0 it is 0. The overlay bit is a separate output,
+and the chip does not include it.
+
+Load and seek
+-------------
+
+A load (``wipe_gen_load``) sets both registers to their initial states,
+the index, slot, counts and overlay period to zero, and then steps the
+generator at one chip per clock until the index equals the target
+(``wipe_gen_chip``). ``cgen_acq_ready`` is low from the cycle after the
+load until the seek has arrived. With the load pulse in cycle c, a seek
+to chip t raises ``ready`` in cycle c + t + 2. A target above
+``GEN_LEN`` seeks to chip 0. The seek stops in slot 0.
+
+After the seek, ``cgen_acq_chip`` and ``cgen_acq_ovl`` show chip t, and
+each ``wipe_gen_step`` pulse moves to the next chip, which the outputs
+show in the next cycle. A step while ``ready`` is low is ignored. A load
+during a seek restarts it.
+
+Seeking the CL code to chip 767,000 takes 767,002 cycles (12.5 ms). The
+tracking slices will add a faster seek engine on top of the same core.
+
+Jobs
+----
+
+At ``ctl_job_start`` the unit latches ``GEN_CTRL``, ``GEN_LEN``,
+``G1_TAPS``, ``G1_INIT``, ``G2_TAPS``, ``G2_INIT``, ``G1_RESET`` and
+``OVERLAY`` from the descriptor, together with ``L2C_SEL``, and clears
+``ready``. ``ctl_job_abort`` stops a seek and clears ``ready``.
+``cgen_idle`` is low only while a seek runs.
+
+Programming the standard codes
+------------------------------
+
+The examples below follow this convention. Values in octal or binary are
+those of the interface specifications.
+
+C/A (*IS-GPS-200*, Section 3.3.2.3). G1 = 1 + x^3 + x^10 and G2 = 1 + x^2
++ x^3 + x^6 + x^8 + x^9 + x^10, both 10 stages, ``GEN_MODE`` 0,
+``GEN_LEN`` 1022, ``G1_RESET`` 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``G1_TAPS``
+     - ``0x204`` (stages 3 and 10)
+   * - ``G1_INIT``
+     - ``0x3FF``
+   * - ``G2_TAPS``
+     - ``0x3A6`` (stages 2, 3, 6, 8, 9, 10)
+   * - ``G2_INIT``
+     - The first ten chips of the PRN's delayed G2 sequence, chip 0 in
+       stage 10. Since G1 starts at all ones, this is the complement of the
+       first ten C/A chips of *IS-GPS-200*, Table 3-Ia, read with the first
+       chip in bit 9. For PRN 1 (octal 1440) it is ``0x0DF``.
+
+L5 I5 and Q5 (*IS-GPS-705*, Section 3.3.2.1). XA = 1 + x^9 + x^10 + x^12 +
+x^13 in G1 and XB = 1 + x + x^3 + x^4 + x^6 + x^7 + x^8 + x^12 + x^13 in
+G2, 13 stages each, ``GEN_MODE`` 0, ``GEN_LEN`` 10229, ``G1_RESET`` 8190,
+``G1_TAPS`` ``0x1B00``, ``G1_INIT`` ``0x1FFF``, ``G2_TAPS`` ``0x18ED``.
+``G2_INIT`` is the PRN's initial XB state of *IS-GPS-705*, Table 3-Ia,
+whose leftmost digit is stage 1, so the string is reversed into bits 0 to
+12. For PRN 1 I5 (``0101011100100``) it is ``0x04EA``. The overlay is
+NH10 (``0000110101``) on I5 and NH20 (``00000100110101001110``) on Q5,
+first bit in bit 0 of ``OVERLAY``.
+
+L2C CM and CL (*IS-GPS-200*, Section 3.3.2.4). Both registers use 1 + x^3
++ x^4 + x^5 + x^6 + x^9 + x^11 + x^13 + x^16 + x^19 + x^21 + x^24 + x^27,
+27 stages, ``G1_TAPS`` = ``G2_TAPS`` = ``0x494953C``. The specification
+draws the register in modular form with the initial states of Table 3-IIa,
+so firmware runs that register for 27 chips once to get the first 27 chips
+and loads them as the initial state. In mode 2 with "both", ``GEN_LEN`` is
+767,249 and ``G1_RESET`` is 10,230, which reloads CM every 20 ms and both
+codes at the 1.5 s CL period. A CM-only job can use ``GEN_LEN`` 10,229.
+
+Test codes use maximal-length registers, for example 1 + x^6 + x^7 for a
+127-chip code (``G1_TAPS`` ``0x60``) and 1 + x^4 + x^5 + x^6 + x^8 for a
+255-chip code (``G1_TAPS`` ``0xB8``), in mode 1.
+
+Verification
+------------
+
+The unit bench (``make test-cgen``) programs these values into the job
+descriptor and compares the chips with codes generated in Python directly
+from the interface specifications (C/A by the G2 phase selector, L5 by
+the XA and XB registers with the tabulated XB states, L2C by the modular
+register from the tabulated initial and end states). It covers every mode,
+seeks, overlays, the CL rollover at 767,250 chips and the register window.

@@ -1,0 +1,84 @@
+// Code generator invariants: register bus answers, seek and step rules
+
+module mgn_cgen_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        ctl_rb_req,
+    input logic        cgen_rb_ack,
+    input logic [31:0] cgen_rb_rdata,
+    input logic        cgen_rb_err,
+    input logic        ctl_job_start,
+    input logic        ctl_job_abort,
+    input logic        wipe_gen_load,
+    input logic        wipe_gen_step,
+    input logic        cgen_acq_ready,
+    input logic        cgen_idle,
+    input logic [19:0] acq_index,
+    input logic        acq_slot,
+    input logic [19:0] cgen_code_last_q
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // register bus
+  ack_follows_req :
+  assert property (ctl_rb_req |=> cgen_rb_ack)
+  else $error("mgn_cgen: register request not answered in the next cycle");
+
+  ack_only_after_req :
+  assert property (cgen_rb_ack |-> $past(ctl_rb_req))
+  else $error("mgn_cgen: ack without a request");
+
+  quiet_without_ack :
+  assert property (!cgen_rb_ack |-> cgen_rb_rdata == 32'd0 && !cgen_rb_err)
+  else $error("mgn_cgen: read data or error outside an ack");
+
+  // generator state
+  ready_excludes_seek :
+  assert property (!(cgen_acq_ready && !cgen_idle))
+  else $error("mgn_cgen: ready while a seek runs");
+
+  index_in_code :
+  assert property (cgen_acq_ready |-> acq_index <= cgen_code_last_q)
+  else $error("mgn_cgen: chip index %0d past the code length", acq_index);
+
+  step_ignored_when_not_ready :
+  assert property (!cgen_acq_ready && cgen_idle && !wipe_gen_load && !ctl_job_start |=> $stable(
+      acq_index
+  ) && $stable(
+      acq_slot
+  ))
+  else $error("mgn_cgen: generator moved while neither ready nor seeking");
+
+  step_moves :
+  assert property (cgen_acq_ready && wipe_gen_step && !wipe_gen_load && !ctl_job_start
+                   && !ctl_job_abort |=> !$stable(
+      {acq_index, acq_slot}
+  ) || cgen_code_last_q == 0)
+  else $error("mgn_cgen: a step did not move the generator");
+
+  halt_clears_ready :
+  assert property (ctl_job_start || ctl_job_abort |=> !cgen_acq_ready && cgen_idle)
+  else $error("mgn_cgen: ready or seek survived a job start or abort");
+
+endmodule
+
+bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
+    .clk_core        (clk_core),
+    .core_rst_n      (core_rst_n),
+    .ctl_rb_req      (ctl_rb_req),
+    .cgen_rb_ack     (cgen_rb_ack),
+    .cgen_rb_rdata   (cgen_rb_rdata),
+    .cgen_rb_err     (cgen_rb_err),
+    .ctl_job_start   (ctl_job_start),
+    .ctl_job_abort   (ctl_job_abort),
+    .wipe_gen_load   (wipe_gen_load),
+    .wipe_gen_step   (wipe_gen_step),
+    .cgen_acq_ready  (cgen_acq_ready),
+    .cgen_idle       (cgen_idle),
+    .acq_index       (acq_index),
+    .acq_slot        (acq_slot),
+    .cgen_code_last_q(cgen_code_last_q)
+);

@@ -1,0 +1,2 @@
+-f rtl/cgen/cgen.f
+dv/checkers/mgn_cgen_chk.sv
