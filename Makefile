@@ -3,6 +3,8 @@
 #   make elab     synthesis front end reads the design; no latch, loop or bad net
 #   make test     every cocotb bench on its fixed seeds, assertions on
 #   make test-<bench>   one bench (dv/tests/<bench>/)
+#   make mutants  planted one-line faults, each must be caught by its test
+#   make ci       lint, elab, test and mutants, as CI runs them
 
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
@@ -13,13 +15,21 @@ SHIPPED := rtl/mgn_top.f:mgn_top
 
 include tools/sim.mk
 include tools/elab.mk
+include tools/synth.mk
 
 BENCH_MKS := $(sort $(wildcard dv/tests/*/bench.mk))
 BENCHES := $(patsubst dv/tests/%/bench.mk,%,$(BENCH_MKS))
 include $(BENCH_MKS)
 
-.PHONY: all lint elab test clean $(addprefix test-,$(BENCHES))
-all: lint elab test
+.PHONY: all ci lint elab test clean $(addprefix test-,$(BENCHES))
+all: ci
+
+# what CI runs, in this order
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+	$(MAKE) mutants
 
 # bench and seed targets
 define bench_template
@@ -49,3 +59,8 @@ lint:
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate one-line faults (dv/mutants/mutants.csv), each run on a copy of the tree
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --jobs 4
