@@ -1,0 +1,238 @@
+// Assertions for mgn_ctl, bound into every instance
+module mgn_ctl_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic [31:0] pwdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [31:0] m_axi_awaddr,
+    input logic [ 7:0] m_axi_awlen,
+    input logic [ 2:0] m_axi_awsize,
+    input logic [ 1:0] m_axi_awburst,
+    input logic [ 3:0] m_axi_awid,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [63:0] m_axi_wdata,
+    input logic [ 7:0] m_axi_wstrb,
+    input logic        m_axi_wlast,
+    input logic        m_axi_wvalid,
+    input logic        m_axi_wready,
+    input logic        m_axi_bvalid,
+    input logic        m_axi_bready,
+    input logic [ 6:0] rb_req,
+    input logic        ctl_job_start,
+    input logic        ctl_job_abort,
+    input logic        chain_idle,
+    input logic        job_running,
+    input logic        aw_report,
+    input logic        push_done,
+    input logic        push_accepted,
+    input logic [31:0] next_seq,
+    input logic [ 4:0] queue_count,
+    input logic        rpt_ok,
+    input logic        rpt_fail,
+    input logic [31:0] job_seq,
+    input logic        flushing,
+    input logic        queue_pop
+);
+
+  localparam int APB_LIMIT = 48;
+  localparam int FLIGHT_MAX = 4;
+  localparam int PAGE_BYTES = 4096;
+
+  logic        out_of_reset_q;
+  int          apb_wait_q;
+  int          flight_q;
+  int          dump_flight_q;
+  logic [31:0] pushed_q;
+  logic [31:0] reported_q;
+  logic [31:0] started_q;
+  logic [31:0] popped_q;
+  logic [ 7:0] burst_len_q                                             [8];
+  logic        burst_report_q                                          [8];
+  logic [ 2:0] aw_ptr_q;
+  logic [ 2:0] w_ptr_q;
+  logic [ 2:0] b_ptr_q;
+  logic [ 7:0] beat_q;
+
+  wire         aw_done = m_axi_awvalid & m_axi_awready;
+  wire         w_done = m_axi_wvalid & m_axi_wready;
+  wire         b_done = m_axi_bvalid & m_axi_bready;
+  wire         rpt_end = rpt_ok | rpt_fail;
+  // push_done and the queue count move in the same cycle
+  wire  [31:0] pushed_now = pushed_q + 32'(push_done && push_accepted);
+
+  // bookkeeping
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_of_reset_q <= 1'b0;
+      apb_wait_q     <= 0;
+      flight_q       <= 0;
+      dump_flight_q  <= 0;
+      pushed_q       <= '0;
+      reported_q     <= '0;
+      started_q      <= '0;
+      popped_q       <= '0;
+      aw_ptr_q       <= '0;
+      w_ptr_q        <= '0;
+      b_ptr_q        <= '0;
+      beat_q         <= '0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      apb_wait_q <= (psel && penable && !pready) ? apb_wait_q + 1 : 0;
+      flight_q <= flight_q + int'(aw_done) - int'(b_done);
+      dump_flight_q  <= dump_flight_q + int'(aw_done && !aw_report) -
+          int'(b_done && !burst_report_q[b_ptr_q]);
+      if (aw_done) begin
+        burst_len_q[aw_ptr_q]    <= m_axi_awlen;
+        burst_report_q[aw_ptr_q] <= aw_report;
+        aw_ptr_q                 <= aw_ptr_q + 1'b1;
+      end
+      if (w_done) begin
+        beat_q <= m_axi_wlast ? 8'd0 : beat_q + 1'b1;
+        if (m_axi_wlast) w_ptr_q <= w_ptr_q + 1'b1;
+      end
+      if (b_done) b_ptr_q <= b_ptr_q + 1'b1;
+      if (push_done && push_accepted) pushed_q <= pushed_q + 1'b1;
+      if (rpt_end) reported_q <= reported_q + 1'b1;
+      if (ctl_job_start) started_q <= started_q + 1'b1;
+      if (queue_pop) popped_q <= popped_q + 1'b1;
+    end
+  end
+
+  // APB
+  a_apb_ready_in_access :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) pready |-> psel && penable);
+  a_apb_err_with_ready :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) pslverr |-> pready);
+  a_apb_ready_pulse :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) pready |=> !pready);
+  a_apb_limit :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) apb_wait_q < APB_LIMIT);
+  a_apb_master_stable :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ));
+  a_rb_one_request :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) $onehot0(rb_req));
+
+  // AXI handshakes
+  a_aw_stable :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  a_w_stable :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+  a_aw_fields :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_awvalid |-> m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01 &&
+      m_axi_awid == 4'd0 && m_axi_awaddr[2:0] == 3'd0);
+  a_w_strobes :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
+  a_no_page_cross :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_awvalid |-> 32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * 8 <= PAGE_BYTES);
+  a_bready :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) out_of_reset_q |-> m_axi_bready);
+  a_flight_max :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      flight_q <= FLIGHT_MAX && flight_q >= 0);
+  a_w_after_aw :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_wvalid |-> w_ptr_q != aw_ptr_q);
+  a_wlast_position :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      w_done |-> m_axi_wlast == (beat_q == burst_len_q[w_ptr_q]));
+  a_b_after_w :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) b_done |-> b_ptr_q != w_ptr_q);
+
+  // ordering
+  a_report_after_dump :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      m_axi_awvalid && aw_report |-> dump_flight_q == 0);
+  a_report_in_order :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      rpt_end |-> job_seq == reported_q && reported_q < pushed_now);
+  a_seq_matches_pushes :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) next_seq == pushed_now);
+  a_queue_count :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      queue_count <= 5'd16 && 32'(queue_count) == pushed_now - popped_q &&
+      popped_q - reported_q <= 32'd1 && started_q <= popped_q);
+  a_start_when_idle :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) ctl_job_start |-> $past(
+      chain_idle
+  ) && !flushing);
+  a_abort_in_job :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) ctl_job_abort |-> $past(
+      job_running
+  ));
+
+endmodule
+
+bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
+    .clk_core(clk_core),
+    .core_rst_n(core_rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .rb_req({
+      ctl_rb_req_fe,
+      ctl_rb_req_snap,
+      ctl_rb_req_cgen,
+      ctl_rb_req_wipe,
+      ctl_rb_req_fft,
+      ctl_rb_req_det,
+      ctl_rb_req_pk
+    }),
+    .ctl_job_start(ctl_job_start),
+    .ctl_job_abort(ctl_job_abort),
+    .chain_idle(snap_idle & cgen_idle & wipe_idle & fft_idle & det_idle & pk_idle),
+    .job_running(ctl_job_running),
+    .aw_report(u_axi.aw_report_q),
+    .push_done(ctl_push_done),
+    .push_accepted(ctl_push_accepted),
+    .next_seq(ctl_next_seq),
+    .queue_count(ctl_queue_count),
+    .rpt_ok(ctl_rpt_ok),
+    .rpt_fail(ctl_rpt_fail),
+    .job_seq(ctl_job_seq),
+    .flushing(u_queue.flush_left_q != 5'd0),
+    .queue_pop(u_queue.pop)
+);

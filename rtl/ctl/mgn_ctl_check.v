@@ -1,0 +1,191 @@
+// Push-time descriptor checks. The staged words hold still during a push
+// because APB runs one access at a time, so the three stages read them
+// directly. The verdict is the first failing check in reason table order.
+module mgn_ctl_check (
+    input  wire          clk_core,
+    input  wire          core_rst_n,
+    input  wire [1023:0] ctl_stage_desc,
+    input  wire          ctl_push_start,
+    output reg           ctl_check_done,
+    output reg  [   7:0] ctl_check_reason
+);
+
+  `include "mgn_defs.vh"
+
+  localparam integer BINS_W = 12;
+  localparam integer POINTS_W = 17;
+  localparam integer AREA_W = BINS_W + POINTS_W;
+  localparam integer CELLS_W = AREA_W + 5;
+  localparam [4:0] GEN_LEN_MAX = 5'd27;
+  localparam [4:0] OVL_LEN_MAX = 5'd20;
+  localparam [CELLS_W-1:0] CELLS_MAX = {{(CELLS_W - 32) {1'b0}}, MGN_CELLS_MAX[31:0]};
+  localparam [CELLS_W-1:0] CELLS_SEG_MAX = {{(CELLS_W - 32) {1'b0}}, MGN_CELLS_SEG_MAX[31:0]};
+  localparam [3:0] LOG2N_MIN = MGN_LOG2N_MIN[3:0];
+  localparam [3:0] LOG2N_MAX = MGN_LOG2N_MAX[3:0];
+  localparam [7:0] NROT_MAX = MGN_NROT_MAX[7:0];
+  localparam [3:0] NSUB_MAX = MGN_NSUB_MAX[3:0];
+  localparam [4:0] PLANES_MAX = MGN_PLANES_MAX[4:0];
+  localparam [15:0] PASSES_MAX = MGN_PASSES_MAX[15:0];
+  localparam [4:0] PREFILT_MAX = MGN_PREFILT_MAX[4:0];
+  localparam [BINS_W-1:0] BINS_MAX = MGN_BINS_MAX[BINS_W-1:0];
+
+
+  wire                excise;
+  wire                segment;
+  wire                dump;
+  wire [         2:0] dump_addr_low;
+  wire [         3:0] log2n;
+  wire [         7:0] nrot;
+  wire [         3:0] nsub;
+  wire [         4:0] planes;
+  wire [        15:0] passes;
+  wire [         4:0] prefilt;
+  wire [        15:0] win_start;
+  wire [        15:0] win_len;
+  wire [         1:0] rate;
+  wire [         2:0] detector;
+  wire [        15:0] rot_step;
+  wire [         1:0] gen_mode;
+  wire [         4:0] g1_len;
+  wire [         4:0] g2_len;
+  wire [         4:0] ovl_len;
+  wire [        16:0] points_n;
+
+  reg                 stage1_q;
+  reg                 stage2_q;
+  reg  [  BINS_W-1:0] bins_s1;
+  reg  [POINTS_W-1:0] points_s1;
+  reg  [         4:0] planes_s1;
+  reg                 segment_s1;
+  reg                 log2n_bad_s1;
+  reg                 nrot_nsub_bad_s1;
+  reg                 planes_bad_s1;
+  reg                 passes_bad_s1;
+  reg                 prefilt_bad_s1;
+  reg                 window_bad_s1;
+  reg                 rate_bad_s1;
+  reg                 detector_bad_s1;
+  reg                 unsupported_s1;
+  reg                 gen_bad_s1;
+  reg                 rot_bad_s1;
+  reg                 dump_bad_s1;
+  reg  [  AREA_W-1:0] area_s2;
+
+  wire [ CELLS_W-1:0] cells_s2;
+  wire                cells_bad_s2;
+  wire                bins_bad_s2;
+
+
+  // fields
+  assign excise = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_EXCISE];
+  assign segment = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_SEGMENT];
+  assign dump = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_DUMP];
+  assign dump_addr_low = ctl_stage_desc[32*MGN_DW_DUMP_ADDR+:3];
+  assign log2n = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_LOG2N_LSB+:4];
+  assign rate = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_RATE_LSB+:2];
+  assign detector = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_DET_LSB+:3];
+  assign nrot = ctl_stage_desc[32*MGN_DW_GRID+MGN_GRID_NROT_LSB+:8];
+  assign nsub = ctl_stage_desc[32*MGN_DW_GRID+MGN_GRID_NSUB_LSB+:4];
+  assign planes = ctl_stage_desc[32*MGN_DW_GRID+MGN_GRID_PLANES_LSB+:5];
+  assign rot_step = ctl_stage_desc[32*MGN_DW_ROT+MGN_ROT_STEP_LSB+:16];
+  assign passes = ctl_stage_desc[32*MGN_DW_PASS+MGN_PASS_COUNT_LSB+:16];
+  assign prefilt = ctl_stage_desc[32*MGN_DW_PASS+MGN_PASS_PREFILT_LSB+:5];
+  assign win_start = ctl_stage_desc[32*MGN_DW_WINDOW+MGN_WIN_START_LSB+:16];
+  assign win_len = ctl_stage_desc[32*MGN_DW_WINDOW+MGN_WIN_LEN_LSB+:16];
+  assign gen_mode = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_MODE_LSB+:2];
+  assign g1_len = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_G1_LEN_LSB+:5];
+  assign g2_len = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_G2_LEN_LSB+:5];
+  assign ovl_len = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_OVL_LEN_LSB+:5];
+
+  assign points_n = 17'd1 << log2n;
+
+  // stage 1: field ranges, bins
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stage1_q         <= 1'b0;
+      bins_s1          <= {BINS_W{1'b0}};
+      points_s1        <= {POINTS_W{1'b0}};
+      planes_s1        <= 5'd0;
+      segment_s1       <= 1'b0;
+      log2n_bad_s1     <= 1'b0;
+      nrot_nsub_bad_s1 <= 1'b0;
+      planes_bad_s1    <= 1'b0;
+      passes_bad_s1    <= 1'b0;
+      prefilt_bad_s1   <= 1'b0;
+      window_bad_s1    <= 1'b0;
+      rate_bad_s1      <= 1'b0;
+      detector_bad_s1  <= 1'b0;
+      unsupported_s1   <= 1'b0;
+      gen_bad_s1       <= 1'b0;
+      rot_bad_s1       <= 1'b0;
+      dump_bad_s1      <= 1'b0;
+    end else begin
+      stage1_q <= ctl_push_start;
+      if (ctl_push_start) begin
+        bins_s1 <= nrot * nsub;
+        points_s1 <= (win_len == 16'd0) ? points_n : {1'b0, win_len};
+        planes_s1 <= planes;
+        segment_s1 <= segment;
+        log2n_bad_s1 <= (log2n < LOG2N_MIN) | (log2n > LOG2N_MAX);
+        nrot_nsub_bad_s1 <= (nrot == 8'd0) | (nrot > NROT_MAX) | (nsub == 4'd0) | (nsub > NSUB_MAX);
+        planes_bad_s1 <= (planes == 5'd0) | (planes > PLANES_MAX);
+        passes_bad_s1 <= (passes == 16'd0) | (passes > PASSES_MAX);
+        prefilt_bad_s1 <= (prefilt == 5'd0) | (prefilt > PREFILT_MAX);
+        window_bad_s1 <= ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
+        rate_bad_s1 <= (rate == 2'd3);
+        detector_bad_s1 <= (detector > MGN_DET_MCDD);
+        unsupported_s1 <= (detector == MGN_DET_GPCDD) | (detector == MGN_DET_MCDD) |
+            excise | segment;
+        gen_bad_s1 <= (gen_mode == 2'd3) | (g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
+            (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX) | (ovl_len > OVL_LEN_MAX);
+        rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);
+        dump_bad_s1 <= dump & (dump_addr_low != 3'd0);
+      end
+    end
+  end
+
+  // stage 2: bins x points
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stage2_q <= 1'b0;
+      area_s2  <= {AREA_W{1'b0}};
+    end else begin
+      stage2_q <= stage1_q;
+      if (stage1_q) begin
+        area_s2 <= bins_s1 * points_s1;
+      end
+    end
+  end
+
+  // stage 3: cells, verdict
+  // The stage 1 flags hold until the next push, so stage 3 reads them as is.
+  assign bins_bad_s2 = nrot_nsub_bad_s1 | (bins_s1 > BINS_MAX);
+  assign cells_s2 = area_s2 * planes_s1;
+  assign cells_bad_s2 = segment_s1 ? (cells_s2 > CELLS_SEG_MAX) : (cells_s2 > CELLS_MAX);
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ctl_check_done   <= 1'b0;
+      ctl_check_reason <= MGN_REF_NONE;
+    end else begin
+      ctl_check_done <= stage2_q;
+      if (stage2_q) begin
+        if (log2n_bad_s1) ctl_check_reason <= MGN_REF_LOG2N;
+        else if (bins_bad_s2) ctl_check_reason <= MGN_REF_BINS;
+        else if (planes_bad_s1) ctl_check_reason <= MGN_REF_PLANES;
+        else if (passes_bad_s1) ctl_check_reason <= MGN_REF_PASSES;
+        else if (prefilt_bad_s1) ctl_check_reason <= MGN_REF_PREFILT;
+        else if (window_bad_s1) ctl_check_reason <= MGN_REF_WINDOW;
+        else if (cells_bad_s2) ctl_check_reason <= MGN_REF_CELLS;
+        else if (rate_bad_s1) ctl_check_reason <= MGN_REF_RATE;
+        else if (detector_bad_s1) ctl_check_reason <= MGN_REF_DETECTOR;
+        else if (unsupported_s1) ctl_check_reason <= MGN_REF_UNSUPPORTED;
+        else if (gen_bad_s1) ctl_check_reason <= MGN_REF_GEN;
+        else if (rot_bad_s1) ctl_check_reason <= MGN_REF_ROT;
+        else if (dump_bad_s1) ctl_check_reason <= MGN_REF_DUMP_ADDR;
+        else ctl_check_reason <= MGN_REF_NONE;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,267 @@
+/* Mindelo-GNSS baseband: register, descriptor and report layout for firmware */
+#ifndef MGN_REGS_H
+#define MGN_REGS_H
+
+#include <stdint.h>
+
+/* unit windows, offsets from the block base */
+#define MGN_WIN_CTL  0x0000u
+#define MGN_WIN_FE   0x1000u
+#define MGN_WIN_SNAP 0x2000u
+#define MGN_WIN_CGEN 0x3000u
+#define MGN_WIN_WIPE 0x4000u
+#define MGN_WIN_FFT  0x5000u
+#define MGN_WIN_DET  0x6000u
+#define MGN_WIN_PK   0x7000u
+
+/* control registers */
+#define MGN_CTL_ID           0x000u
+#define MGN_CTL_VERSION      0x004u
+#define MGN_CTL_IRQ_STATUS   0x008u
+#define MGN_CTL_IRQ_ENABLE   0x00Cu
+#define MGN_CTL_QUEUE_STATUS 0x010u
+#define MGN_CTL_PUSH         0x014u
+#define MGN_CTL_PUSH_RESULT  0x018u
+#define MGN_CTL_LAST_SEQ     0x01Cu
+#define MGN_CTL_ABORT        0x020u
+#define MGN_CTL_ABORT_FLUSH  0x024u
+#define MGN_CTL_RUNNING_SEQ  0x028u
+#define MGN_CTL_RING_BASE    0x02Cu
+#define MGN_CTL_RING_SIZE    0x030u
+#define MGN_CTL_RING_WR      0x034u
+#define MGN_CTL_RING_RD      0x038u
+#define MGN_CTL_HELD_STATUS  0x03Cu
+#define MGN_CTL_HELD_SEQ     0x040u
+#define MGN_CTL_HELD_ACK     0x044u
+#define MGN_CTL_AXI_ERR      0x048u
+#define MGN_CTL_DESC(w)      (0x100u + 4u * (uint32_t)(w))
+#define MGN_CTL_HELD_WORD(k) (0x200u + 4u * (uint32_t)(k))
+
+#define MGN_CTL_ID_VALUE 0x4D474E31u
+
+/* VERSION */
+#define MGN_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
+#define MGN_VERSION_MINOR(v) ((v) & 0xFFFFu)
+
+/* IRQ_STATUS and IRQ_ENABLE bits */
+#define MGN_IRQ_REPORT      (1u << 0)
+#define MGN_IRQ_REFUSED     (1u << 1)
+#define MGN_IRQ_AXI_ERR     (1u << 2)
+#define MGN_IRQ_HELD        (1u << 3)
+#define MGN_IRQ_GAP_A       (1u << 4)
+#define MGN_IRQ_GAP_B       (1u << 5)
+#define MGN_IRQ_OVF         (1u << 6)
+#define MGN_IRQ_SNAP        (1u << 7)
+#define MGN_IRQ_HIST        (1u << 8)
+#define MGN_IRQ_QUEUE_EMPTY (1u << 9)
+#define MGN_IRQ_ALL         0x3FFu
+
+/* QUEUE_STATUS */
+#define MGN_QUEUE_COUNT(v)   ((v) & 0x1Fu)
+#define MGN_QUEUE_RUNNING    (1u << 8)
+#define MGN_QUEUE_SEQ_VALID  (1u << 9)
+
+/* PUSH, HELD_ACK */
+#define MGN_PUSH_GO  1u
+#define MGN_HELD_ACK 1u
+
+/* PUSH_RESULT */
+#define MGN_PUSH_REASON(v)  ((v) & 0xFFu)
+#define MGN_PUSH_ACCEPTED   (1u << 8)
+
+/* RING_SIZE, RING_WR, RING_RD */
+#define MGN_RING_LOG2_MASK  0xFu
+#define MGN_RING_INDEX_MASK 0xFFFFu
+#define MGN_RING_ENTRY_BYTES 256u
+
+/* HELD_STATUS */
+#define MGN_HELD_VALID 1u
+
+/* AXI_ERR */
+#define MGN_AXI_ERR_REPORT (1u << 0)
+#define MGN_AXI_ERR_DUMP   (1u << 1)
+#define MGN_AXI_ERR_SLVERR (1u << 2)
+#define MGN_AXI_ERR_DECERR (1u << 3)
+
+/* push refusal codes, PUSH_RESULT.REASON */
+#define MGN_REF_NONE        0u
+#define MGN_REF_FULL        1u
+#define MGN_REF_LOG2N       2u
+#define MGN_REF_CELLS       3u
+#define MGN_REF_BINS        4u
+#define MGN_REF_PLANES      5u
+#define MGN_REF_PASSES      6u
+#define MGN_REF_PREFILT     7u
+#define MGN_REF_WINDOW      8u
+#define MGN_REF_RATE        9u
+#define MGN_REF_DETECTOR    10u
+#define MGN_REF_UNSUPPORTED 11u
+#define MGN_REF_GEN         12u
+#define MGN_REF_ROT         13u
+#define MGN_REF_DUMP_ADDR   14u
+
+/* job status codes, report word 0 */
+#define MGN_ST_OK      0u
+#define MGN_ST_ABORTED 1u
+#define MGN_ST_LAPPED  2u
+#define MGN_ST_NODATA  3u
+#define MGN_ST_GAP     4u
+#define MGN_ST_CONFIG  5u
+
+/* descriptor word indexes */
+#define MGN_DESC_WORDS     32u
+#define MGN_DW_CTRL        0u
+#define MGN_DW_GRID        1u
+#define MGN_DW_ROT         2u
+#define MGN_DW_PASS        3u
+#define MGN_DW_WINDOW      4u
+#define MGN_DW_TICK_LO     5u
+#define MGN_DW_TICK_HI     6u
+#define MGN_DW_SPP_LO      7u
+#define MGN_DW_SPP_HI      8u
+#define MGN_DW_POINT_RATE  9u
+#define MGN_DW_CARR_FREQ   10u
+#define MGN_DW_CARR_RATE   11u
+#define MGN_DW_CARR_PHASE  12u
+#define MGN_DW_SUB_FREQ    13u
+#define MGN_DW_ROT_FREQ    14u
+#define MGN_DW_CODE_SLIP   15u
+#define MGN_DW_GEN_CTRL    16u
+#define MGN_DW_GEN_LEN     17u
+#define MGN_DW_G1_TAPS     18u
+#define MGN_DW_G1_INIT     19u
+#define MGN_DW_G2_TAPS     20u
+#define MGN_DW_G2_INIT     21u
+#define MGN_DW_G1_RESET    22u
+#define MGN_DW_OVERLAY     23u
+#define MGN_DW_CHIP_RATE   24u
+#define MGN_DW_CODE_PHASE  25u
+#define MGN_DW_SCALE       26u
+#define MGN_DW_DET_SCALE   27u
+#define MGN_DW_THRESH      28u
+#define MGN_DW_DUMP_ADDR   29u
+#define MGN_DW_EXCL        30u
+#define MGN_DW_SUB_SLIP    31u
+
+/* field helper: value v placed in a field of width w at bit lsb */
+#define MGN_FIELD(v, lsb, w) ((((uint32_t)(v)) & ((1u << (w)) - 1u)) << (lsb))
+#define MGN_GET(word, lsb, w) ((((uint32_t)(word)) >> (lsb)) & ((1u << (w)) - 1u))
+
+/* CTRL */
+#define MGN_CTRL_STREAM(v)   MGN_FIELD(v, 0, 1)
+#define MGN_CTRL_BAND(v)     MGN_FIELD(v, 1, 2)
+#define MGN_CTRL_RATE(v)     MGN_FIELD(v, 3, 2)
+#define MGN_CTRL_DETECTOR(v) MGN_FIELD(v, 5, 3)
+#define MGN_CTRL_DUMP        (1u << 8)
+#define MGN_CTRL_EXCISE      (1u << 9)
+#define MGN_CTRL_SEGMENT     (1u << 10)
+#define MGN_CTRL_LOG2N(v)    MGN_FIELD(v, 12, 4)
+#define MGN_CTRL_TAG(v)      MGN_FIELD(v, 24, 8)
+
+#define MGN_STREAM_A 0u
+#define MGN_STREAM_B 1u
+#define MGN_BAND_L1  0u
+#define MGN_BAND_L2  1u
+#define MGN_BAND_L5  2u
+#define MGN_RATE_2M  0u
+#define MGN_RATE_4M  1u
+#define MGN_RATE_20M 2u
+#define MGN_DET_COH   0u
+#define MGN_DET_PCND  1u
+#define MGN_DET_PCDD  2u
+#define MGN_DET_GPCDD 3u
+#define MGN_DET_MCDD  4u
+
+/* GRID */
+#define MGN_GRID_NROT(v)   MGN_FIELD(v, 0, 8)
+#define MGN_GRID_NSUB(v)   MGN_FIELD(v, 8, 4)
+#define MGN_GRID_PLANES(v) MGN_FIELD(v, 16, 5)
+#define MGN_GRID_HOFF(v)   MGN_FIELD(v, 24, 8)
+
+/* ROT, two signed 16-bit fields */
+#define MGN_ROT_FIRST(v) MGN_FIELD(v, 0, 16)
+#define MGN_ROT_STEP(v)  MGN_FIELD(v, 16, 16)
+
+/* PASS */
+#define MGN_PASS_COUNT(v) MGN_FIELD(v, 0, 16)
+#define MGN_PASS_P(v)     MGN_FIELD(v, 16, 5)
+
+/* WINDOW */
+#define MGN_WIN_START(v) MGN_FIELD(v, 0, 16)
+#define MGN_WIN_LEN(v)   MGN_FIELD(v, 16, 16)
+
+/* GEN_CTRL */
+#define MGN_GEN_MODE(v)    MGN_FIELD(v, 0, 2)
+#define MGN_GEN_G1_LEN(v)  MGN_FIELD(v, 4, 5)
+#define MGN_GEN_G2_LEN(v)  MGN_FIELD(v, 9, 5)
+#define MGN_GEN_OVL_LEN(v) MGN_FIELD(v, 14, 5)
+#define MGN_GEN_OVL_EN     (1u << 19)
+
+#define MGN_GEN_GOLD   0u
+#define MGN_GEN_SINGLE 1u
+#define MGN_GEN_CMCL   2u
+
+/* SCALE */
+#define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
+#define MGN_SCALE_INV(v) MGN_FIELD(v, 16, 16)
+
+/* EXCL */
+#define MGN_EXCL_POINTS(v) MGN_FIELD(v, 0, 13)
+#define MGN_EXCL_BINS(v)   MGN_FIELD(v, 16, 8)
+
+/* push limits */
+#define MGN_LOG2N_MIN     8u
+#define MGN_LOG2N_MAX     13u
+#define MGN_NROT_MAX      128u
+#define MGN_NSUB_MAX      8u
+#define MGN_BINS_MAX      128u
+#define MGN_PLANES_MAX    20u
+#define MGN_PASSES_MAX    2000u
+#define MGN_PREFILT_MAX   20u
+#define MGN_CELLS_MAX     32768u
+#define MGN_CELLS_SEG_MAX 16384u
+#define MGN_GEN_LEN_MAX   27u
+#define MGN_OVL_LEN_MAX   20u
+#define MGN_QUEUE_DEPTH   16u
+
+/* report record: 32 words of 64 bits */
+#define MGN_RPT_WORDS 32u
+#define MGN_RPT_PEAKS 8u
+
+/* word 0 */
+#define MGN_RPT0_SEQ(w)      ((uint32_t)(w))
+#define MGN_RPT0_TAG(w)      ((uint32_t)((w) >> 32) & 0xFFu)
+#define MGN_RPT0_STATUS(w)   ((uint32_t)((w) >> 40) & 0xFFu)
+#define MGN_RPT0_DECISION    (1ull << 48)
+#define MGN_RPT0_FFT_SAT     (1ull << 49)
+#define MGN_RPT0_GRID_SAT    (1ull << 50)
+#define MGN_RPT0_DUMP_ERR    (1ull << 51)
+
+/* word 1 */
+#define MGN_RPT1_REF_TICK(w)    ((w) & 0xFFFFFFFFFFFFull)
+#define MGN_RPT1_PASSES_DONE(w) ((uint32_t)((w) >> 48) & 0xFFFFu)
+
+/* word 2 */
+#define MGN_RPT2_PSNR(w)        ((int16_t)((w) & 0xFFFFu))
+#define MGN_RPT2_PEAKS(w)       ((uint32_t)((w) >> 16) & 0xFu)
+#define MGN_RPT2_NOISE_CELLS(w) ((uint32_t)((w) >> 32))
+
+/* words 3 to 6 */
+#define MGN_RPT_NOISE_SUM      3u
+#define MGN_RPT_NOISE_SUMSQ_LO 4u
+#define MGN_RPT_NOISE_SUMSQ_HI 5u
+#define MGN_RPT_SAT_COUNTS     6u
+#define MGN_RPT6_FFT_SAT_COUNT(w)  ((uint32_t)(w))
+#define MGN_RPT6_GRID_SAT_COUNT(w) ((uint32_t)((w) >> 32))
+
+/* peaks: word 8 + i, carriers: word 16 + i */
+#define MGN_RPT_PEAK(i)          (8u + (i))
+#define MGN_RPT_PEAK_CARRIER(i)  (16u + (i))
+#define MGN_PEAK_VALUE(w)        ((uint32_t)(w))
+#define MGN_PEAK_POINT(w)        ((uint32_t)((w) >> 32) & 0x1FFFu)
+#define MGN_PEAK_BIN(w)          ((uint32_t)((w) >> 48) & 0x7Fu)
+#define MGN_PEAK_PLANE(w)        ((uint32_t)((w) >> 56) & 0x1Fu)
+#define MGN_PEAK_VALID           (1ull << 63)
+#define MGN_PEAK_CARRIER(w)      ((uint32_t)(w))
+
+#endif
