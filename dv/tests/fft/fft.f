@@ -1,0 +1,3 @@
+-f rtl/fft/fft.f
+dv/checkers/mgn_fft_chk.sv
+dv/tests/fft/mgn_fft_tb.sv
