@@ -47,6 +47,8 @@ def run_one(row, timeout):
     (WORK / f"{row['id']}.log").write_text(log)
     if result.returncode == 0:
         return row["id"], "survived"
+    if "simulator exit code 124" in log:
+        return row["id"], "timeout"
     if "no readable results file" in log or "FAIL: the run executed no test" in log:
         return row["id"], "no-build"
     return row["id"], "killed"
