@@ -1,0 +1,1 @@
+"""Mindelo-GNSS reference model: signal generator, codes, firmware helpers and the two model layers."""

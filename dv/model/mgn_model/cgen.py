@@ -1,0 +1,179 @@
+"""Bit-accurate code generator and the register settings firmware programs for each code."""
+import numpy as np
+
+from . import codes
+
+L2C_BOTH, L2C_CM, L2C_CL = 0, 1, 2
+
+
+def register_output(taps, init, length, chips):
+    """Output chips of a Fibonacci register: stage k is bit k-1, output from stage L."""
+    mask = (1 << length) - 1
+    taps &= mask
+    state = init & mask
+    out = np.empty(chips, dtype=np.uint8)
+    top = length - 1
+    for j in range(chips):
+        out[j] = (state >> top) & 1
+        feedback = bin(state & taps).count("1") & 1
+        state = ((state << 1) & mask) | feedback
+    return out
+
+
+class Generator:
+    """The acquisition generator after a load, as a function of its chip index."""
+
+    def __init__(self, fields, l2c_sel=L2C_BOTH):
+        self.mode = fields.get("gen_mode", 0)
+        if self.mode == 3:
+            self.mode = 1
+        self.g1_len = fields["g1_len"]
+        self.g2_len = fields.get("g2_len", 1)
+        self.g1_taps = fields["g1_taps"]
+        self.g1_init = fields["g1_init"]
+        self.g2_taps = fields.get("g2_taps", 0)
+        self.g2_init = fields.get("g2_init", 0)
+        self.gen_len = fields["gen_len"]
+        self.g1_reset = fields.get("g1_reset", 0)
+        self.ovl_len = fields.get("ovl_len", 0)
+        self.ovl_en = fields.get("ovl_en", 0)
+        self.overlay = fields.get("overlay", 0)
+        self.l2c_sel = 1 if l2c_sel == 3 else l2c_sel
+        length = self.gen_len + 1
+        g1_period = length if self.g1_reset == 0 else min(self.g1_reset, length)
+        self.g1 = register_output(self.g1_taps, self.g1_init, self.g1_len, g1_period)
+        self.g2 = register_output(self.g2_taps, self.g2_init, self.g2_len, length)
+
+    @property
+    def both(self):
+        return self.mode == 2 and self.l2c_sel == L2C_BOTH
+
+    @property
+    def chips_per_period(self):
+        return 2 * (self.gen_len + 1) if self.both else self.gen_len + 1
+
+    def chips(self, first, count):
+        """Chips first .. first+count-1 of the output stream, counted from a load at index 0."""
+        position = np.arange(first, first + count, dtype=np.int64) % self.chips_per_period
+        if self.both:
+            index, slot = position >> 1, position & 1
+        else:
+            index, slot = position, np.zeros_like(position)
+        g1 = self.g1[index % len(self.g1)]
+        g2 = self.g2[index]
+        if self.mode == 0:
+            return g1 ^ g2
+        if self.mode == 1:
+            return g1
+        if self.l2c_sel == L2C_CL:
+            return g2
+        if self.l2c_sel == L2C_CM:
+            return g1
+        return np.where(slot == 0, g1, g2).astype(np.uint8)
+
+    def overlay_bits(self, first, count):
+        position = np.arange(first, first + count, dtype=np.int64)
+        if not self.ovl_en or self.ovl_len == 0:
+            return np.zeros(count, dtype=np.uint8)
+        period = (position // self.chips_per_period) % self.ovl_len
+        return ((self.overlay >> period) & 1).astype(np.uint8)
+
+    def seek(self, target):
+        """Stream position of a seek to chip index target (slot 0)."""
+        if target > self.gen_len:
+            target = 0
+        return 2 * target if self.both else target
+
+
+def bits_to_init(chips):
+    """Initial state holding these first L chips: chip 0 in stage L, chip L-1 in stage 1."""
+    length = len(chips)
+    value = 0
+    for j, chip in enumerate(chips):
+        value |= int(chip) << (length - 1 - j)
+    return value
+
+
+def taps_value(taps):
+    value = 0
+    for t in taps:
+        value |= 1 << (t - 1)
+    return value
+
+
+def ca_fields(prn):
+    """C/A: G1 XOR G2 with G2 loaded with the first ten delayed G2 chips."""
+    g2, _ = codes.fibonacci(codes.CA_G2_TAPS, codes.ca_g2_init(prn), 10)
+    return {
+        "gen_mode": 0,
+        "g1_len": 10,
+        "g2_len": 10,
+        "g1_taps": taps_value(codes.CA_G1_TAPS),
+        "g1_init": 0x3FF,
+        "g2_taps": taps_value(codes.CA_G2_TAPS),
+        "g2_init": bits_to_init(g2),
+        "gen_len": codes.CA_LENGTH - 1,
+        "g1_reset": 0,
+    }
+
+
+def l5_fields(prn, quadrature=False, overlay=True):
+    """I5 or Q5 with XA short-cycled at 8190 and its NH overlay."""
+    xb = codes.l5_xb_init(prn, quadrature)
+    nh = codes.NH20 if quadrature else codes.NH10
+    fields = {
+        "gen_mode": 0,
+        "g1_len": codes.L5_STAGES,
+        "g2_len": codes.L5_STAGES,
+        "g1_taps": taps_value(codes.L5_XA_TAPS),
+        "g1_init": (1 << codes.L5_STAGES) - 1,
+        "g2_taps": taps_value(codes.L5_XB_TAPS),
+        "g2_init": sum(bit << k for k, bit in enumerate(xb)),
+        "gen_len": codes.L5_LENGTH - 1,
+        "g1_reset": codes.L5_XA_RESET,
+    }
+    if overlay:
+        fields.update(ovl_en=1, ovl_len=len(nh), overlay=sum(bit << k for k, bit in enumerate(nh)))
+    return fields
+
+
+def l2c_fields(prn, sel=L2C_BOTH):
+    """CM in G1 and CL in G2, each loaded with the first 27 chips of its modular register."""
+    cm_init, cl_init = codes.L2C_STATES[prn - 1][:2]
+    cm_first, _ = codes.l2c_galois(cm_init, codes.L2C_STAGES)
+    cl_first, _ = codes.l2c_galois(cl_init, codes.L2C_STAGES)
+    taps = taps_value(codes.L2C_POLY_TAPS)
+    long_code = sel != L2C_CM
+    return {
+        "gen_mode": 2,
+        "g1_len": codes.L2C_STAGES,
+        "g2_len": codes.L2C_STAGES,
+        "g1_taps": taps,
+        "g1_init": bits_to_init(cm_first),
+        "g2_taps": taps,
+        "g2_init": bits_to_init(cl_first),
+        "gen_len": (codes.CL_LENGTH if long_code else codes.CM_LENGTH) - 1,
+        "g1_reset": codes.CM_LENGTH if long_code else 0,
+    }
+
+
+def msequence_fields(taps, length, init=None):
+    """G1 alone, a maximal-length register of this many stages."""
+    stages = max(taps)
+    return {
+        "gen_mode": 1,
+        "g1_len": stages,
+        "g2_len": 1,
+        "g1_taps": taps_value(taps),
+        "g1_init": (1 << stages) - 1 if init is None else init,
+        "gen_len": length - 1,
+        "g1_reset": 0,
+    }
+
+
+def test127_fields():
+    return msequence_fields(codes.TEST127_TAPS, 127)
+
+
+def test255_fields():
+    return msequence_fields(codes.TEST255_TAPS, 255)
