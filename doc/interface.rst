@@ -382,7 +382,8 @@ p × ``P`` + h × ``HOFF``.
    * - 9
      - ``POINT_RATE``
      - 32
-     - Points per sample, unsigned Q4.28, N / ``SPP`` rounded by firmware
+     - Points per sample, unsigned Q4.28: N divided by the ``SPP`` field
+       value, rounded to nearest by firmware
    * - 10
      - ``CARR_FREQ``
      - 32
@@ -407,8 +408,10 @@ p × ``P`` + h × ``HOFF``.
    * - 15
      - ``CODE_SLIP``
      - 32
-     - Code-phase slip per pass for one rotation bin of frequency offset,
-       signed Q8.24 points
+     - Code-phase change per pass of the correlation peak of a signal one
+       rotation bin above the job carrier, signed Q8.24 points. It is
+       negative for a positive ``ROT_FREQ``, because the code of a signal
+       above the carrier runs early.
    * - 16
      - ``GEN_CTRL``
      - [1:0]
@@ -492,7 +495,7 @@ p × ``P`` + h × ``HOFF``.
    * - 31
      - ``SUB_SLIP``
      - 32
-     - Code-phase slip per pass for one sub-offset, signed Q8.24 points
+     - As ``CODE_SLIP``, for one sub-offset of ``SUB_FREQ``
 
 Report record
 -------------

@@ -63,6 +63,8 @@ module mgn_wipe (
   localparam [1:0] HALF_FILL = 2'd1;
   localparam [1:0] HALF_FULL = 2'd2;
   localparam [1:0] HALF_READ = 2'd3;
+  localparam [1:0] KIND_CODE = 2'd0;
+  localparam [MGN_EXP_W-1:0] CODE_BLOCK_EXP = -6'sd14;
 
   // half state and the tags of the block it holds
   reg  [            1:0] half_state_q     [0:1];
@@ -376,7 +378,10 @@ module mgn_wipe (
   assign wipe_blk_sub = half_sub_q[read_half_q];
   assign wipe_blk_last_pass = half_last_pass_q[read_half_q];
   assign wipe_blk_last = half_last_q[read_half_q];
-  assign wipe_blk_exp = -{2'd0, half_shift_q[read_half_q]};
+  // The replica stands for +-1 chips, so its exponent is fixed at -14 and
+  // the code spectrum keeps the output exponents well inside their range.
+  assign wipe_blk_exp = (half_kind_q[read_half_q] == KIND_CODE) ? CODE_BLOCK_EXP :
+      -{2'd0, half_shift_q[read_half_q]};
   assign wipe_job_err = job_err_q;
   assign wipe_rd_cancel = rd_cancel_q;
   assign wipe_idle = setup_idle && !fill_busy && !read_active && !rd_cancel_q &&

@@ -6,6 +6,7 @@ MASK32 = (1 << 32) - 1
 TABLE_SIZE = 256
 TABLE_AMPLITUDE = 127
 CODE_AMPLITUDE = 16384
+CODE_BLOCK_EXP = -14
 STORE_MAX = 32767
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1, 3: 1}
 
@@ -151,4 +152,4 @@ def code_block(cfg, code):
     for k in range(n_points):
         chip = code[(cfg["code_phase"] + ((k * cfg["chip_rate"]) >> 28)) % length]
         out.append((-CODE_AMPLITUDE if chip else CODE_AMPLITUDE, 0))
-    return dict(out=out, exp=0, saturations=0)
+    return dict(out=out, exp=CODE_BLOCK_EXP, saturations=0)
