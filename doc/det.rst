@@ -1,0 +1,354 @@
+Grid accumulation
+=================
+
+``mgn_det`` adds the output frames of the correlation engine into the search
+grid, one cell per clock, and hands every updated cell to ``mgn_pk``. It
+keeps up to 32,768 cells in three stores of 16,384 words of 64 bits, each
+built from eight 2048x64 single-port macros:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Half word (32 bits)
+     - Used by
+   * - Sum, real part
+     - Signed real sum (coherent, PCDD) or unsigned sum (PCND)
+     - every mode
+   * - Sum, imaginary part
+     - Signed imaginary sum
+     - coherent, PCDD
+   * - Previous output
+     - ``{im[15:0], re[15:0]}`` of the previous pass
+     - PCDD
+
+Each frame is one Doppler bin of one pass of one plane. The engine sends
+it in bit-reversed order, so the cells at stream positions 2m and 2m+1
+have natural code-phase indices k and k + N/2. The natural index of every
+cell is taken from ``fft_out_idx``. Both cells of such a pair always land
+in the same word, so a pair costs one read and one write, and reads and
+writes alternate on the single-port macros with no stall inside a frame.
+
+Notation
+--------
+
+Frame fields come from the frame's first cell (``fft_out_sof``): exponent
+e (``fft_out_exp``, signed), pass p (``fft_out_pass``), plane h, bin b
+and the last-pass flag. Job fields are latched at ``ctl_job_start``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Meaning
+   * - N
+     - 2^LOG2N, and H = N/2
+   * - NB
+     - Bins, NROT × NSUB
+   * - WL
+     - ``WIN_LEN``, or N when ``WIN_LEN`` is 0
+   * - WS
+     - ``WIN_START``
+   * - r, s
+     - Rotation row and sub-offset of bin b = r × NSUB + s
+   * - Er, Ev
+     - ``REF_EXP`` and ``PREV_EXP`` from ``DET_SCALE``
+   * - K
+     - ``STAT_SHIFT`` from ``DET_SCALE``
+   * - EP, EB
+     - Exclusion zone in points and in bins, the two ``EXCL`` fields
+
+All arithmetic below is on unbounded integers unless a width is given.
+``floor`` rounds towards minus infinity and ``>>`` is an arithmetic
+(flooring) shift.
+
+``DET_SCALE`` (descriptor word 27)
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [5:0]
+     - ``REF_EXP``
+     - Signed exponent of the least significant bit of every sum
+   * - [13:8]
+     - ``PREV_EXP``
+     - Signed exponent at which PCDD stores the previous output
+   * - [21:16]
+     - ``STAT_SHIFT``
+     - Right shift of the coherent statistic, 0 to 63
+
+Other bits are ignored.
+
+Code-phase offset and window
+----------------------------
+
+A bin away from the job carrier slides against the resampler, so every
+bin gets a code-phase offset that advances with the pass. The rotation of
+row r is taken as a signed integer, never wrapped modulo N::
+
+  rot_r  = ROT_FIRST + r × ROT_STEP                 (signed 16-bit fields)
+  slip_b = rot_r × CODE_SLIP + s × SUB_SLIP         (Q8.24 points per pass)
+  off_b(p) = floor((p × slip_b + 2^23) / 2^24) mod N
+
+which is p × slip_b rounded half up to whole points. Only off mod N is
+needed, so the hardware keeps every product modulo 2^37 and takes bits
+[36:24] of (p × slip_b + 2^23) mod 2^37, then the low LOG2N of them. For
+example, with CODE_SLIP = 0x0000_8000 (1/512 point), rot_r = -3 and
+p = 171 the exact value is -1.00195 points, so off = N - 1.
+
+A cell with natural index k of a frame of pass p is stored at code-phase
+point::
+
+  a = (k - off_b(p)) mod N
+  c = (a - WS) mod N
+
+and is kept only when c < WL. Dropped cells are neither stored nor
+written back. The bin and plane need no range check. We compute off_b(p)
+in a short multiplier pipeline that runs alongside the cell stream, so
+there is no divide and no per-frame stall.
+
+Detector arithmetic
+-------------------
+
+The helpers below are used throughout::
+
+  rs(x, d)   = x × 2^d                      for d >= 0
+             = floor((x + 2^(-d-1)) / 2^-d)  for d < 0   (round half up)
+  satS(x, w) = x clipped to [-2^(w-1), 2^(w-1) - 1]
+  satU(x, w) = x clipped to [0, 2^w - 1]
+
+The input y = yr + j·yi is the 16-bit cell, worth y × 2^e. Each pass p of
+a plane updates the cell as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Mode
+     - Term
+     - Update
+   * - Coherent
+     - tr = satS(rs(yr, e - Er), 32), ti likewise with yi
+     - p = 0: S = t. p > 0: Sr = satS(Sr + tr, 32), Si likewise
+   * - PCND
+     - t = satU(rs(yr² + yi², 2e - Er), 32)
+     - p = 0: S = t. p > 0: S = satU(S + t, 32)
+   * - PCDD
+     - z = y × conj(v) with v the stored previous output: zr = yr·vr +
+       yi·vi, zi = yi·vr - yr·vi. tr = satS(rs(zr, e + Ev - Er), 32), ti
+       likewise.
+     - p = 0: S = 0. p = 1: S = t. p > 1: Sr = satS(Sr + tr, 32), Si
+       likewise. Every pass then stores v = satS(rs(y, e - Ev), 16) per
+       component.
+
+DETECTOR values 3 (GPCDD) and 4 (MCDD) accumulate as PCND in the grid.
+
+Because the first pass of a plane writes instead of adding (in PCDD the
+first pass writes only v and a zero sum, and the second pass writes the
+sum), the grid is never cleared. Nothing a cell held before, from an
+earlier job or from power-up, reaches a result.
+
+A cell update is *saturated* when any clip above changed a value (term,
+sum or stored v, either component). ``det_sat_count`` adds one for every
+saturated cell update, holds at 2^32 - 1, and is cleared at job start.
+
+The statistic of a cell, sent on the write-back stream and on the zone
+read-back, is an unsigned 32-bit value computed from the sums after the
+update:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Statistic
+   * - Coherent
+     - satU(floor((Sr² + Si²) / 2^K), 32)
+   * - PCND
+     - S
+   * - PCDD
+     - floor(sqrt(Sr² + Si²)), an exact integer square root (it is below
+       2^32, so it never clips)
+
+The PCDD statistic is the magnitude of the complex sum, as in *New
+Enhanced Sensitivity Detection Techniques for GPS L1 C/A and Modernized
+Signal Acquisition*, Section 3.4.3. We keep the complex sum rather than
+its real part because a signal 250 Hz off a bin centre turns by a quarter
+cycle per 1 ms pass, and Re{y·conj(previous y)} is then zero on every
+pass. In the first pass of a PCDD plane the statistic is 0.
+
+Write-back stream
+-----------------
+
+Every kept cell of every pass is sent to ``mgn_pk`` after its update, in
+the order the cells arrived, at most one per clock and with no
+back-pressure. ``det_wb_value`` is the statistic, ``det_wb_point`` is a,
+``det_wb_bin`` and ``det_wb_plane`` come from the frame tag and
+``det_wb_final`` is the frame's last-pass flag. ``det_wb_eof`` is asserted
+with the write-back of the frame's last cell. When that cell is not kept,
+``det_wb_eof`` is asserted alone, with ``det_wb_valid`` low.
+
+Grid dump
+---------
+
+When ``DUMP`` is set, the grid is read out after the last frame of the job
+has been accumulated. Cells go out in the order plane, bin, window index
+c = 0 to WL - 1 (point a = (WS + c) mod N), one 64-bit word per cell on
+``det_dump_data``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Word
+   * - Coherent, PCDD
+     - ``{Si[31:0], Sr[31:0]}``
+   * - PCND (and DETECTOR 3 and 4)
+     - ``{32'b0, S[31:0]}``
+
+There are H × NB × WL words, where H is ``PLANES``, and ``det_dump_last``
+marks the final one. The stream follows ``ctl_dump_ready``. The scan
+reads ahead into an eight-word FIFO and pauses while it is full.
+
+Peak zone read-back
+-------------------
+
+``mgn_pk`` subtracts the strongest peak's zone from its noise sums at job
+end, and the zone is read back from the stores because ``mgn_pk`` keeps
+no copy of the grid. The handshake below joins the two units and is wired
+in ``mgn_top`` like their other ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Dir
+     - Meaning
+   * - ``det_acc_done``
+     - 1
+     - det to pk
+     - Pulse, the job's last frame has been accumulated and every one of
+       its write-backs has been sent
+   * - ``pk_zone_req``
+     - 1
+     - pk to det
+     - Pulse, read back the zone around the cell given below
+   * - ``pk_zone_none``
+     - 1
+     - pk to det
+     - With ``pk_zone_req``: there is no peak, skip the read-back
+   * - ``pk_zone_plane``, ``pk_zone_bin``, ``pk_zone_point``
+     - 5, 7, 13
+     - pk to det
+     - The peak cell, valid with ``pk_zone_req``
+   * - ``det_zone_valid``
+     - 1
+     - det to pk
+     - A zone cell, no back-pressure
+   * - ``det_zone_value``
+     - 32
+     - det to pk
+     - Its statistic, computed as for the write-back stream
+   * - ``det_passes_done``
+     - 16
+     - det to pk
+     - Frames accumulated in this job that carry plane ``PLANES`` - 1 and
+       bin NB - 1, which is the number of passes done in the last plane
+
+The zone of a peak at plane h0, bin b0, point a0 holds every kept cell of
+plane h0 with |b - b0| <= EB and circular distance
+min((a - a0) mod N, (a0 - a) mod N) <= EP. This is the same
+test that ``mgn_pk`` uses to merge peaks. The scan walks bins
+max(0, b0 - EB) to min(NB - 1, b0 + EB) and, in each, window indices 0 to
+WL - 1, and sends the cells that pass the test. Order does not matter to
+the sums. The request may arrive at any time after ``det_acc_done``, and
+every zone cell has been sent before ``det_done`` pulses.
+
+Job sequence and abort
+----------------------
+
+A job runs through these steps: accumulate every frame up to the one with
+``fft_out_last``, pulse ``det_acc_done``, run the dump scan if ``DUMP`` is
+set, wait for ``pk_zone_req``, run the zone read-back unless
+``pk_zone_none`` is set, then pulse ``det_done`` and go idle.
+``det_frame_ready`` is low from the end of the job's last frame until
+``det_done`` and while a debug cell read runs, and high otherwise.
+``det_idle`` is high when no job, debug read or abort clean-up is in
+progress.
+
+``ctl_job_abort`` clears the pipeline, drops the frame in flight, stops a
+scan and returns the unit to idle within 32 cycles, with no ``det_done``
+and no write-back after the abort cycle. The dump FIFO is emptied
+without offering its words. From then until the next ``ctl_job_start``
+the unit ignores ``fft_out_valid``. The grid contents of an aborted job are undefined, and
+the next job does not depend on them.
+
+Store layout
+------------
+
+The layout matters only to the debug read port (see the registers). Kept
+cells are numbered row by row, row = h × NB + b, and each row owns WL
+consecutive half-word slots starting at base = row × WL. Slot q is half
+q mod 2 (0 is bits [31:0]) of word floor(q / 2). Inside a row:
+
+* When WL <= H, no pair has both cells kept, and window index c takes
+  slot base + c.
+* When WL > H, let D = WL - H and o = base mod 2. Index c < D (and its
+  partner c + H) form a full pair in word (base + o) / 2 + c, with c in
+  half 0 and c + H in half 1. The single cells c = D to H - 1 are numbered
+  j = c - D and take slot base if o = 1 and j = 0, or base + 2D + j
+  otherwise.
+
+Two cells from different stream pairs can share a word (for example the
+last cell of one row and the first of the next). When two such pairs
+follow each other directly, the later read would see the word before the
+earlier write, so it takes the word from that write instead and the
+shared half is never lost.
+
+Timing
+------
+
+A pair is read on one clock phase and written on the other, so reads and
+writes never meet on a store. When a frame starts on the wrong phase
+(after an odd gap) it passes through one extra register. Inside a frame
+the engine must send one cell per clock, as the interface requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cycles
+   * - Cell at the input to its store write
+     - about 20, one more for a delayed frame
+   * - Cell at the input to its write-back
+     - about 60, the same in every mode
+   * - Abort to idle
+     - at most 32
+   * - Dump scan
+     - one word per clock while ``ctl_dump_ready`` is high
+   * - Zone scan
+     - one window index per clock over the zone's bins
+
+Verification
+------------
+
+The bench in ``dv/tests/det`` (``make test-det``) drives the frame stream
+from Python and checks every write-back, dump word, zone cell and counter
+against a reference written from this document
+(``dv/tests/common/det_ref.py``). It covers the three modes with random
+exponents and frame gaps of 0 to 5 cycles, windows shorter and longer than
+N/2 with odd row bases, rows that share a store word two cycles apart,
+outer-bin offsets at passes up to 1999, saturation, PCDD after a coherent
+job and straight after reset with random store contents, a PCDD signal
+turning a quarter cycle per pass, dump back-pressure, an abort in the
+middle of a frame and the register window. Three job-level tests run
+``mgn_pk`` behind the grid and compare the whole report. The bound checker
+``dv/checkers/mgn_det_chk.sv`` asserts that reads and writes of the stores
+never meet.
+
+Segmented jobs and the GPCDD candidate tap are not built, and the timing
+of the unit has only been estimated by a trial synthesis.

@@ -1,0 +1,125 @@
+// Grid accumulation invariants: register bus, store port sharing, streams and job steps
+
+module mgn_det_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        ctl_rb_req,
+    input logic        det_rb_ack,
+    input logic        ctl_job_start,
+    input logic        ctl_job_abort,
+    input logic        det_idle,
+    input logic        fft_out_valid,
+    input logic        fft_out_eof,
+    input logic        accepting,
+    input logic        det_wb_valid,
+    input logic        det_acc_done,
+    input logic        det_done,
+    input logic        det_dump_valid,
+    input logic [63:0] det_dump_data,
+    input logic        det_dump_last,
+    input logic        ctl_dump_ready,
+    input logic        acc_sum_en,
+    input logic        acc_prev_en,
+    input logic        scan_rd_en,
+    input logic        prev_read,
+    input logic        sum_read,
+    input logic        prev_write,
+    input logic        sum_write
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // register bus
+  ack_within_16 :
+  assert property (ctl_rb_req |-> ##[1:16] det_rb_ack)
+  else $error("mgn_det: register request not answered within 16 cycles");
+
+  // Reads sit on one phase and writes on the other, so the single-port
+  // stores never see a read and a write of accumulation in one cycle.
+  sum_read_write_apart :
+  assert property (!(sum_read && sum_write))
+  else $error("mgn_det: sum store read and write in one cycle");
+
+  prev_read_write_apart :
+  assert property (!(prev_write && prev_read))
+  else $error("mgn_det: previous-output store read and write in one cycle");
+
+  scan_not_during_accumulation :
+  assert property (!(scan_rd_en && (acc_sum_en || acc_prev_en)))
+  else $error("mgn_det: scan and accumulation on the stores at once");
+
+  // input frames arrive without gaps
+  frame_without_gaps :
+  assert property (fft_out_valid && !fft_out_eof && accepting |=> fft_out_valid || ctl_job_abort)
+  else $error("mgn_det: gap inside an input frame");
+
+  // dump stream
+  dump_holds :
+  assert property (det_dump_valid && !ctl_dump_ready && !ctl_job_abort |=>
+                   det_dump_valid && $stable(
+      det_dump_data
+  ) && $stable(
+      det_dump_last
+  ))
+  else $error("mgn_det: dump word changed or dropped while waiting for ready");
+
+  // job steps
+  logic acc_done_seen;
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) acc_done_seen <= 1'b0;
+    else if (ctl_job_start || ctl_job_abort) acc_done_seen <= 1'b0;
+    else if (det_acc_done) acc_done_seen <= 1'b1;
+  end
+
+  done_after_accumulation :
+  assert property (det_done |-> acc_done_seen)
+  else $error("mgn_det: det_done before det_acc_done");
+
+  done_is_pulse :
+  assert property (det_done |=> !det_done)
+  else $error("mgn_det: det_done longer than one cycle");
+
+  quiet_when_idle :
+  assert property (det_idle |-> !det_wb_valid)
+  else $error("mgn_det: write-back while idle");
+
+  abort_to_idle :
+  assert property (ctl_job_abort |-> ##[1:32] det_idle)
+  else $error("mgn_det: not idle within 32 cycles of an abort");
+
+  cover_abort_in_frame :
+  cover property (fft_out_valid && accepting ##1 ctl_job_abort);
+
+  cover_dump_stall :
+  cover property (det_dump_valid && !ctl_dump_ready);
+
+endmodule
+
+bind mgn_det mgn_det_chk u_mgn_det_chk (
+    .clk_core      (clk_core),
+    .core_rst_n    (core_rst_n),
+    .ctl_rb_req    (ctl_rb_req),
+    .det_rb_ack    (det_rb_ack),
+    .ctl_job_start (ctl_job_start),
+    .ctl_job_abort (ctl_job_abort),
+    .det_idle      (det_idle),
+    .fft_out_valid (fft_out_valid),
+    .fft_out_eof   (fft_out_eof),
+    .accepting     (accepting),
+    .det_wb_valid  (det_wb_valid),
+    .det_acc_done  (det_acc_done),
+    .det_done      (det_done),
+    .det_dump_valid(det_dump_valid),
+    .det_dump_data (det_dump_data),
+    .det_dump_last (det_dump_last),
+    .ctl_dump_ready(ctl_dump_ready),
+    .acc_sum_en    (acc_sum_en),
+    .acc_prev_en   (acc_prev_en),
+    .scan_rd_en    (scan_rd_en),
+    .prev_read     (u_accum.op_access_r && u_accum.is_pcdd),
+    .sum_read      (u_accum.access_4),
+    .prev_write    (u_accum.access_3 && u_accum.is_pcdd),
+    .sum_write     (u_accum.access_7)
+);

@@ -1,0 +1,2 @@
+-f rtl/pk/pk.f
+dv/checkers/mgn_pk_chk.sv

@@ -1,0 +1,11 @@
++incdir+rtl/include
+-f rtl/lib/lib.f
+rtl/det/mgn_det_slot.v
+rtl/det/mgn_det_shift.v
+rtl/det/mgn_det_offset.v
+rtl/det/mgn_det_store.v
+rtl/det/mgn_det_accum.v
+rtl/det/mgn_det_sqrt.v
+rtl/det/mgn_det_stat.v
+rtl/det/mgn_det_scan.v
+rtl/det/mgn_det.v

@@ -1,0 +1,729 @@
+// Grid accumulation. Inverse frames from the correlation engine are added
+// into three 16,384 x 64 stores (real sum, imaginary sum, previous output)
+// by a read-modify-write pipeline at one cell per clock, and every updated
+// cell goes to the peak search with its statistic. After the last frame we
+// dump the grid if asked, read back the strongest peak's zone for the noise
+// sums, and pulse det_done.
+module mgn_det (
+    input wire clk_core,
+    input wire core_rst_n,
+
+    // register bus
+    input  wire        ctl_rb_req,
+    input  wire        ctl_rb_write,
+    input  wire [11:0] ctl_rb_addr,
+    input  wire [31:0] ctl_rb_wdata,
+    output reg         det_rb_ack,
+    output reg  [31:0] det_rb_rdata,
+    output reg         det_rb_err,
+
+    // job
+    input  wire          ctl_job_start,
+    input  wire [1023:0] ctl_job_desc,
+    input  wire          ctl_job_abort,
+    output wire          det_idle,
+
+    // frames from the correlation engine
+    input  wire        fft_out_valid,
+    input  wire [15:0] fft_out_re,
+    input  wire [15:0] fft_out_im,
+    input  wire [12:0] fft_out_idx,
+    input  wire        fft_out_sof,
+    input  wire        fft_out_eof,
+    input  wire [10:0] fft_out_pass,
+    input  wire [ 4:0] fft_out_plane,
+    input  wire [ 6:0] fft_out_bin,
+    input  wire [ 5:0] fft_out_exp,
+    input  wire        fft_out_last_pass,
+    input  wire        fft_out_last,
+    output wire        det_frame_ready,
+
+    // write-back to the peak search
+    output reg        det_wb_valid,
+    output reg [31:0] det_wb_value,
+    output reg [12:0] det_wb_point,
+    output reg [ 6:0] det_wb_bin,
+    output reg [ 4:0] det_wb_plane,
+    output reg        det_wb_final,
+    output reg        det_wb_eof,
+    output reg        det_acc_done,
+    output reg [15:0] det_passes_done,
+
+    // peak zone read-back
+    input  wire        pk_zone_req,
+    input  wire        pk_zone_none,
+    input  wire [ 4:0] pk_zone_plane,
+    input  wire [ 6:0] pk_zone_bin,
+    input  wire [12:0] pk_zone_point,
+    output reg         det_zone_valid,
+    output reg  [31:0] det_zone_value,
+
+    // grid dump
+    output wire        det_dump_valid,
+    output wire [63:0] det_dump_data,
+    output wire        det_dump_last,
+    input  wire        ctl_dump_ready,
+
+    output reg        det_done,
+    output reg [31:0] det_sat_count
+);
+
+  `include "mgn_defs.vh"
+
+  localparam integer DW_SUB_SLIP = 31;
+  localparam integer CELL_DELAY = 7;
+  localparam integer STAT_LATENCY = 38;
+
+  localparam [1:0] MODE_COH = 2'd0;
+  localparam [1:0] MODE_PCND = 2'd1;
+  localparam [1:0] MODE_PCDD = 2'd2;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_ACCUM = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_DUMP = 3'd3;
+  localparam [2:0] ST_ZONE_WAIT = 3'd4;
+  localparam [2:0] ST_ZONE = 3'd5;
+  localparam [2:0] ST_ZONE_DRAIN = 3'd6;
+  localparam [2:0] ST_FINISH = 3'd7;
+
+  localparam [11:0] ADDR_STATUS = 12'h000;
+  localparam [11:0] ADDR_LAST_FRAME = 12'h004;
+  localparam [11:0] ADDR_PASSES_DONE = 12'h008;
+  localparam [11:0] ADDR_SAT_COUNT = 12'h00C;
+  localparam [11:0] ADDR_FRAMES = 12'h010;
+  localparam [11:0] ADDR_CELL_ADDR = 12'h014;
+  localparam [11:0] ADDR_CELL_RE = 12'h018;
+  localparam [11:0] ADDR_CELL_IM = 12'h01C;
+  localparam [11:0] ADDR_CELL_PREV = 12'h020;
+
+  wire        clk = clk_core;
+  wire        rst_n = core_rst_n;
+
+  // descriptor words
+  wire [31:0] desc_ctrl = ctl_job_desc[32*MGN_DW_CTRL+:32];
+  wire [31:0] desc_grid = ctl_job_desc[32*MGN_DW_GRID+:32];
+  wire [31:0] desc_rot = ctl_job_desc[32*MGN_DW_ROT+:32];
+  wire [31:0] desc_window = ctl_job_desc[32*MGN_DW_WINDOW+:32];
+  wire [31:0] desc_scale = ctl_job_desc[32*MGN_DW_DET_SCALE+:32];
+  wire [31:0] desc_excl = ctl_job_desc[32*MGN_DW_EXCL+:32];
+  wire [ 3:0] desc_log2n = desc_ctrl[MGN_CTRL_LOG2N_LSB+:4];
+  wire [ 2:0] desc_detector = desc_ctrl[MGN_CTRL_DET_LSB+:3];
+  wire [15:0] desc_win_len = desc_window[MGN_WIN_LEN_LSB+:16];
+  wire [13:0] desc_points = 14'd1 << desc_log2n;
+
+  // job settings
+  reg  [ 1:0] cfg_mode;
+  reg         cfg_dump;
+  reg  [12:0] cfg_point_mask;
+  reg  [12:0] cfg_half_points;
+  reg  [ 7:0] cfg_nrot;
+  reg  [ 3:0] cfg_nsub;
+  reg  [ 7:0] cfg_bins;
+  reg  [ 4:0] cfg_planes;
+  reg  [15:0] cfg_rot_first;
+  reg  [15:0] cfg_rot_step;
+  reg  [12:0] cfg_win_start;
+  reg  [13:0] cfg_win_len;
+  reg  [31:0] cfg_code_slip;
+  reg  [31:0] cfg_sub_slip;
+  reg  [ 5:0] cfg_ref_exp;
+  reg  [ 5:0] cfg_prev_exp;
+  reg  [ 5:0] cfg_stat_shift;
+  reg  [12:0] cfg_excl_points;
+  reg  [ 7:0] cfg_excl_bins;
+  reg         bins_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_mode        <= MODE_COH;
+      cfg_dump        <= 1'b0;
+      cfg_point_mask  <= 13'd0;
+      cfg_half_points <= 13'd0;
+      cfg_nrot        <= 8'd0;
+      cfg_nsub        <= 4'd0;
+      cfg_bins        <= 8'd0;
+      cfg_planes      <= 5'd0;
+      cfg_rot_first   <= 16'd0;
+      cfg_rot_step    <= 16'd0;
+      cfg_win_start   <= 13'd0;
+      cfg_win_len     <= 14'd0;
+      cfg_code_slip   <= 32'd0;
+      cfg_sub_slip    <= 32'd0;
+      cfg_ref_exp     <= 6'd0;
+      cfg_prev_exp    <= 6'd0;
+      cfg_stat_shift  <= 6'd0;
+      cfg_excl_points <= 13'd0;
+      cfg_excl_bins   <= 8'd0;
+      bins_pending    <= 1'b0;
+    end else if (ctl_job_start) begin
+      case (desc_detector)
+        MGN_DET_COH:  cfg_mode <= MODE_COH;
+        MGN_DET_PCDD: cfg_mode <= MODE_PCDD;
+        default:      cfg_mode <= MODE_PCND;
+      endcase
+      cfg_dump        <= desc_ctrl[MGN_CTRL_DUMP];
+      cfg_point_mask  <= desc_points[12:0] - 13'd1;
+      cfg_half_points <= desc_points[13:1];
+      cfg_nrot        <= desc_grid[MGN_GRID_NROT_LSB+:8];
+      cfg_nsub        <= desc_grid[MGN_GRID_NSUB_LSB+:4];
+      cfg_planes      <= desc_grid[MGN_GRID_PLANES_LSB+:5];
+      cfg_rot_first   <= desc_rot[MGN_ROT_FIRST_LSB+:16];
+      cfg_rot_step    <= desc_rot[MGN_ROT_STEP_LSB+:16];
+      cfg_win_start   <= desc_window[MGN_WIN_START_LSB+:13];
+      cfg_win_len     <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
+      cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
+      cfg_sub_slip    <= ctl_job_desc[32*DW_SUB_SLIP+:32];
+      cfg_ref_exp     <= desc_scale[5:0];
+      cfg_prev_exp    <= desc_scale[13:8];
+      cfg_stat_shift  <= desc_scale[21:16];
+      cfg_excl_points <= desc_excl[MGN_EXCL_POINTS_LSB+:13];
+      cfg_excl_bins   <= desc_excl[MGN_EXCL_BINS_LSB+:8];
+      bins_pending    <= 1'b1;
+    end else if (bins_pending) begin
+      cfg_bins     <= cfg_nrot * cfg_nsub;
+      bins_pending <= 1'b0;
+    end
+  end
+
+  // job state
+  reg  [ 2:0] state;
+  reg         zone_req_q;
+  reg         zone_none_q;
+  reg  [ 4:0] zone_plane_q;
+  reg  [ 6:0] zone_bin_q;
+  reg  [12:0] zone_point_q;
+  reg  [ 5:0] drain_count;
+  wire        scan_busy;
+  wire        dump_done;
+  wire        zone_done;
+  wire        stat_last;
+
+  wire        accepting = state == ST_ACCUM;
+  wire        in_last_eof;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= ST_IDLE;
+      zone_req_q   <= 1'b0;
+      zone_none_q  <= 1'b0;
+      zone_plane_q <= 5'd0;
+      zone_bin_q   <= 7'd0;
+      zone_point_q <= 13'd0;
+      drain_count  <= 6'd0;
+      det_acc_done <= 1'b0;
+      det_done     <= 1'b0;
+    end else begin
+      det_acc_done <= 1'b0;
+      det_done     <= 1'b0;
+      if (pk_zone_req) begin
+        zone_req_q   <= 1'b1;
+        zone_none_q  <= pk_zone_none;
+        zone_plane_q <= pk_zone_plane;
+        zone_bin_q   <= pk_zone_bin;
+        zone_point_q <= pk_zone_point;
+      end
+      if (ctl_job_abort) begin
+        state      <= ST_IDLE;
+        zone_req_q <= 1'b0;
+      end else begin
+        case (state)
+          ST_IDLE: begin
+            if (ctl_job_start) begin
+              state      <= ST_ACCUM;
+              zone_req_q <= 1'b0;
+            end
+          end
+          ST_ACCUM: begin
+            if (in_last_eof) begin
+              state <= ST_DRAIN;
+            end
+          end
+          ST_DRAIN: begin
+            if (stat_last) begin
+              det_acc_done <= 1'b1;
+              state        <= cfg_dump ? ST_DUMP : ST_ZONE_WAIT;
+            end
+          end
+          ST_DUMP: begin
+            if (dump_done) begin
+              state <= ST_ZONE_WAIT;
+            end
+          end
+          ST_ZONE_WAIT: begin
+            if (zone_req_q && !scan_busy) begin
+              state <= zone_none_q ? ST_FINISH : ST_ZONE;
+            end
+          end
+          ST_ZONE: begin
+            if (zone_done) begin
+              drain_count <= STAT_LATENCY[5:0] + 6'd2;
+              state       <= ST_ZONE_DRAIN;
+            end
+          end
+          ST_ZONE_DRAIN: begin
+            drain_count <= drain_count - 6'd1;
+            if (drain_count == 6'd0) begin
+              state <= ST_FINISH;
+            end
+          end
+          ST_FINISH: begin
+            det_done <= 1'b1;
+            state    <= ST_IDLE;
+          end
+          default: state <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  wire squash = ctl_job_abort;
+
+  assign det_idle        = state == ST_IDLE && !scan_busy;
+  assign det_frame_ready = (state == ST_IDLE || state == ST_ACCUM) && !scan_busy;
+
+  wire dump_start = state == ST_DRAIN && stat_last && cfg_dump && !ctl_job_abort;
+  wire zone_start = state == ST_ZONE_WAIT && zone_req_q && !zone_none_q && !scan_busy &&
+      !ctl_job_abort;
+
+  // input register
+  reg cell_valid_0;
+  reg [15:0] cell_re_0;
+  reg [15:0] cell_im_0;
+  reg [12:0] cell_index_0;
+  reg cell_sof_0;
+  reg cell_eof_0;
+  reg [10:0] tag_pass_0;
+  reg [4:0] tag_plane_0;
+  reg [6:0] tag_bin_0;
+  reg [5:0] tag_exp_0;
+  reg tag_last_pass_0;
+  reg tag_last_0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_valid_0 <= 1'b0;
+    end else begin
+      cell_valid_0 <= fft_out_valid && accepting && !ctl_job_abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    cell_re_0       <= fft_out_re;
+    cell_im_0       <= fft_out_im;
+    cell_index_0    <= fft_out_idx;
+    cell_sof_0      <= fft_out_sof;
+    cell_eof_0      <= fft_out_eof;
+    tag_pass_0      <= fft_out_pass;
+    tag_plane_0     <= fft_out_plane;
+    tag_bin_0       <= fft_out_bin;
+    tag_exp_0       <= fft_out_exp;
+    tag_last_pass_0 <= fft_out_last_pass;
+    tag_last_0      <= fft_out_last;
+  end
+
+  assign in_last_eof = fft_out_valid && fft_out_eof && fft_out_last;
+
+  // frame offset beside a cell delay of the same length
+  localparam integer TAG_W = 11 + 5 + 7 + 6 + 2;
+  wire             frame_valid;
+  wire [TAG_W-1:0] frame_tag;
+  wire [     12:0] frame_offset;
+  wire [     14:0] frame_base;
+  wire [      6:0] frame_row;
+  wire [      2:0] frame_sub;
+  wire [     23:0] frame_rot;
+
+  mgn_det_offset #(
+      .TAG_W(TAG_W)
+  ) u_offset (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (cell_valid_0 && cell_sof_0),
+      .in_bin        (tag_bin_0),
+      .in_pass       (tag_pass_0),
+      .in_plane      (tag_plane_0),
+      .in_tag        ({tag_last_0, tag_last_pass_0, tag_exp_0, tag_bin_0, tag_plane_0, tag_pass_0}),
+      .cfg_nsub      (cfg_nsub),
+      .cfg_bins      (cfg_bins),
+      .cfg_win_len   (cfg_win_len),
+      .cfg_rot_first (cfg_rot_first),
+      .cfg_rot_step  (cfg_rot_step),
+      .cfg_code_slip (cfg_code_slip),
+      .cfg_sub_slip  (cfg_sub_slip),
+      .cfg_point_mask(cfg_point_mask),
+      .out_valid     (frame_valid),
+      .out_tag       (frame_tag),
+      .out_offset    (frame_offset),
+      .out_row       (frame_row),
+      .out_sub       (frame_sub),
+      .out_rot       (frame_rot),
+      .out_base      (frame_base)
+  );
+
+  localparam integer DELAY_W = 16 + 16 + 13 + 1 + 1;
+  reg [DELAY_W-1:0] delay_q[0:CELL_DELAY-1];
+  reg [CELL_DELAY-1:0] delay_valid;
+  wire [DELAY_W-1:0] delayed = delay_q[CELL_DELAY-1];
+
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_valid <= {CELL_DELAY{1'b0}};
+    end else if (ctl_job_abort) begin
+      delay_valid <= {CELL_DELAY{1'b0}};
+    end else begin
+      delay_valid <= {delay_valid[CELL_DELAY-2:0], cell_valid_0};
+    end
+  end
+
+  always @(posedge clk) begin
+    delay_q[0] <= {cell_eof_0, cell_sof_0, cell_index_0, cell_im_0, cell_re_0};
+    for (stage = 1; stage < CELL_DELAY; stage = stage + 1) begin
+      delay_q[stage] <= delay_q[stage-1];
+    end
+  end
+
+  // stores
+  wire        acc_prev_en;
+  wire        acc_prev_we;
+  wire [13:0] acc_prev_addr;
+  wire [63:0] acc_prev_wdata;
+  wire        acc_sum_en;
+  wire        acc_sum_we;
+  wire [13:0] acc_sum_addr;
+  wire [63:0] acc_sum_re_wdata;
+  wire [63:0] acc_sum_im_wdata;
+  wire        scan_rd_en;
+  wire [13:0] scan_rd_addr;
+  wire [63:0] prev_rdata;
+  wire [63:0] sum_re_rdata;
+  wire [63:0] sum_im_rdata;
+
+  mgn_det_store u_store_re (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (acc_sum_en || scan_rd_en),
+      .we   (acc_sum_en && acc_sum_we),
+      .addr (acc_sum_en ? acc_sum_addr : scan_rd_addr),
+      .wdata(acc_sum_re_wdata),
+      .rdata(sum_re_rdata)
+  );
+
+  mgn_det_store u_store_im (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (acc_sum_en || scan_rd_en),
+      .we   (acc_sum_en && acc_sum_we),
+      .addr (acc_sum_en ? acc_sum_addr : scan_rd_addr),
+      .wdata(acc_sum_im_wdata),
+      .rdata(sum_im_rdata)
+  );
+
+  mgn_det_store u_store_prev (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (acc_prev_en || scan_rd_en),
+      .we   (acc_prev_en && acc_prev_we),
+      .addr (acc_prev_en ? acc_prev_addr : scan_rd_addr),
+      .wdata(acc_prev_wdata),
+      .rdata(prev_rdata)
+  );
+
+  // accumulation
+  wire        acc_valid;
+  wire        acc_eof;
+  wire        acc_last;
+  wire [31:0] acc_sum_re;
+  wire [31:0] acc_sum_im;
+  wire [12:0] acc_point;
+  wire [ 6:0] acc_bin;
+  wire [ 4:0] acc_plane;
+  wire [10:0] acc_pass;
+  wire        acc_final;
+  wire [ 1:0] acc_sat_count;
+
+  mgn_det_accum u_accum (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (ctl_job_abort),
+      .cfg_mode       (cfg_mode),
+      .cfg_ref_exp    (cfg_ref_exp),
+      .cfg_prev_exp   (cfg_prev_exp),
+      .cfg_point_mask (cfg_point_mask),
+      .cfg_win_start  (cfg_win_start),
+      .cfg_win_len    (cfg_win_len),
+      .cfg_half_points(cfg_half_points),
+      .in_valid       (delay_valid[CELL_DELAY-1]),
+      .in_re          (delayed[0+:16]),
+      .in_im          (delayed[16+:16]),
+      .in_index       (delayed[32+:13]),
+      .in_sof         (delayed[45]),
+      .in_eof         (delayed[46]),
+      .in_offset      (frame_offset),
+      .in_base        (frame_base),
+      .in_exp         (frame_tag[23+:6]),
+      .in_pass        (frame_tag[0+:11]),
+      .in_plane       (frame_tag[11+:5]),
+      .in_bin         (frame_tag[16+:7]),
+      .in_last_pass   (frame_tag[29]),
+      .in_last        (frame_tag[30]),
+      .prev_en        (acc_prev_en),
+      .prev_we        (acc_prev_we),
+      .prev_addr      (acc_prev_addr),
+      .prev_wdata     (acc_prev_wdata),
+      .prev_rdata     (prev_rdata),
+      .sum_en         (acc_sum_en),
+      .sum_we         (acc_sum_we),
+      .sum_addr       (acc_sum_addr),
+      .sum_re_wdata   (acc_sum_re_wdata),
+      .sum_im_wdata   (acc_sum_im_wdata),
+      .sum_re_rdata   (sum_re_rdata),
+      .sum_im_rdata   (sum_im_rdata),
+      .out_valid      (acc_valid),
+      .out_eof        (acc_eof),
+      .out_last       (acc_last),
+      .out_sum_re     (acc_sum_re),
+      .out_sum_im     (acc_sum_im),
+      .out_point      (acc_point),
+      .out_bin        (acc_bin),
+      .out_plane      (acc_plane),
+      .out_pass       (acc_pass),
+      .out_final      (acc_final),
+      .out_sat_count  (acc_sat_count)
+  );
+
+  // scans
+  wire        zone_cell_valid;
+  wire [31:0] zone_sum_re;
+  wire [31:0] zone_sum_im;
+  wire        debug_start;
+  wire        debug_done;
+  wire [31:0] debug_sum_re;
+  wire [31:0] debug_sum_im;
+  wire [31:0] debug_prev;
+  reg  [14:0] cell_addr_q;
+
+  mgn_det_scan u_scan (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (ctl_job_abort),
+      .cfg_mode       (cfg_mode),
+      .cfg_point_mask (cfg_point_mask),
+      .cfg_win_start  (cfg_win_start),
+      .cfg_win_len    (cfg_win_len),
+      .cfg_half_points(cfg_half_points),
+      .cfg_bins       (cfg_bins),
+      .cfg_planes     (cfg_planes),
+      .cfg_excl_points(cfg_excl_points),
+      .cfg_excl_bins  (cfg_excl_bins),
+      .dump_start     (dump_start),
+      .dump_done      (dump_done),
+      .zone_start     (zone_start),
+      .zone_plane     (zone_plane_q),
+      .zone_bin       (zone_bin_q),
+      .zone_point     (zone_point_q),
+      .zone_done      (zone_done),
+      .debug_start    (debug_start),
+      .debug_slot     (ctl_rb_wdata[14:0]),
+      .debug_done     (debug_done),
+      .debug_sum_re   (debug_sum_re),
+      .debug_sum_im   (debug_sum_im),
+      .debug_prev     (debug_prev),
+      .busy           (scan_busy),
+      .rd_en          (scan_rd_en),
+      .rd_addr        (scan_rd_addr),
+      .sum_re_rdata   (sum_re_rdata),
+      .sum_im_rdata   (sum_im_rdata),
+      .prev_rdata     (prev_rdata),
+      .dump_valid     (det_dump_valid),
+      .dump_data      (det_dump_data),
+      .dump_last      (det_dump_last),
+      .dump_ready     (ctl_dump_ready),
+      .zone_valid     (zone_cell_valid),
+      .zone_sum_re    (zone_sum_re),
+      .zone_sum_im    (zone_sum_im)
+  );
+
+  // statistic of written-back and zone cells
+  localparam integer STAT_TAG_W = 13 + 7 + 5 + 5;
+  wire                  stat_valid;
+  wire [          31:0] stat_value;
+  wire [STAT_TAG_W-1:0] stat_tag;
+  wire                  stat_in_zone = zone_cell_valid;
+
+  mgn_det_stat #(
+      .TAG_W(STAT_TAG_W)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(ctl_job_abort),
+      .cfg_mode(cfg_mode),
+      .cfg_stat_shift(cfg_stat_shift),
+      .in_valid(acc_valid || acc_eof || zone_cell_valid),
+      .in_sum_re(stat_in_zone ? zone_sum_re : acc_sum_re),
+      .in_sum_im(stat_in_zone ? zone_sum_im : acc_sum_im),
+      .in_tag({
+        stat_in_zone, acc_last, acc_eof, acc_final, acc_valid, acc_plane, acc_bin, acc_point
+      }),
+      .out_valid(stat_valid),
+      .out_value(stat_value),
+      .out_tag(stat_tag)
+  );
+
+  wire stat_zone = stat_tag[29];
+  wire stat_kept = stat_tag[25];
+  assign stat_last = stat_valid && !stat_zone && stat_tag[28];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_wb_valid   <= 1'b0;
+      det_wb_eof     <= 1'b0;
+      det_zone_valid <= 1'b0;
+    end else begin
+      det_wb_valid   <= stat_valid && !stat_zone && stat_kept && !squash;
+      det_wb_eof     <= stat_valid && !stat_zone && stat_tag[27] && !squash;
+      det_zone_valid <= stat_valid && stat_zone && !squash;
+    end
+  end
+
+  always @(posedge clk) begin
+    det_wb_value   <= stat_value;
+    det_wb_point   <= stat_tag[0+:13];
+    det_wb_bin     <= stat_tag[13+:7];
+    det_wb_plane   <= stat_tag[20+:5];
+    det_wb_final   <= stat_tag[26];
+    det_zone_value <= stat_value;
+  end
+
+  // job counters
+  reg [31:0] frames_q;
+  reg [31:0] last_frame_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_q        <= 32'd0;
+      last_frame_q    <= 32'd0;
+      det_passes_done <= 16'd0;
+      det_sat_count   <= 32'd0;
+    end else if (ctl_job_start) begin
+      frames_q        <= 32'd0;
+      last_frame_q    <= 32'd0;
+      det_passes_done <= 16'd0;
+      det_sat_count   <= 32'd0;
+    end else begin
+      if (acc_eof) begin
+        frames_q     <= frames_q + 32'd1;
+        last_frame_q <= {1'b0, acc_bin, 3'd0, acc_plane, 5'd0, acc_pass};
+        if (acc_plane == cfg_planes - 5'd1 && {1'b0, acc_bin} == cfg_bins - 8'd1) begin
+          det_passes_done <= det_passes_done + 16'd1;
+        end
+      end
+      if (acc_sat_count != 2'd0) begin
+        if (det_sat_count > 32'hFFFF_FFFD) begin
+          det_sat_count <= 32'hFFFF_FFFF;
+        end else begin
+          det_sat_count <= det_sat_count + {30'd0, acc_sat_count};
+        end
+      end
+    end
+  end
+
+  // register window
+  reg         cell_valid_q;
+  reg         debug_wait;
+  reg  [31:0] cell_re_q;
+  reg  [31:0] cell_im_q;
+  reg  [31:0] cell_prev_q;
+
+  wire        cell_write = ctl_rb_req && ctl_rb_write && ctl_rb_addr == ADDR_CELL_ADDR;
+  assign debug_start = cell_write && det_idle && !ctl_job_start;
+
+  wire [31:0] status_word = {
+    26'd0,
+    cell_valid_q,
+    det_sat_count != 32'd0,
+    state == ST_ZONE_WAIT || state == ST_ZONE || state == ST_ZONE_DRAIN,
+    state == ST_DUMP,
+    state == ST_ACCUM || state == ST_DRAIN,
+    det_idle
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_rb_ack   <= 1'b0;
+      det_rb_rdata <= 32'd0;
+      det_rb_err   <= 1'b0;
+      debug_wait   <= 1'b0;
+      cell_addr_q  <= 15'd0;
+      cell_valid_q <= 1'b0;
+      cell_re_q    <= 32'd0;
+      cell_im_q    <= 32'd0;
+      cell_prev_q  <= 32'd0;
+    end else begin
+      det_rb_ack   <= 1'b0;
+      det_rb_rdata <= 32'd0;
+      det_rb_err   <= 1'b0;
+      if (ctl_job_start) begin
+        cell_valid_q <= 1'b0;
+      end
+      if (debug_done && debug_wait) begin
+        debug_wait   <= 1'b0;
+        cell_re_q    <= debug_sum_re;
+        cell_im_q    <= debug_sum_im;
+        cell_prev_q  <= debug_prev;
+        cell_valid_q <= 1'b1;
+        det_rb_ack   <= 1'b1;
+      end
+      if (ctl_rb_req) begin
+        if (ctl_rb_write) begin
+          if (ctl_rb_addr == ADDR_CELL_ADDR) begin
+            cell_addr_q  <= ctl_rb_wdata[14:0];
+            cell_valid_q <= 1'b0;
+            if (debug_start) begin
+              debug_wait <= 1'b1;
+            end else begin
+              det_rb_ack <= 1'b1;
+            end
+          end else begin
+            det_rb_ack <= 1'b1;
+            det_rb_err <= 1'b1;
+          end
+        end else begin
+          det_rb_ack <= 1'b1;
+          case (ctl_rb_addr)
+            ADDR_STATUS:      det_rb_rdata <= status_word;
+            ADDR_LAST_FRAME:  det_rb_rdata <= last_frame_q;
+            ADDR_PASSES_DONE: det_rb_rdata <= {16'd0, det_passes_done};
+            ADDR_SAT_COUNT:   det_rb_rdata <= det_sat_count;
+            ADDR_FRAMES:      det_rb_rdata <= frames_q;
+            ADDR_CELL_ADDR:   det_rb_rdata <= {17'd0, cell_addr_q};
+            ADDR_CELL_RE:     det_rb_rdata <= cell_re_q;
+            ADDR_CELL_IM:     det_rb_rdata <= cell_im_q;
+            ADDR_CELL_PREV:   det_rb_rdata <= cell_prev_q;
+            default:          det_rb_err <= 1'b1;
+          endcase
+        end
+      end
+    end
+  end
+
+  // geometry outputs used only by the peak search
+  wire unused_geometry = ^{frame_valid, frame_row, frame_sub, frame_rot};
+  wire unused_fields = ^{
+    ctl_job_desc[959:896],
+    ctl_job_desc[863:512],
+    ctl_job_desc[479:160],
+    ctl_job_desc[127:96],
+    ctl_rb_wdata[31:15],
+    desc_grid[31:21],
+    desc_grid[15:12],
+    desc_window[15:13],
+    desc_scale[31:22],
+    desc_scale[15:14],
+    desc_scale[7:6],
+    desc_excl[31:24],
+    desc_excl[15:13]
+  };
+
+endmodule

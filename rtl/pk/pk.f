@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/det/mgn_det_offset.v
+rtl/pk/mgn_pk_log2_rom.v
+rtl/pk/mgn_pk_mul.v
+rtl/pk/mgn_pk_psnr.v
+rtl/pk/mgn_pk_list.v
+rtl/pk/mgn_pk.v
