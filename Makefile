@@ -54,7 +54,7 @@ lint:
 	  echo "verilator lint: $$list ($$top)"; \
 	  $(LINT_VERILATOR) -f $$list --top-module $$top; \
 	  echo "slang lint: $$list ($$top)"; \
-	  slang -Irtl/include -f $$list --top $$top -Wextra -Werror=unused --quiet; \
+	  slang -Irtl/include -f $$list --top $$top -Wextra -Werror; \
 	done
 
 clean:

@@ -1,0 +1,199 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and got only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second set of cases
+came from a later reading of the plan. Each row gives the failing case, its
+severity, the fix now in the design (or the reason for none) and the test
+or run that covers it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A long PCND job finds its peak in bin +4; hand-off extrapolates with
+       the job's code rate from the pass tick and starts about one sample
+       off.
+     - serious
+     - The report carries a reference tick in the middle of the job and
+       each peak's carrier (job carrier plus bin offset).
+     - COVER_R1
+   * - R2
+     - Off-centre bins slide against the resampler (2 chips over 400 ms at
+       8 kHz at L1) and smear the peak.
+     - serious
+     - ``mgn_det`` adds a per-bin code-phase offset that advances every
+       pass, rounded to a point.
+     - COVER_R2
+   * - R3
+     - Epochs on ticks 0 mod 10 never meet a 2.046 Msps stream whose
+       samples sit on ticks 3 mod 10.
+     - serious
+     - Decimators emit when tick mod ratio = ratio − 1.
+     - COVER_R3
+   * - R4
+     - A tone at +150 kHz with a job carrier of −3.2 kHz is excised at the
+       wrong bin.
+     - serious
+     - Excision bin from (f_tone − f_carrier) × block duration, widened by
+       the rate term, only tones of the job's stream.
+     - Not built yet (excision comes with ``mgn_icm``)
+   * - R5
+     - NH sync summed lag products over all passes, which does not depend
+       on the overlay phase.
+     - serious
+     - Lag products kept per residue, history 20, lags 1 to 19, at most
+       four candidates.
+     - Not built yet (``mgn_gpc``)
+   * - R6
+     - Segmented jobs used bin rotation, which cancels odd bins of a CM
+       search.
+     - serious
+     - No rotation in segmented jobs; their bins are carrier offsets.
+     - Not built yet (segmented jobs are refused at push)
+   * - R7
+     - A CM PCDD job keeping 32,768 cells passed the bins × N × H check but
+       needs more words than the stores hold.
+     - serious
+     - Kept cells counted as bins × window points × planes; segmented jobs
+       capped at 16,384; push refuses more.
+     - COVER_R7
+   * - R8
+     - PCDD's first pass multiplied by the previous job's data or random
+       contents.
+     - minor
+     - The first PCDD pass of a plane writes only the previous output and
+       a zero sum.
+     - COVER_R8
+   * - R9
+     - ``rst_fe_n`` low for 5 µs stops the tick; capture and tracking slip
+       with normal status.
+     - serious
+     - Gap flag on the first sample after a gap, capture restart, job gap
+       status.
+     - COVER_R9
+   * - R10
+     - A rate change mid-capture mapped a window to the wrong word, and a
+       window far ahead overtook capture.
+     - serious
+     - Stall and lapped checks compare 48-bit ticks in the read cycle;
+       capture restarts on a rate or IF change; a job whose stream setting
+       differs ends at start.
+     - COVER_R10
+   * - R11
+     - A stale loop-assist dump was applied to a channel just handed off.
+     - serious
+     - Per-channel generation number.
+     - Not built yet (``mgn_lpa``)
+   * - R12
+     - A core reset alone with four bursts in flight left the AXI slave
+       waiting.
+     - serious
+     - ``rst_core_n`` also resets the APB and AXI peers; the testbench
+       resets its peers with it.
+     - COVER_R12
+   * - R13
+     - An abort meant for job 7 landed after job 7 ended and killed job 8.
+     - minor
+     - Abort names the job's sequence number and is ignored otherwise.
+     - COVER_R13
+   * - R14
+     - An AXI error on a report write lost the record of the failure.
+     - minor
+     - The failed report is held in APB-readable registers.
+     - COVER_R14
+   * - R15
+     - PSNR squared on power statistics doubled every dB figure.
+     - serious
+     - PSNR = (peak − noise mean) / noise standard deviation, as 10 log10
+       of that ratio.
+     - COVER_R15
+   * - R16
+     - A peak scan per pass doubled the pass time.
+     - serious
+     - ``mgn_pk`` takes the write-back stream; only the peak zone is read
+       back at job end.
+     - COVER_R16
+   * - R17
+     - A float layer on unquantized samples sat 0.55 dB above any 2-bit
+       capture.
+     - serious
+     - Both model layers start from the same 2+2-bit samples.
+     - COVER_R17
+   * - R18
+     - Grid store size misstated.
+     - minor
+     - Corrected (now three stores of 1 Mbit, see S1).
+     - None needed
+   * - R19
+     - NH20 needs lags up to 19 but the history held 16.
+     - minor
+     - NH jobs keep 20 outputs.
+     - Not built yet (``mgn_gpc``)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - PCDD with 1 ms blocks and a signal 250 Hz off a bin centre turns 90°
+       per pass, so Re{y · conj(previous y)} is zero and the signal shows
+       in no bin.
+     - serious
+     - PCDD keeps the complex sum of y · conj(previous y) in two 32-bit
+       stores and uses its magnitude, as the reference document's PCDD
+       statistic does. A third 1 Mbit store keeps 32,768 cells.
+     - COVER_S1
+   * - S2
+     - With several planes, the report held only the last plane's peaks,
+       and subtracting a plane 0 peak from plane 1's sums is wrong.
+     - serious
+     - One job-level peak list over the final pass of every plane, tagged
+       by plane, and noise sums over those same passes.
+     - COVER_S2
+   * - S3
+     - NH synchronization scores the correct overlay phase last at a 50 Hz
+       residual offset.
+     - serious
+     - Rule for ``mgn_gpc``: for each phase, sum over residues first, then
+       a zero-padded FFT across lags, and score by the largest bin.
+     - Not built yet (``mgn_gpc``); the rule is in the plan for that unit
+   * - S4
+     - A 2 ms folded block cancels a signal 500 Hz off the carrier, and
+       rotation cannot step below 1 kHz.
+     - serious
+     - Carrier sub-offsets (``NSUB``, ``SUB_FREQ``): each sub-offset wipes
+       and folds the window again with its own forward frame; rotation
+       covers whole FFT bins only.
+     - COVER_S4
+   * - S5
+     - Dropped FIFO entries or a missing valid advance the tick but not the
+       snapshot address or the NCOs.
+     - serious
+     - Any overflow or missing input sample raises the stream's gap flag,
+       with all its consequences.
+     - COVER_S5
+   * - S6
+     - A second failed report write overwrote the first held report.
+     - serious
+     - A report is issued only when the previous report's responses are
+       back and the holding registers are free; firmware frees them.
+     - COVER_S6

@@ -1,0 +1,32 @@
+`verilator_config
+// Waivers for the Verilator lint of the shipped builds. Each line carries its reason.
+
+// Every module includes the whole shared definitions file and uses only some of it.
+lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
+
+// Every chain unit receives the whole job descriptor and latches only its own fields.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
+
+// Units whose windows hold only read-only registers ignore the write data.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_rb_wdata'*"
+
+// Snapshot reader 1 and the overlay output serve the interference monitor and
+// tracking, which are not built yet; the tick and job sequence are spare taps.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'snap_rd1_*'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'cgen_acq_ovl'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'fe_tick'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'ctl_job_seq'"
+
+// APB pprot and AXI bid are ignored by the interface definition; paddr[1:0] too.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/mgn_ctl.v" -match "*'pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/mgn_ctl.v" -match "*'m_axi_bid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/mgn_ctl_apb.v" -match "*'paddr'*"
+
+// The push check reads only the descriptor fields it validates.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/mgn_ctl_check.v" -match "*'ctl_stage_desc'*"
+
+// The writer's small FIFOs leave their fill count open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ctl/mgn_ctl_axi.v"
+
+// Short delay lines are flop chains that carry data only and need no reset.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"

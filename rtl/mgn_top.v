@@ -1,0 +1,602 @@
+// Mindelo-GNSS baseband top: front end, snapshot, acquisition chain and control.
+// We synchronize each domain's reset here and connect the units name for name
+// following the internal interface conventions.
+
+module mgn_top (
+    input  wire        clk_core,
+    input  wire        rst_core_n,
+    input  wire        clk_fe,
+    input  wire        rst_fe_n,
+    input  wire [ 3:0] fe_a_i,
+    input  wire [ 3:0] fe_a_q,
+    input  wire [ 1:0] fe_a_mode,
+    input  wire        fe_a_valid,
+    input  wire [ 3:0] fe_b_i,
+    input  wire [ 3:0] fe_b_q,
+    input  wire [ 1:0] fe_b_mode,
+    input  wire        fe_b_valid,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [15:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire [31:0] prdata,
+    output wire        pready,
+    output wire        pslverr,
+    output wire [ 3:0] m_axi_awid,
+    output wire [31:0] m_axi_awaddr,
+    output wire [ 7:0] m_axi_awlen,
+    output wire [ 2:0] m_axi_awsize,
+    output wire [ 1:0] m_axi_awburst,
+    output wire        m_axi_awlock,
+    output wire [ 3:0] m_axi_awcache,
+    output wire [ 2:0] m_axi_awprot,
+    output wire [ 3:0] m_axi_awqos,
+    output wire        m_axi_awvalid,
+    input  wire        m_axi_awready,
+    output wire [63:0] m_axi_wdata,
+    output wire [ 7:0] m_axi_wstrb,
+    output wire        m_axi_wlast,
+    output wire        m_axi_wvalid,
+    input  wire        m_axi_wready,
+    input  wire [ 3:0] m_axi_bid,
+    input  wire [ 1:0] m_axi_bresp,
+    input  wire        m_axi_bvalid,
+    output wire        m_axi_bready,
+    output wire        irq
+);
+
+`include "mgn_defs.vh"
+
+  // reset synchronizers
+  wire core_rst_n;
+  wire fe_rst_n;
+
+  mgn_rst_sync u_core_rst_sync (
+      .clk      (clk_core),
+      .rst_n_in (rst_core_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  mgn_rst_sync u_fe_rst_sync (
+      .clk      (clk_fe),
+      .rst_n_in (rst_fe_n),
+      .rst_n_out(fe_rst_n)
+  );
+
+  // register bus
+  wire                     ctl_rb_req_fe;
+  wire                     ctl_rb_req_snap;
+  wire                     ctl_rb_req_cgen;
+  wire                     ctl_rb_req_wipe;
+  wire                     ctl_rb_req_fft;
+  wire                     ctl_rb_req_det;
+  wire                     ctl_rb_req_pk;
+  wire                     ctl_rb_write;
+  wire [MGN_RB_ADDR_W-1:0] ctl_rb_addr;
+  wire [MGN_RB_DATA_W-1:0] ctl_rb_wdata;
+  wire                     fe_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] fe_rb_rdata;
+  wire                     fe_rb_err;
+  wire                     snap_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] snap_rb_rdata;
+  wire                     snap_rb_err;
+  wire                     cgen_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] cgen_rb_rdata;
+  wire                     cgen_rb_err;
+  wire                     wipe_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] wipe_rb_rdata;
+  wire                     wipe_rb_err;
+  wire                     fft_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] fft_rb_rdata;
+  wire                     fft_rb_err;
+  wire                     det_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] det_rb_rdata;
+  wire                     det_rb_err;
+  wire                     pk_rb_ack;
+  wire [MGN_RB_DATA_W-1:0] pk_rb_rdata;
+  wire                     pk_rb_err;
+
+  // job broadcast
+  wire                     ctl_job_start;
+  wire [   MGN_DESC_W-1:0] ctl_job_desc;
+  wire [             31:0] ctl_job_seq;
+  wire                     ctl_job_abort;
+  wire                     snap_idle;
+  wire                     cgen_idle;
+  wire                     wipe_idle;
+  wire                     fft_idle;
+  wire                     det_idle;
+  wire                     pk_idle;
+
+  // front-end streams
+  wire                     fe_a_out_valid;
+  wire [ MGN_SAMPLE_W-1:0] fe_a_out_i;
+  wire [ MGN_SAMPLE_W-1:0] fe_a_out_q;
+  wire [   MGN_TICK_W-1:0] fe_a_out_tick;
+  wire                     fe_a_out_gap;
+  wire [              1:0] fe_a_rate;
+  wire [              1:0] fe_a_band;
+  wire                     fe_b_out_valid;
+  wire [ MGN_SAMPLE_W-1:0] fe_b_out_i;
+  wire [ MGN_SAMPLE_W-1:0] fe_b_out_q;
+  wire [   MGN_TICK_W-1:0] fe_b_out_tick;
+  wire                     fe_b_out_gap;
+  wire [              1:0] fe_b_rate;
+  wire [              1:0] fe_b_band;
+  wire [   MGN_TICK_W-1:0] fe_tick;
+  wire                     fe_evt_gap_a;
+  wire                     fe_evt_gap_b;
+  wire                     fe_evt_ovf;
+  wire                     fe_evt_hist;
+
+  // snapshot reader 0
+  wire                     wipe_rd_req;
+  wire [   MGN_TICK_W-1:0] wipe_rd_tick;
+  wire [             23:0] wipe_rd_len;
+  wire                     wipe_rd_cancel;
+  wire                     wipe_rd_ready;
+  wire                     snap_rd0_valid;
+  wire [   MGN_SNAP_W-1:0] snap_rd0_i;
+  wire [   MGN_SNAP_W-1:0] snap_rd0_q;
+  wire                     snap_rd0_last;
+  wire [              1:0] snap_rd0_err;
+  wire                     snap_evt;
+
+  // snapshot reader 1 waits for the interference monitor
+  wire                     snap_rd1_valid;
+  wire [   MGN_SNAP_W-1:0] snap_rd1_i;
+  wire [   MGN_SNAP_W-1:0] snap_rd1_q;
+  wire                     snap_rd1_last;
+  wire [              1:0] snap_rd1_err;
+
+  // acquisition code generator
+  wire                     wipe_gen_load;
+  wire [             19:0] wipe_gen_chip;
+  wire                     wipe_gen_step;
+  wire                     cgen_acq_ready;
+  wire                     cgen_acq_chip;
+  wire                     cgen_acq_ovl;
+
+  // wipe blocks
+  wire                     wipe_blk_ready;
+  wire [              1:0] wipe_blk_kind;
+  wire [    MGN_PASS_W-1:0] wipe_blk_pass;
+  wire [   MGN_PLANE_W-1:0] wipe_blk_plane;
+  wire [              2:0] wipe_blk_sub;
+  wire                     wipe_blk_last_pass;
+  wire                     wipe_blk_last;
+  wire [     MGN_EXP_W-1:0] wipe_blk_exp;
+  wire                     fft_blk_take;
+  wire                     wipe_out_valid;
+  wire [    MGN_DATA_W-1:0] wipe_out_re;
+  wire [    MGN_DATA_W-1:0] wipe_out_im;
+  wire [              1:0] wipe_job_err;
+
+  // engine output
+  wire                     fft_out_valid;
+  wire [    MGN_DATA_W-1:0] fft_out_re;
+  wire [    MGN_DATA_W-1:0] fft_out_im;
+  wire [   MGN_POINT_W-1:0] fft_out_idx;
+  wire                     fft_out_sof;
+  wire                     fft_out_eof;
+  wire [    MGN_PASS_W-1:0] fft_out_pass;
+  wire [   MGN_PLANE_W-1:0] fft_out_plane;
+  wire [     MGN_BIN_W-1:0] fft_out_bin;
+  wire [     MGN_EXP_W-1:0] fft_out_exp;
+  wire                     fft_out_last_pass;
+  wire                     fft_out_last;
+  wire [             31:0] fft_sat_count;
+  wire                     det_frame_ready;
+
+  // grid to peaks and dump
+  wire                     det_wb_valid;
+  wire [             31:0] det_wb_value;
+  wire [   MGN_POINT_W-1:0] det_wb_point;
+  wire [     MGN_BIN_W-1:0] det_wb_bin;
+  wire [   MGN_PLANE_W-1:0] det_wb_plane;
+  wire                     det_wb_final;
+  wire                     det_wb_eof;
+  wire                     det_dump_valid;
+  wire [             63:0] det_dump_data;
+  wire                     det_dump_last;
+  wire                     ctl_dump_ready;
+  wire                     det_done;
+  wire [             31:0] det_sat_count;
+  wire                     det_acc_done;
+  wire [             15:0] det_passes_done;
+  wire                     pk_zone_req;
+  wire                     pk_zone_none;
+  wire [   MGN_PLANE_W-1:0] pk_zone_plane;
+  wire [     MGN_BIN_W-1:0] pk_zone_bin;
+  wire [   MGN_POINT_W-1:0] pk_zone_point;
+  wire                     det_zone_valid;
+  wire [             31:0] det_zone_value;
+  wire                     pk_done;
+  wire [              4:0] ctl_rpt_idx;
+  wire [             63:0] pk_rpt_word;
+
+  // units
+  mgn_fe u_fe (
+      .clk_fe        (clk_fe),
+      .fe_rst_n      (fe_rst_n),
+      .clk_core      (clk_core),
+      .core_rst_n    (core_rst_n),
+      .fe_a_i        (fe_a_i),
+      .fe_a_q        (fe_a_q),
+      .fe_a_mode     (fe_a_mode),
+      .fe_a_valid    (fe_a_valid),
+      .fe_b_i        (fe_b_i),
+      .fe_b_q        (fe_b_q),
+      .fe_b_mode     (fe_b_mode),
+      .fe_b_valid    (fe_b_valid),
+      .ctl_rb_req    (ctl_rb_req_fe),
+      .ctl_rb_write  (ctl_rb_write),
+      .ctl_rb_addr   (ctl_rb_addr),
+      .ctl_rb_wdata  (ctl_rb_wdata),
+      .fe_rb_ack     (fe_rb_ack),
+      .fe_rb_rdata   (fe_rb_rdata),
+      .fe_rb_err     (fe_rb_err),
+      .fe_a_out_valid(fe_a_out_valid),
+      .fe_a_out_i    (fe_a_out_i),
+      .fe_a_out_q    (fe_a_out_q),
+      .fe_a_out_tick (fe_a_out_tick),
+      .fe_a_out_gap  (fe_a_out_gap),
+      .fe_a_rate     (fe_a_rate),
+      .fe_a_band     (fe_a_band),
+      .fe_b_out_valid(fe_b_out_valid),
+      .fe_b_out_i    (fe_b_out_i),
+      .fe_b_out_q    (fe_b_out_q),
+      .fe_b_out_tick (fe_b_out_tick),
+      .fe_b_out_gap  (fe_b_out_gap),
+      .fe_b_rate     (fe_b_rate),
+      .fe_b_band     (fe_b_band),
+      .fe_tick       (fe_tick),
+      .fe_evt_gap_a  (fe_evt_gap_a),
+      .fe_evt_gap_b  (fe_evt_gap_b),
+      .fe_evt_ovf    (fe_evt_ovf),
+      .fe_evt_hist   (fe_evt_hist)
+  );
+
+  mgn_snap u_snap (
+      .clk_core      (clk_core),
+      .core_rst_n    (core_rst_n),
+      .ctl_rb_req    (ctl_rb_req_snap),
+      .ctl_rb_write  (ctl_rb_write),
+      .ctl_rb_addr   (ctl_rb_addr),
+      .ctl_rb_wdata  (ctl_rb_wdata),
+      .snap_rb_ack   (snap_rb_ack),
+      .snap_rb_rdata (snap_rb_rdata),
+      .snap_rb_err   (snap_rb_err),
+      .ctl_job_abort (ctl_job_abort),
+      .fe_a_out_valid(fe_a_out_valid),
+      .fe_a_out_i    (fe_a_out_i),
+      .fe_a_out_q    (fe_a_out_q),
+      .fe_a_out_tick (fe_a_out_tick),
+      .fe_a_out_gap  (fe_a_out_gap),
+      .fe_a_rate     (fe_a_rate),
+      .fe_b_out_valid(fe_b_out_valid),
+      .fe_b_out_i    (fe_b_out_i),
+      .fe_b_out_q    (fe_b_out_q),
+      .fe_b_out_tick (fe_b_out_tick),
+      .fe_b_out_gap  (fe_b_out_gap),
+      .fe_b_rate     (fe_b_rate),
+      .wipe_rd_req   (wipe_rd_req),
+      .wipe_rd_tick  (wipe_rd_tick),
+      .wipe_rd_len   (wipe_rd_len),
+      .wipe_rd_cancel(wipe_rd_cancel),
+      .wipe_rd_ready (wipe_rd_ready),
+      .snap_rd0_valid(snap_rd0_valid),
+      .snap_rd0_i    (snap_rd0_i),
+      .snap_rd0_q    (snap_rd0_q),
+      .snap_rd0_last (snap_rd0_last),
+      .snap_rd0_err  (snap_rd0_err),
+      .icm_rd_req    (1'b0),
+      .icm_rd_tick   ({MGN_TICK_W{1'b0}}),
+      .icm_rd_len    (24'd0),
+      .icm_rd_cancel (1'b0),
+      .icm_rd_ready  (1'b0),
+      .snap_rd1_valid(snap_rd1_valid),
+      .snap_rd1_i    (snap_rd1_i),
+      .snap_rd1_q    (snap_rd1_q),
+      .snap_rd1_last (snap_rd1_last),
+      .snap_rd1_err  (snap_rd1_err),
+      .snap_evt      (snap_evt),
+      .snap_idle     (snap_idle)
+  );
+
+  mgn_cgen u_cgen (
+      .clk_core      (clk_core),
+      .core_rst_n    (core_rst_n),
+      .ctl_rb_req    (ctl_rb_req_cgen),
+      .ctl_rb_write  (ctl_rb_write),
+      .ctl_rb_addr   (ctl_rb_addr),
+      .ctl_rb_wdata  (ctl_rb_wdata),
+      .cgen_rb_ack   (cgen_rb_ack),
+      .cgen_rb_rdata (cgen_rb_rdata),
+      .cgen_rb_err   (cgen_rb_err),
+      .ctl_job_start (ctl_job_start),
+      .ctl_job_desc  (ctl_job_desc),
+      .ctl_job_abort (ctl_job_abort),
+      .wipe_gen_load (wipe_gen_load),
+      .wipe_gen_chip (wipe_gen_chip),
+      .wipe_gen_step (wipe_gen_step),
+      .cgen_acq_ready(cgen_acq_ready),
+      .cgen_acq_chip (cgen_acq_chip),
+      .cgen_acq_ovl  (cgen_acq_ovl),
+      .cgen_idle     (cgen_idle)
+  );
+
+  mgn_wipe u_wipe (
+      .clk_core          (clk_core),
+      .core_rst_n        (core_rst_n),
+      .ctl_rb_req        (ctl_rb_req_wipe),
+      .ctl_rb_write      (ctl_rb_write),
+      .ctl_rb_addr       (ctl_rb_addr),
+      .ctl_rb_wdata      (ctl_rb_wdata),
+      .wipe_rb_ack       (wipe_rb_ack),
+      .wipe_rb_rdata     (wipe_rb_rdata),
+      .wipe_rb_err       (wipe_rb_err),
+      .ctl_job_start     (ctl_job_start),
+      .ctl_job_desc      (ctl_job_desc),
+      .ctl_job_abort     (ctl_job_abort),
+      .wipe_idle         (wipe_idle),
+      .wipe_job_err      (wipe_job_err),
+      .wipe_rd_req       (wipe_rd_req),
+      .wipe_rd_tick      (wipe_rd_tick),
+      .wipe_rd_len       (wipe_rd_len),
+      .wipe_rd_cancel    (wipe_rd_cancel),
+      .snap_rd0_valid    (snap_rd0_valid),
+      .wipe_rd_ready     (wipe_rd_ready),
+      .snap_rd0_i        (snap_rd0_i),
+      .snap_rd0_q        (snap_rd0_q),
+      .snap_rd0_last     (snap_rd0_last),
+      .snap_rd0_err      (snap_rd0_err),
+      .wipe_gen_load     (wipe_gen_load),
+      .wipe_gen_chip     (wipe_gen_chip),
+      .wipe_gen_step     (wipe_gen_step),
+      .cgen_acq_ready    (cgen_acq_ready),
+      .cgen_acq_chip     (cgen_acq_chip),
+      .wipe_blk_ready    (wipe_blk_ready),
+      .wipe_blk_kind     (wipe_blk_kind),
+      .wipe_blk_pass     (wipe_blk_pass),
+      .wipe_blk_plane    (wipe_blk_plane),
+      .wipe_blk_sub      (wipe_blk_sub),
+      .wipe_blk_last_pass(wipe_blk_last_pass),
+      .wipe_blk_last     (wipe_blk_last),
+      .wipe_blk_exp      (wipe_blk_exp),
+      .fft_blk_take      (fft_blk_take),
+      .wipe_out_valid    (wipe_out_valid),
+      .wipe_out_re       (wipe_out_re),
+      .wipe_out_im       (wipe_out_im)
+  );
+
+  mgn_fft u_fft (
+      .clk_core          (clk_core),
+      .core_rst_n        (core_rst_n),
+      .ctl_rb_req        (ctl_rb_req_fft),
+      .ctl_rb_write      (ctl_rb_write),
+      .ctl_rb_addr       (ctl_rb_addr),
+      .ctl_rb_wdata      (ctl_rb_wdata),
+      .fft_rb_ack        (fft_rb_ack),
+      .fft_rb_rdata      (fft_rb_rdata),
+      .fft_rb_err        (fft_rb_err),
+      .ctl_job_start     (ctl_job_start),
+      .ctl_job_desc      (ctl_job_desc),
+      .ctl_job_abort     (ctl_job_abort),
+      .fft_idle          (fft_idle),
+      .wipe_blk_ready    (wipe_blk_ready),
+      .wipe_blk_kind     (wipe_blk_kind),
+      .wipe_blk_pass     (wipe_blk_pass),
+      .wipe_blk_plane    (wipe_blk_plane),
+      .wipe_blk_sub      (wipe_blk_sub),
+      .wipe_blk_last_pass(wipe_blk_last_pass),
+      .wipe_blk_last     (wipe_blk_last),
+      .wipe_blk_exp      (wipe_blk_exp),
+      .fft_blk_take      (fft_blk_take),
+      .wipe_out_valid    (wipe_out_valid),
+      .wipe_out_re       (wipe_out_re),
+      .wipe_out_im       (wipe_out_im),
+      .det_frame_ready   (det_frame_ready),
+      .fft_out_valid     (fft_out_valid),
+      .fft_out_re        (fft_out_re),
+      .fft_out_im        (fft_out_im),
+      .fft_out_idx       (fft_out_idx),
+      .fft_out_sof       (fft_out_sof),
+      .fft_out_eof       (fft_out_eof),
+      .fft_out_pass      (fft_out_pass),
+      .fft_out_plane     (fft_out_plane),
+      .fft_out_bin       (fft_out_bin),
+      .fft_out_exp       (fft_out_exp),
+      .fft_out_last_pass (fft_out_last_pass),
+      .fft_out_last      (fft_out_last),
+      .fft_sat_count     (fft_sat_count)
+  );
+
+  mgn_det u_det (
+      .clk_core         (clk_core),
+      .core_rst_n       (core_rst_n),
+      .ctl_rb_req       (ctl_rb_req_det),
+      .ctl_rb_write     (ctl_rb_write),
+      .ctl_rb_addr      (ctl_rb_addr),
+      .ctl_rb_wdata     (ctl_rb_wdata),
+      .det_rb_ack       (det_rb_ack),
+      .det_rb_rdata     (det_rb_rdata),
+      .det_rb_err       (det_rb_err),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_abort    (ctl_job_abort),
+      .det_idle         (det_idle),
+      .fft_out_valid    (fft_out_valid),
+      .fft_out_re       (fft_out_re),
+      .fft_out_im       (fft_out_im),
+      .fft_out_idx      (fft_out_idx),
+      .fft_out_sof      (fft_out_sof),
+      .fft_out_eof      (fft_out_eof),
+      .fft_out_pass     (fft_out_pass),
+      .fft_out_plane    (fft_out_plane),
+      .fft_out_bin      (fft_out_bin),
+      .fft_out_exp      (fft_out_exp),
+      .fft_out_last_pass(fft_out_last_pass),
+      .fft_out_last     (fft_out_last),
+      .det_frame_ready  (det_frame_ready),
+      .det_wb_valid     (det_wb_valid),
+      .det_wb_value     (det_wb_value),
+      .det_wb_point     (det_wb_point),
+      .det_wb_bin       (det_wb_bin),
+      .det_wb_plane     (det_wb_plane),
+      .det_wb_final     (det_wb_final),
+      .det_wb_eof       (det_wb_eof),
+      .det_acc_done     (det_acc_done),
+      .det_passes_done  (det_passes_done),
+      .pk_zone_req      (pk_zone_req),
+      .pk_zone_none     (pk_zone_none),
+      .pk_zone_plane    (pk_zone_plane),
+      .pk_zone_bin      (pk_zone_bin),
+      .pk_zone_point    (pk_zone_point),
+      .det_zone_valid   (det_zone_valid),
+      .det_zone_value   (det_zone_value),
+      .det_dump_valid   (det_dump_valid),
+      .det_dump_data    (det_dump_data),
+      .det_dump_last    (det_dump_last),
+      .ctl_dump_ready   (ctl_dump_ready),
+      .det_done         (det_done),
+      .det_sat_count    (det_sat_count)
+  );
+
+  mgn_pk u_pk (
+      .clk_core       (clk_core),
+      .core_rst_n     (core_rst_n),
+      .ctl_rb_req     (ctl_rb_req_pk),
+      .ctl_rb_write   (ctl_rb_write),
+      .ctl_rb_addr    (ctl_rb_addr),
+      .ctl_rb_wdata   (ctl_rb_wdata),
+      .pk_rb_ack      (pk_rb_ack),
+      .pk_rb_rdata    (pk_rb_rdata),
+      .pk_rb_err      (pk_rb_err),
+      .ctl_job_start  (ctl_job_start),
+      .ctl_job_desc   (ctl_job_desc),
+      .ctl_job_abort  (ctl_job_abort),
+      .pk_idle        (pk_idle),
+      .det_wb_valid   (det_wb_valid),
+      .det_wb_value   (det_wb_value),
+      .det_wb_point   (det_wb_point),
+      .det_wb_bin     (det_wb_bin),
+      .det_wb_plane   (det_wb_plane),
+      .det_wb_final   (det_wb_final),
+      .det_wb_eof     (det_wb_eof),
+      .det_acc_done   (det_acc_done),
+      .det_passes_done(det_passes_done),
+      .det_zone_valid (det_zone_valid),
+      .det_zone_value (det_zone_value),
+      .det_done       (det_done),
+      .det_sat_count  (det_sat_count),
+      .fft_sat_count  (fft_sat_count),
+      .pk_zone_req    (pk_zone_req),
+      .pk_zone_none   (pk_zone_none),
+      .pk_zone_plane  (pk_zone_plane),
+      .pk_zone_bin    (pk_zone_bin),
+      .pk_zone_point  (pk_zone_point),
+      .pk_done        (pk_done),
+      .ctl_rpt_idx    (ctl_rpt_idx),
+      .pk_rpt_word    (pk_rpt_word)
+  );
+
+  mgn_ctl u_ctl (
+      .clk_core       (clk_core),
+      .core_rst_n     (core_rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awlock   (m_axi_awlock),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_awqos    (m_axi_awqos),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .irq            (irq),
+      .ctl_rb_req_fe  (ctl_rb_req_fe),
+      .ctl_rb_req_snap(ctl_rb_req_snap),
+      .ctl_rb_req_cgen(ctl_rb_req_cgen),
+      .ctl_rb_req_wipe(ctl_rb_req_wipe),
+      .ctl_rb_req_fft (ctl_rb_req_fft),
+      .ctl_rb_req_det (ctl_rb_req_det),
+      .ctl_rb_req_pk  (ctl_rb_req_pk),
+      .ctl_rb_write   (ctl_rb_write),
+      .ctl_rb_addr    (ctl_rb_addr),
+      .ctl_rb_wdata   (ctl_rb_wdata),
+      .fe_rb_ack      (fe_rb_ack),
+      .fe_rb_rdata    (fe_rb_rdata),
+      .fe_rb_err      (fe_rb_err),
+      .snap_rb_ack    (snap_rb_ack),
+      .snap_rb_rdata  (snap_rb_rdata),
+      .snap_rb_err    (snap_rb_err),
+      .cgen_rb_ack    (cgen_rb_ack),
+      .cgen_rb_rdata  (cgen_rb_rdata),
+      .cgen_rb_err    (cgen_rb_err),
+      .wipe_rb_ack    (wipe_rb_ack),
+      .wipe_rb_rdata  (wipe_rb_rdata),
+      .wipe_rb_err    (wipe_rb_err),
+      .fft_rb_ack     (fft_rb_ack),
+      .fft_rb_rdata   (fft_rb_rdata),
+      .fft_rb_err     (fft_rb_err),
+      .det_rb_ack     (det_rb_ack),
+      .det_rb_rdata   (det_rb_rdata),
+      .det_rb_err     (det_rb_err),
+      .pk_rb_ack      (pk_rb_ack),
+      .pk_rb_rdata    (pk_rb_rdata),
+      .pk_rb_err      (pk_rb_err),
+      .ctl_job_start  (ctl_job_start),
+      .ctl_job_desc   (ctl_job_desc),
+      .ctl_job_seq    (ctl_job_seq),
+      .ctl_job_abort  (ctl_job_abort),
+      .snap_idle      (snap_idle),
+      .cgen_idle      (cgen_idle),
+      .wipe_idle      (wipe_idle),
+      .fft_idle       (fft_idle),
+      .det_idle       (det_idle),
+      .pk_idle        (pk_idle),
+      .fe_a_rate      (fe_a_rate),
+      .fe_a_band      (fe_a_band),
+      .fe_b_rate      (fe_b_rate),
+      .fe_b_band      (fe_b_band),
+      .wipe_job_err   (wipe_job_err),
+      .det_dump_valid (det_dump_valid),
+      .det_dump_data  (det_dump_data),
+      .det_dump_last  (det_dump_last),
+      .ctl_dump_ready (ctl_dump_ready),
+      .det_done       (det_done),
+      .pk_done        (pk_done),
+      .ctl_rpt_idx    (ctl_rpt_idx),
+      .pk_rpt_word    (pk_rpt_word),
+      .fe_evt_gap_a   (fe_evt_gap_a),
+      .fe_evt_gap_b   (fe_evt_gap_b),
+      .fe_evt_ovf     (fe_evt_ovf),
+      .fe_evt_hist    (fe_evt_hist),
+      .snap_evt       (snap_evt)
+  );
+
+endmodule
