@@ -132,8 +132,9 @@ For each stream X (``a``, ``b``), at the stream's rate, no back-pressure:
      - 48
      - Tick of the newest FIFO entry taken by the core side
 
-Events to ``mgn_ctl`` (pulses): ``fe_evt_gap_a``, ``fe_evt_gap_b``,
-``fe_evt_ovf``, ``fe_evt_hist``.
+Events to ``mgn_ctl``: ``fe_evt_gap_a``, ``fe_evt_gap_b``,
+``fe_evt_ovf``, ``fe_evt_hist``. Each cycle in which one is high counts as
+one event, so two events in a row give a two-cycle pulse.
 
 Snapshot readers
 ----------------
@@ -301,6 +302,12 @@ is on its last pass), ``det_wb_eof`` (last cell of a frame).
 Dump stream to ``mgn_ctl`` with back-pressure: ``det_dump_valid``,
 ``det_dump_data`` (64), ``det_dump_last``, ``ctl_dump_ready``. The words go
 to ``DUMP_ADDR`` + 8 × index in stream order.
+
+Between ``mgn_det`` and ``mgn_pk`` run the end-of-accumulation pulse
+``det_acc_done`` with the pass count ``det_passes_done`` (16), and the peak
+zone read-back (``pk_zone_req``, ``pk_zone_none``, ``pk_zone_plane``,
+``pk_zone_bin``, ``pk_zone_point``, ``det_zone_valid``, ``det_zone_value``),
+which :doc:`det` specifies.
 
 ``det_done`` pulses once the job's last frame is accumulated, the dump
 stream has delivered its last word and the peak zone has been read back.

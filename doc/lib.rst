@@ -151,8 +151,8 @@ with ``MGN_SRAM_MACROS`` against simple stand-in models of the
 ``RM_IHPSG13_1P_256x32_c2_bm_bist`` and ``RM_IHPSG13_2P_512x32_c2_bm_bist``
 macros. The two-port stand-in returns inverted data when its ports collide,
 so the write forwarding is exercised. Only those two macro sizes were
-simulated. The other instantiations were checked by Verilator lint against
-the PDK port lists.
+simulated. Each of the 20 macro instantiations was linted with Verilator
+against the macro's Verilog port list in the PDK, one size at a time.
 
 .. list-table::
    :header-rows: 1

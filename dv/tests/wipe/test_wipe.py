@@ -29,7 +29,7 @@ async def test_code_block_127(dut):
     env = await new_env(dut)
     cfg = make_cfg(code_phase=5)
     await env.run_job(cfg)
-    assert env.blocks[0]["tags"]["kind"] == 0 and env.blocks[0]["exp"] == 0
+    assert env.blocks[0]["tags"]["kind"] == 0 and env.blocks[0]["exp"] == ref.CODE_BLOCK_EXP
 
 
 @cocotb.test()

@@ -1,0 +1,22 @@
+Mindelo-GNSS baseband
+=====================
+
+.. toctree::
+   :maxdepth: 1
+
+   overview
+   interface
+   internal
+   lib
+   fe
+   snap
+   cgen
+   wipe
+   fft
+   det
+   pk
+   ctl
+   model
+   verification
+   formal
+   design_review
