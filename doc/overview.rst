@@ -132,3 +132,25 @@ Memories
 
 The grid has a third store beside the plan's two because PCDD keeps a
 complex sum (see :doc:`design_review`).
+
+Rules for the units still to come
+---------------------------------
+
+The units that are not built yet must keep these rules, which came out of
+the review of the plan (see :doc:`design_review`).
+
+* ``mgn_gpc`` keeps the NH lag products separately for each residue
+  q = r mod L (L = 10 or 20), with a history of 20 outputs and lags 1 to
+  19, on at most four candidates. For each overlay phase it first sums the
+  overlay-weighted lag products over the residues, then takes a zero-padded
+  FFT across the lags, and scores the phase by the largest bin magnitude.
+  Summing the lag products themselves gives the correct phase the lowest
+  score once a residual carrier of 50 Hz turns them by 18° a lag.
+* Excision converts each tone to a bin range as (f_tone − f_carrier) ×
+  block duration, widened by the carrier rate over the job, and uses only
+  tones of the job's stream.
+* Segmented (long-code) jobs use no bin rotation. Their Doppler bins are
+  carrier offsets of the wipe NCO, and each bin wipes its own data frames.
+* ``mgn_lpa`` gives every channel a generation number that start, stop,
+  hand-off and override increment. Dumps carry it, stale dumps are
+  dropped, and the filters do not integrate under firmware override.
