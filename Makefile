@@ -1,7 +1,9 @@
 # Mindelo-GNSS baseband: lint, elaboration check and tests.
 #   make lint     Verilator -Wall and slang on every shipped file list
 #   make elab     synthesis front end reads the design; no latch, loop or bad net
-#   make test     every cocotb bench on its fixed seeds, assertions on
+#   make test     the model's own tests, then every cocotb bench on its fixed seeds
+#   make stats    statistical targets on the bit-accurate model (by hand, about 20 min)
+#   make synth    full-design synthesis at the slow corner (by hand)
 #   make test-<bench>   one bench (dv/tests/<bench>/)
 #   make mutants  planted one-line faults, each must be caught by its test
 #   make ci       lint, elab, test and mutants, as CI runs them
@@ -16,6 +18,7 @@ SHIPPED := rtl/mgn_top.f:mgn_top
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include dv/model/model.mk
 
 BENCH_MKS := $(sort $(wildcard dv/tests/*/bench.mk))
 BENCHES := $(patsubst dv/tests/%/bench.mk,%,$(BENCH_MKS))
@@ -43,7 +46,7 @@ test-$(1)-seed$(2):
 endef
 $(foreach b,$(BENCHES),$(eval $(call bench_template,$(b))))
 
-test: $(addprefix test-,$(BENCHES))
+test: model-test $(addprefix test-,$(BENCHES))
 	@python3 dv/tests/common/summarize.py $(BUILD)/sim
 
 # lint

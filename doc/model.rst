@@ -126,7 +126,8 @@ carrier sets the code rate, and from it the derived fields follow:
    * - ``SPP``
      - periods per block × code length × rate / code rate, Q24.24, rounded
    * - ``POINT_RATE``
-     - N × 2^52 / ``SPP``, rounded, from the rounded ``SPP``
+     - N × 2^52 / ``SPP``, rounded to nearest in integers, from the
+       ``SPP`` field value
    * - ``CHIP_RATE``
      - periods per block × code length × 2^28 / N, rounded
    * - ``CARR_FREQ``, ``SUB_FREQ``
@@ -134,7 +135,7 @@ carrier sets the code rate, and from it the derived fields follow:
    * - ``CARR_RATE``
      - Hz/s / rate² × 2^48, rounded
    * - ``ROT_FREQ``
-     - 2^56 / ``SPP``, one rotation bin
+     - 2^56 / ``SPP``, rounded to nearest, one rotation bin
    * - ``CODE_SLIP``, ``SUB_SLIP``
      - −(bin frequency / carrier) × P × N × 2^24, rounded
 
@@ -143,7 +144,44 @@ job's shortens the code period, so the correlation peak moves to lower
 points from pass to pass, and the grid stores cell k at k minus the offset.
 
 ``SCALE`` defaults to full halving of forward frames and none of inverse
-frames. ``det_scale`` and ``scale_word`` pack the other scaling words.
+frames. That suits weak signals. Above about 50 dB-Hz the inverse frames
+of a 1 ms block clip at the peak, and a job should halve some inverse
+stages (``0x0AA`` halves four). ``det_scale`` and ``scale_word`` pack the
+scaling words.
+
+``DET_SCALE`` defaults to a value computed from the expected noise, so
+the grid needs no tuning for the usual jobs. The noise of one output
+component has the rms 127 × sqrt(P_2) × sqrt(M) × N in the units the
+exponents stand for, where P_2 = 3.55 is the mean power of the 2-bit
+levels, M is the number of samples in a block (P × ``SPP``) and N comes
+from the inverse transform, which has no 1/N. The code block stands for
+chips of +1 and -1, so no factor of 2^14 enters. For a C/A job at
+2.046 Msps and 2048 points this is 2^24.4, and at 20.46 Msps 2^26.1.
+``REF_EXP`` and ``PREV_EXP`` are then chosen to put the noise at these
+levels, each clamped to the 6-bit range:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Detector
+     - Noise level of the sums
+   * - Coherent
+     - rms 2^16 per component after all passes, and ``STAT_SHIFT`` puts the
+       noise power of the statistic near 2^12
+   * - PCND
+     - mean 2^24
+   * - PCDD
+     - rms 2^20 per component, with the stored previous output at an rms
+       of 2^10 to 2^11
+
+The C/A jobs of 400 passes and more want a PCND ``REF_EXP`` above 31.
+With the clamp the noise mean of a 400-pass job is 2^27.4 at 2.046 Msps
+(a peak up to 24 times the noise mean fits) and 2^30.8 at 20.46 Msps
+(2.3 times). A 20.46 Msps C/A PCND job of more than about 940 passes
+saturates the grid on noise alone, because its noise mean passes 2^32
+even with ``REF_EXP`` at 31.
+
 ``report_fields`` decodes a 32-word report record, and ``refusal`` gives
 the reason code a push gets, applying the controller's checks in their
 listed order.
@@ -214,18 +252,31 @@ expected ratios are:
      - sqrt(Nr) × SNR
    * - PCDD, real part
      - sqrt(2 (Nr − 1)) × SNR
+   * - PCDD, magnitude (strong signal)
+     - (sqrt(2 (Nr − 1)) × SNR − sqrt(π/2)) / sqrt(2 − π/2)
 
-Their ratio gives the PCND-to-PCDD gain of the reference document,
-Section 3.6.4, about 1.5 dB. For these checks the 255-chip test code runs
-at a chip rate that puts one period on exactly N samples, so the
-resampler adds no straddle loss.
+The PCND and real-part ratios give the PCND-to-PCDD gain of the reference
+document, sqrt(2 (Nr − 1) / Nr), about 1.5 dB. The document's own loss
+factors, sqrt(2 Nr) for PCND and Nr / sqrt(Nr − 1) for PCDD (*New
+Enhanced Sensitivity Detection Techniques for GPS L1 C/A and Modernized
+Signal Acquisition*, Section 3.6.3 and 3.6.4), are each sqrt(2) (1.5 dB)
+above the exact ones, because its noise variances, eqs. (3.114) and
+(3.120), are twice those of complex Gaussian noise. The factor is common
+to both detectors and drops out of the gain. The magnitude of the PCDD sum
+has a Rayleigh noise floor (mean s·sqrt(π/2), standard deviation
+s·sqrt(2 − π/2) for a component standard deviation s), so it reads higher
+than the real part, and its gain over PCND is not the document's.
+
+For these checks the 255-chip test code runs at a chip rate that puts one
+period on exactly N samples, so the resampler adds no straddle loss.
 
 Tests of the model
 ------------------
 
 ``dv/model/tests`` holds the pytest tests of the model itself. Run them
-from the repository root with ``python3 -m pytest dv/model/tests``. They
-take well under a minute.
+from the repository root with ``make model-test`` (from
+``dv/model/model.mk``) or ``python3 -m pytest dv/model/tests``. They take
+about 20 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +309,8 @@ take well under a minute.
        and a chain from port samples to a detected peak
    * - ``test_float_theory.py``
      - Coherent PSNR against C/N0 and T, sinc² loss and first null,
-       PCND and PCDD loss factors
+       PCND and PCDD loss factors, and PCDD magnitude against its
+       Rayleigh noise floor
    * - ``test_bitexact_vs_float.py``
      - Bit-accurate jobs against the floating-point layer: peak cell and
        PSNR within 0.5 dB
@@ -276,27 +328,81 @@ Statistical runs
 ----------------
 
 ``dv/model/stats.py`` measures the statistical targets on the bit-accurate
-and floating-point layers. It is run by hand, not in CI, and prints one
-table per target.
+layer. ``make stats`` (from ``dv/model/model.mk``) runs all of them on
+eight processes and exits non-zero when a target is missed. It is run by
+hand, not in CI.
 
-``layers`` runs C/A jobs at 25 dB-Hz with 1 ms blocks and 400 passes under
-each drift (0, 25, 50, 100 and 300 Hz/s). One engine run per trial feeds
-both a PCND and a PCDD grid, and the floating-point layer works on the
-same snapshot samples. It compares the mean PSNR of the two layers and the
-PCND-to-PCDD gain with the reference document's factor. ``sinc`` sweeps
-the residual offset from 0 to 1.5 kHz in 50 Hz steps for one and two
-folded periods of the 255-chip test code, takes the ratio at the signal's
-own cell from the bit-accurate grid and its noise sums, and compares it
-with sinc² down to 10 dB below the peak and with the first null at 1/T.
-We take the signal's own cell because the reported PSNR stops at the
-largest noise cell, about 8.4 dB for 2048 cells, and never shows the null.
-The test code is used because C/A sidelobes at high C/N0 add to the noise
-statistics and compress the PSNR by up to 2 dB near the peak.
+Layers and gain
+~~~~~~~~~~~~~~~
+
+Every trial is a C/A job (PRN 1) at 2.046 Msps with 2048 points, 1 ms
+blocks, 400 passes and the default scaling words, on a 25 dB-Hz signal at
+zero Doppler without data bits. Seeds 0 to 99 run under each drift (0,
+25, 50, 100 and 300 Hz/s). The job's carrier rate stays zero, so the
+drift is not removed. We compute three rotation bins (−1, 0 and +1 kHz)
+rather than the sixteen of a full search. They hold the peak and its
+exclusion zone (one bin and three points each way) and leave 6,123 noise
+cells, which is plenty for the noise mean and deviation, and the other
+thirteen bins would only add frames. One engine run per trial feeds a
+PCND and a PCDD grid, and the floating-point layer works on the same
+snapshot samples.
+
+The layers are compared on the PSNR each gives at its largest cell. For
+the bit-accurate layer this is the report's ``PSNR`` field, and for the
+floating-point layer (peak − noise mean) / noise std of its grid. The mean
+over trials is taken in dB. PCND and PCDD as the grid computes it (the
+magnitude of the complex sum) are judged, and the real part of the PCDD
+sum is listed too.
+
+The PCND-to-PCDD gain is taken from the drift-free trials at the signal's
+own cell, with the reference document's PCDD statistic, the real part of
+the complex differential sum. It is read from the dump words of the
+bit-accurate PCDD grid. With no residual carrier the signal's differential
+phase is zero, so the real part lies along it and its noise has zero
+mean. The ratio (cell − noise mean) / noise std is averaged over trials as
+a linear value, as eq. (3.115) of the document compares expectations, and
+the gain is the difference of the PCDD and PCND averages in dB. The C/A
+peak straddles two points by a share that changes from trial to trial, so
+the signal's cell is taken from a noise-free copy of the same signal. The
+magnitude statistic's gain and both gains at the largest cell are printed
+beside it.
+
+Offset sweep
+~~~~~~~~~~~~
+
+Every trial is one coherent pass of the 255-chip test code, at a chip
+rate that puts one period on exactly 2048 samples at 2.046 Msps, so the
+resampler adds no straddle loss. The block folds one period (T = 1.001 ms)
+or two (T = 2.002 ms). The signal is at 47 dB-Hz, the residual offset runs
+from 0 to 1.5 kHz in 50 Hz steps, and every offset gets 200 trials. The
+sweep halves four inverse stages (``SCALE`` = ``0x00AA07FF``) so that the
+peak stays below full scale. We keep to 47 dB-Hz because the 2-bit
+snapshot of a stronger signal lifts the noise of the other bins and
+compresses the PSNR near the peak (by about 1.2 dB at 2 ms and 50 dB-Hz),
+which would bend the curve.
+
+Across the null the PSNR is taken at the signal's own cell. It is
+(cell − noise mean) / noise std of the bit-accurate coherent statistic,
+with the noise from every kept cell outside the signal's zone, averaged
+over trials as a linear value and then put in dB. We do not use the
+reported PSNR here, because it is taken at the largest cell. Near the null
+that is a noise cell, so the reported value levels off at about 9 dB and
+never shows the null. The average is linear because the expected excess
+of the signal's cell is SNR × sinc²(Δf T), which is zero at the null, and
+single trials there are negative as often as positive. An average at or
+below zero shows as minus infinity in the printed table.
+
+The curve is compared with sinc² scaled to the measured value at zero
+offset, at every offset where sinc² is within 10 dB of the peak. Next to
+the null the averages are a small fraction of their spread, so the lowest
+offset alone would be picked by noise. We locate the null by fitting
+c × sinc²(f / f0), with c and f0 free, to the averages within 0.25 / T
+of the lowest one, and require f0 within 25 Hz (half a step) of 1/T.
 
 Results
 -------
 
-These are the runs made so far, with the model as it stands.
+These runs were made with the model as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -304,34 +410,120 @@ These are the runs made so far, with the model as it stands.
 
    * - Run
      - Result
-   * - ``python3 -m pytest dv/model/tests``
-     - 235 passed, 3 failed (the two noncoherent bit-accurate cases and
-       the PCDD magnitude gain, see below)
-   * - ``make test-fft`` with ``test_fft_model`` only, seed 1
-     - 5 passed, ``sizes_full_scaling`` failed at N = 2048, 4096 and 8192
-       (1 LSB in 2, 18 and 47 cells of one frame)
-   * - ``stats.py layers --trials 10``
-     - Failed. Every bit-accurate PCND and PCDD cell saturates, so the
-       layers differ by more than 9 dB under every drift. The float layer
-       gives 6.2 to 6.4 dB (PCND) and 8.0 to 8.2 dB (PCDD).
-   * - ``stats.py sinc`` (64 trials, 45 dB-Hz)
-     - Passed. Worst deviation 0.79 dB (1.001 ms) and 0.41 dB (2.002 ms)
-       within 10 dB of the peak, first nulls at 1000 Hz and 500 Hz
+   * - ``make model-test``
+     - 238 passed
+   * - ``make test-fft-seed1 fft_MODULES=test_fft_model``
+     - 6 passed, so the engine matches the model bit for bit at every size
+       with the clamped twiddle table
+   * - ``make stats``
+     - Every target met (tables below), in 19 minutes on eight processes
+       of a shared machine
 
-The 100-trial ``layers`` run was not made, because it takes over an hour
-and the saturation decides its outcome.
+The statistical targets, as measured by ``make stats`` with the
+parameters above (100 trials per drift, 200 per offset):
 
-The engine difference comes from the twiddle table. Its formula gives
-32768 for Qc[1] to Qc[7], which a Q1.15 word cannot hold, and the model
-keeps the formula. With 32767 in those entries the model reproduces the
-first differing cell of each failing size.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 30 14
 
-The noncoherent saturation comes from the exponent ranges. A C/A job at
-N = 2048 reaches the grid with a frame exponent of about 27 to 31, and the
-PCND term is shifted left by 2e − ``REF_EXP``, at least 23 with
-``REF_EXP`` at its limit of 31. The coherent detector is not affected.
+   * - Target
+     - Requirement
+     - Measured
+     - Outcome
+   * - Bit-accurate against floating-point mean PSNR, PCND, every drift
+     - within 0.5 dB
+     - largest difference below 0.01 dB
+     - met
+   * - The same for PCDD (magnitude)
+     - within 0.5 dB
+     - largest difference below 0.01 dB
+     - met
+   * - PSNR against offset, T = 1.001 ms
+     - sinc² within 1 dB down to 10 dB below the peak
+     - largest deviation 0.27 dB over 15 offsets
+     - met
+   * - First null, T = 1.001 ms
+     - at 1/T = 999 Hz
+     - 1001 Hz (lowest offset 1000 Hz)
+     - met
+   * - PSNR against offset, T = 2.002 ms
+     - sinc² within 1 dB down to 10 dB below the peak
+     - largest deviation 0.55 dB over 8 offsets
+     - met
+   * - First null, T = 2.002 ms
+     - at 1/T = 499.5 Hz
+     - 501 Hz (lowest offset 500 Hz)
+     - met
+   * - PCND-to-PCDD gain, document's statistic (real part, signal cell)
+     - 1.50 dB ± 0.5 dB
+     - 1.50 dB
+     - met
+   * - PCND-to-PCDD gain, grid's statistic (magnitude, signal cell)
+     - not a target
+     - 2.42 dB
+     - reported
 
-The PCDD statistic is the magnitude of the complex sum. Its noise floor
-is Rayleigh rather than Gaussian, so (peak − mean) / std gives a
-PCND-to-PCDD gain of about 2.8 dB at Nr = 50 instead of the reference
-document's 1.5 dB, which the real part does reach.
+GPCDD is not built (``DETECTOR`` 3 is refused at push), so it has no
+figure.
+
+The mean PSNR of each layer, in dB at the largest cell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drift (Hz/s)
+     - PCND float
+     - PCND bit
+     - PCDD float
+     - PCDD bit
+     - PCDD real part, bit
+   * - 0
+     - 6.67
+     - 6.66
+     - 8.77
+     - 8.76
+     - 7.80
+   * - 25
+     - 6.68
+     - 6.67
+     - 8.76
+     - 8.76
+     - 7.81
+   * - 50
+     - 6.72
+     - 6.71
+     - 8.84
+     - 8.84
+     - 7.88
+   * - 100
+     - 6.64
+     - 6.64
+     - 8.63
+     - 8.63
+     - 7.69
+   * - 300
+     - 6.64
+     - 6.64
+     - 8.57
+     - 8.57
+     - 7.38
+
+Taken at the largest cell instead of the signal's, the gains are 1.13 dB
+(real part) and 2.10 dB (magnitude), because the largest cell is often a
+noise cell at these levels. The floating-point layer gives the same gains
+to 0.01 dB. No grid sum saturated in any run.
+
+Findings
+--------
+
+The forward frames of a noisy block clip about once per frame (43,189
+clamps in the 40,000 forward frames of the drift-free C/A trials), so nearly
+every job has ``FFT_SAT`` set. The wipe puts the largest
+component of a block in bit 14, so a sample with both components near
+that size has a magnitude of up to sqrt(2) × 2^15, and the first twiddle
+multiply that turns it towards an axis must clamp it. Each clamp trims one
+value of the frame by a few percent and the layers still agree to 0.01 dB,
+but ``FFT_SAT`` no longer tells firmware that a schedule is too weak.
+
+The PCND ``REF_EXP`` range runs out for long jobs at 20.46 Msps, as
+described under firmware helpers.

@@ -93,6 +93,11 @@ def fixed(value, fraction_bits):
     return int(round(value * (1 << fraction_bits)))
 
 
+def nearest(numerator, denominator):
+    """Integer quotient rounded to nearest, halves up."""
+    return (2 * numerator + denominator) // (2 * denominator)
+
+
 def freq_word(hz, rate_hz):
     """Cycles per sample times 2^32, wrapped to 32 bits."""
     return fixed(hz / rate_hz, 32) & 0xFFFFFFFF
@@ -126,8 +131,8 @@ def default_det_scale(detector, n, samples_per_block, passes):
     """DET_SCALE that puts the noise of every sum well inside its word.
 
     The PCND noise mean sits near 2^24 and the PCDD and coherent noise rms near 2^20 and
-    2^16, which leaves room for strong signals. Long PCND jobs at 20.46 Msps want a
-    REF_EXP above 31, so there the clamp eats into that headroom.
+    2^16, which leaves room for strong signals. Long PCND jobs want a REF_EXP above 31,
+    and there the clamp eats into that room.
     """
     level = noise_bits(n, samples_per_block)
     passes_bits = math.log2(max(passes, 1))
@@ -245,12 +250,12 @@ class Job:
             "win_len": self.win_len,
             "start_tick": self.start_tick,
             "spp": spp,
-            "point_rate": int(round(self.n * (1 << 52) / spp)),
+            "point_rate": nearest(self.n << 52, spp),
             "carr_freq": freq_word(self.carrier, self.rate_hz),
             "carr_rate": fixed(self.carrier_rate / self.rate_hz**2, 48) & 0xFFFFFFFF,
             "carr_phase": fixed(self.carrier_phase % 1.0, 32) & 0xFFFFFFFF,
             "sub_freq": freq_word(self.sub_step, self.rate_hz),
-            "rot_freq": int(round((1 << 56) / spp)) & 0xFFFFFFFF,
+            "rot_freq": nearest(1 << 56, spp) & 0xFFFFFFFF,
             "code_slip": fixed(rot_hz * slip_per_hz, 24),
             "sub_slip": fixed(self.sub_step * slip_per_hz, 24),
             "chip_rate": int(round(self.periods_per_block * self.code_length * (1 << 28) / self.n)),
