@@ -299,7 +299,7 @@ module mgn_wipe_fill (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_state_q    <= FL_IDLE;
-      blk_code_q    <= 1'b0;
+      blk_code_q    <= 1'b1;
       blk_last_q    <= 1'b0;
       window_open_q <= 1'b0;
       rd_req_q      <= 1'b0;
