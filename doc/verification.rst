@@ -1,0 +1,435 @@
+Verification
+============
+
+The top-level bench drives ``mgn_top`` through its ports only. A small
+SystemVerilog testbench (``dv/tb/mgn_tb.sv``) holds the block, the two
+clocks, the reset and bus drive points and a sample player. The tests are
+cocotb modules in ``dv/tests/top``. They act as firmware would: they set up
+the front end and the snapshot through APB, push descriptors, and read
+reports and grid dumps from an AXI memory model. Expected values come from
+the model package (``dv/model/mgn_model``), never from the design.
+
+Bench structure
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Contents
+   * - ``dv/tb/mgn_tb.sv``
+     - Clocks (61.38 MHz and 20.46 MHz, with a fixed phase offset), reset
+       and APB drive points, AXI slave signals, a core cycle counter
+   * - ``dv/tb/mgn_tb_player.sv``
+     - Sample player. It reads one line per ``clk_fe`` cycle from a text
+       file and drives ``fe_a_*`` and ``fe_b_*``, so Python is not in the
+       per-sample loop.
+   * - ``dv/checkers/mgn_top_chk.sv``
+     - Bound port invariants (see Assertions)
+   * - ``dv/tests/top/top_env.py``
+     - APB master, AXI memory, player control, resets
+   * - ``dv/tests/top/top_fw.py``
+     - Descriptor packing, push, report ring, held report, refusal table
+   * - ``dv/tests/top/top_fe.py``
+     - Front-end output and snapshot codes written from the front-end
+       document, and the reader 1 signature check
+   * - ``dv/tests/top/top_jobs.py``
+     - Stream set-up, stimulus files and short-code jobs on the model
+   * - ``dv/tests/top/regmap.py``
+     - Register map read from the tables in ``doc/regs``
+
+The APB master and the AXI memory are reset with ``rst_core_n``, as the
+interface requires. The AXI memory is cocotbext-axi's write RAM, extended
+to log every beat and to answer chosen addresses with ``SLVERR``. Its three
+channels take random pause generators for back-pressure.
+
+The whole block starts from a random state in every run (the simulator's
+two-state random start on ``mgn_top``), so every test also checks that no
+result depends on an initial value.
+
+Sample files
+~~~~~~~~~~~~
+
+The player reads the sample file format of the model document (one line
+per ``clk_fe`` cycle, stream A then stream B), which
+``gen.write_sample_file`` writes.
+
+Every file starts with 64 lines where both valids are low. The first valid
+line then starts a new run in the front end and, with capture armed, a new
+snapshot session, so snapshot sample n is the output for line 64 + n. The
+bench reads ``SESSION_TICK`` to place jobs.
+
+How a job test checks the design
+--------------------------------
+
+A job test plays a generated stream on stream A at 20.46 Msps with DC
+removal off and no IF. The front-end output and the 2-bit snapshot codes
+follow from the front-end and snapshot documents (``top_fe.py``). Before
+any job, reader 1 replays the first 4,096 captured samples into its sink
+and the bench compares ``RD1_COUNT`` and ``RD1_SIG`` with the signature of
+the expected codes, so the captured data are known to be right. The job
+is then run in the bit-accurate model (``mgn_model.job.run``) on the same
+codes, and the design's report (all 32 words, with ``SEQ``, ``TAG`` and
+``STATUS`` added) and grid dump (every word) must equal the model's.
+
+We use 2-bit input, which the front end maps to the output levels 16 and
+48 (with a small cross term from the mixer table), and a snapshot
+threshold of 32, so the snapshot keeps both levels apart.
+
+Tests
+-----
+
+``make test-top`` runs every module below on seed 1. Tests marked long
+run only with ``MGN_LONG=1`` in the environment.
+
+Registers (``test_top_regs``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``reset_values``
+     - Every register of every window in ``doc/regs`` reads its reset
+       value, WO and W1P registers read zero. The front end is held in
+       reset, so no counter moves. A window without a register table fails.
+     - Interface, registers
+   * - ``access_types``
+     - RW registers hold exactly their documented bits, RO registers refuse
+       writes with ``pslverr`` and keep their value, W1C registers clear
+       nothing at rest, WO registers read zero
+     - Interface, access types
+   * - ``holes_and_windows``
+     - Every unlisted offset of every documented window gives ``pslverr``
+       on read (and on write in the control window and at 32 random
+       offsets of the others), windows 8 to 15 give ``pslverr``
+     - Address map
+   * - ``partial_strobes_and_byte_address``
+     - Writes with any strobe clear are refused and change nothing,
+       ``paddr[1:0]`` is ignored
+     - ``pstrb``, ``paddr``
+   * - ``c_header_matches``
+     - ``sw/include/mgn_regs.h`` names every documented register at its
+       documented address, any value it gives is the documented reset
+       value, and the design reads that value there
+     - Register header
+
+Resets (``test_top_reset``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``apb_held_until_core_reset_ends``
+     - An access started right at the release of ``rst_core_n`` is held
+       and completes after the synchronizer, with the right data
+     - Interface, resets
+   * - ``apb_in_first_cycle_after_core_reset``
+     - In every window, an access whose setup phase is the first cycle
+       after the synchronizer releases completes with no extra wait state
+     - Interface, resets
+   * - ``apb_across_front_end_reset``
+     - APB works while ``rst_fe_n`` alone is low, and in the first cycle
+       after it rises, in the control and front-end windows
+     - COVER_R9
+   * - ``quiet_ports_in_core_reset``
+     - While ``rst_core_n`` is low, ``pready``, ``pslverr``, ``prdata``,
+       ``awvalid``, ``wvalid`` and ``bready`` stay low under a pending access
+     - Interface, resets
+   * - ``front_end_reset_mid_stream``
+     - A front-end reset with both streams running raises ``GAP_A`` and
+       ``GAP_B`` (interrupt status and front-end status and counters),
+       capture restarts with the next ``TAG`` and the tick stands still
+       during the reset
+     - COVER_R9
+   * - ``front_end_reset_mid_job``
+     - A job following live capture across a front-end reset ends with
+       status ``GAP``
+     - COVER_R9, COVER_R10
+   * - ``core_reset_with_bursts_in_flight``
+     - ``rst_core_n`` alone during a grid dump under back-pressure; after
+       it every control register is back at reset, the next push gets
+       ``SEQ`` 0, and its dump and report land in order
+     - COVER_R12
+
+Queue, ring and writer (``test_top_queue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most jobs here carry ``BAND`` = L5 on stream A, which carries L1 after
+reset, so they end at start with status ``CONFIG``. They still get their
+reports, which exercises the queue, the ring and the writer without the
+acquisition chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``refusals``
+     - Every refusal code at its limit and one past it, the table order
+       when several checks fail, ``REFUSED`` raised, ``LAST_SEQ``
+       unchanged; edge values are accepted and reported in order
+     - COVER_R7, refusals
+   * - ``random_descriptors``
+     - 40 random descriptors on a fixed seed, each valid or broken in one or
+       two fields, against the refusal table
+       written in ``top_fw.expected_refusal``; accepted ones are reported
+       in ``SEQ`` order with their ``TAG``
+     - Refusals
+   * - ``full_ring_and_full_queue``
+     - A two-entry ring fills, 16 jobs wait in the queue, the 17th push is
+       refused ``FULL``, consuming releases the reports in order
+     - Full ring, full queue
+   * - ``report_write_error_is_held``
+     - ``SLVERR`` on a report: the record is held with its ``SEQ``,
+       ``RING_WR`` stays, ``HELD``, ``AXI_ERR`` and the ``AXI_ERR``
+       register are set, the next report waits for ``HELD_ACK`` and goes
+       to the same entry, ``QUEUE_EMPTY`` follows the last report
+     - COVER_R14, COVER_S6
+   * - ``back_pressure_on_reports``
+     - 12 reports under random stalls on AW, W and B (70 % busy) arrive in
+       order and intact
+     - AXI back-pressure
+   * - ``irq_follows_status_and_enable``
+     - ``irq`` is high exactly while ``IRQ_STATUS`` and ``IRQ_ENABLE``
+       share a bit
+     - Interrupt
+
+Acquisition jobs (``test_top_jobs``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every job here is compared word for word with the model (report and grid
+dump).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Job
+     - Covers
+   * - ``coherent_127_256``
+     - Coherent, 127 chips, 256 points, four rotation bins, two passes
+     - Coherent mode
+   * - ``pcnd_255_512_planes``
+     - PCND, 255 chips, 512 points, eight rotations by two sub-offsets
+       (500 Hz), two planes, ``HOFF`` 1, three passes, a 200-point window
+     - COVER_S2, COVER_S4
+   * - ``pcdd_after_coherent``
+     - A coherent job, then PCDD with the signal 250 Hz off the carrier
+       over five passes, from a random start state
+     - COVER_R8, COVER_S1
+   * - ``outer_bin_many_passes``
+     - PCND, 127 chips, 16 rotation bins with the signal near bin +7, 16
+       passes, so the per-bin code-phase offsets advance
+     - COVER_R1, COVER_R2
+   * - ``prefilter_orders``
+     - Pre-filter orders P = 2 and 3
+     - Pre-filter
+   * - ``random_jobs``
+     - One random valid 127-chip job on a fixed seed (three when long):
+       detector, FFT size, bins, sub-offsets, planes, ``HOFF``, P, window,
+       exclusion zone, scaling, start offset
+     - Random descriptors
+
+Corner cases (``test_top_corners``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``data_bit_edge_in_coherent_block``
+     - Data bits every three code periods inside P = 4 blocks, coherent
+       and PCDD, bit-exact
+     - Data-bit transition
+   * - ``no_data_and_lapped``
+     - A job with no capture ends ``NODATA``. Long: after a full lap, a
+       job on the session's first samples ends ``LAPPED``.
+     - COVER_R10
+   * - ``abort_mid_fft``
+     - An ``ABORT`` naming another ``SEQ`` is ignored; the right one ends
+       the job ``ABORTED`` with words 1 to 31 zero; the next job is
+       bit-exact. Long: the capture wraps during the job.
+     - Abort while the snapshot wraps, COVER_R13
+   * - ``abort_flush_and_late_abort``
+     - ``ABORT_FLUSH`` reports the running job and every queued one as
+       ``ABORTED`` in order with their tags; an abort after a job ended
+       changes nothing for the next
+     - COVER_R13
+   * - ``dump_write_errors_and_back_pressure``
+     - ``SLVERR`` on dump bursts under back-pressure sets ``DUMP_ERR`` and
+       ``AXI_ERR.DUMP``, the report is still written and the ring
+       advances; the next job is clean and bit-exact
+     - AXI errors on dumps
+   * - ``config_mismatch_with_running_chain``
+     - A job whose rate differs from the stream's ends ``CONFIG``, and the
+       next normal job is bit-exact
+     - Configuration status
+
+Targets (``test_top_perf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``pass_time_target``
+     - A job of eight 1 ms, 2048-point, 16-bin passes of a 1023-chip code
+       at 20.46 Msps from the snapshot, started once 4 ms are captured
+       (capture then stays ahead of every pass). Every interval between successive
+       pass completions must be under 36,000 core cycles. The single-pass
+       latency (push to completion of a one-pass job) is logged beside it
+       and written to ``pass_time.txt`` in the run folder. The eight-pass
+       report must also equal the model's, which checks the chain at full
+       C/A length.
+     - Pass-time target, COVER_R16
+   * - ``acceptance_cold_search_25dbhz`` (long)
+     - Acceptance case 1. PRN 7 at 25 dB-Hz, 1023 chips, 2048 points, 16
+       bins, PCDD over 120 passes (``MGN_ACCEPT_PASSES``), following live
+       capture. The report must be bit-exact to the model, and its
+       strongest peak must lie in the bin and within one point of the peak
+       that the model finds for the same signal without noise.
+     - Acceptance case 1
+
+A pass is complete when the grid unit's ``LAST_FRAME`` register shows the
+pass with the last bin. The bench polls it every 64 core cycles, so each
+interval carries that much uncertainty.
+
+Assertions
+----------
+
+``dv/tb/tb.f`` also lists every unit checker, so all bound assertions of
+the units run in the top-level tests as well. ``mgn_top_chk`` is bound into
+``mgn_top`` and checks at the ports:
+
+* AW and W hold their payload until accepted, fixed AW fields, at most 16
+  beats, 8-byte aligned, no burst across 4 KiB, full strobes,
+* at most four bursts in flight, ``wlast`` on the last beat, write data at
+  most one burst ahead of its address, ``bready`` high out of reset,
+* every APB access complete within 48 cycles, quiet ports in core reset,
+* reports and dumps: a report is two 16-beat bursts to the next ring entry
+  (``RING_BASE``, ``RING_SIZE`` and ``RING_RD`` are taken from the APB
+  writes), the ``SEQ`` of successive reports counts up from zero after
+  reset, no report goes into a full ring or ahead of the dump's last
+  response, and the bursts of one dump are contiguous.
+
+Its cover points are ``cover_four_in_flight``, ``cover_aw_stall``,
+``cover_w_stall``, ``cover_report_written``, ``cover_dump_then_report``
+and ``cover_error_response``. They are counted in the Verilator coverage
+run.
+
+Coverage
+--------
+
+``dv/tests/top/coverage.mk`` defines ``make coverage-top``. It builds the
+same testbench and cocotb tests under Verilator with line, branch and user
+coverage, runs ``top_COVER_MODULES`` (all modules by default), and reports
+line and branch coverage of every file under ``rtl/`` with
+``verilator_coverage`` (``build/coverage/top/coverage.txt``, and an
+annotated copy of the sources). It fails below ``COVERAGE_MIN`` percent
+(90 by default) or when any test fails under Verilator. The constant
+tables (``mgn_fft_twiddle_rom``, ``mgn_pk_log2_rom``, ``mgn_fe_sine_rom``
+and ``mgn_wipe_cos``) are left out of the totals, because they have a line
+per entry and a test reaches only the entries that its values select.
+Under Verilator cocotb drives the two clocks, because values read at an
+edge made by a delay loop in the testbench there already show that edge's
+updates.
+
+Running
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What runs
+   * - ``make test-top``
+     - Every test module on seed 1
+   * - ``MGN_LONG=1 make test-top``
+     - Also the acceptance case, the lapped job, the abort across a
+       snapshot wrap and two more random jobs
+   * - ``make coverage-top``
+     - The same tests under Verilator with coverage
+
+Known limits of the bench
+-------------------------
+
+* Job tests run at 20.46 Msps only, with DC removal off and no IF. The
+  decimating rates, DC removal and the mixer are checked by the front-end
+  unit bench.
+* The AXI memory answers only ``OKAY`` and ``SLVERR``; ``DECERR`` is not
+  injected.
+* Tracking, hand-off, GPCDD, MCDD, excision and segmented jobs are not in
+  this release, so COVER_R3, COVER_R4, COVER_R5, COVER_R6, COVER_R11 and
+  COVER_R19 have no top-level test. COVER_R15 and COVER_R17 are statistical
+  targets of the model; the top-level tests check PSNR bit-exact against
+  the model only.
+
+Results
+-------
+
+The default run was made on the full ``mgn_top`` with seed 1. It took 12
+minutes of wall time on a machine shared with other runs (8.6 minutes of
+CPU time). Every test passes except the ones below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``reset_values``
+     - Fails. ``wipe.FILL_POS`` reads ``0x80000000`` after reset, the
+       register table gives 0. All other registers read their reset values.
+   * - ``c_header_matches``
+     - Fails. The header holds the control window only and gives a reset
+       value for ``ID`` alone, so every register of the other seven windows
+       is missing from it.
+   * - ``pass_time_target``
+     - Fails. The intervals between pass completions were 98,463, then
+       34,845, 34,776, 34,845, 34,776, 34,845 and 32,775 cycles. The steady
+       intervals meet the 36,000-cycle target, the first does not. The
+       single-pass latency from push was 61,623 cycles. The eight-pass
+       report equals the model's.
+   * - (simulator exit)
+     - The grid unit's checker (``frame_without_gaps``) fires at the aborts
+       in ``abort_mid_fft`` and ``abort_flush_and_late_abort``, so the run
+       ends with a nonzero exit code although both tests pass.
+
+The acceptance case was run only with ``MGN_ACCEPT_PASSES=4`` (80
+seconds): the report equals the model's at full C/A length, and the peak
+is in the wrong bin, as expected after 4 ms. It was not run at full length.
+The model alone, on the same signal and seed, misses the peak with PCDD
+after 120, 400 and 1,000 passes at 25 dB-Hz (PSNR 7.9, 7.9 and 7.2 dB,
+wrong cells), and finds it at 29 dB-Hz after 100 passes and at 33 dB-Hz
+after 40. With 1 ms blocks and 32,768 cells, 25 dB-Hz needs more
+integration than a simulation can give, so the case needs a longer
+coherent time (pre-filter folding with sub-offsets) or a smaller grid
+before it can pass.
+
+One coverage run was made with the register, reset, queue, job and corner
+modules. The grid unit's checker stopped it at the first abort (Verilator
+stops on a failed assertion), so the last four corner tests did not run.
+The 26 tests before it gave the same results as in the simulator.
+Over the files that count, it reached 95.0 % of lines (4,081 of 4,297) and
+91.0 % of branches (1,562 of 1,717). The lowest were the RAM wrappers
+(about 30 %), ``mgn_fft_delay`` (67 % of lines) and ``mgn_cgen_core`` (78 %
+of lines and 59 % of branches, since the modules of that run use
+single-register codes only).
