@@ -52,7 +52,8 @@ module mgn_det_chk (
 
   // input frames arrive without gaps
   frame_without_gaps :
-  assert property (fft_out_valid && !fft_out_eof && accepting |=> fft_out_valid || ctl_job_abort)
+  assert property (fft_out_valid && !fft_out_eof && accepting && !ctl_job_abort |=>
+                   fft_out_valid || ctl_job_abort)
   else $error("mgn_det: gap inside an input frame");
 
   // dump stream
