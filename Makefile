@@ -19,6 +19,7 @@ include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
 include dv/model/model.mk
+include dv/tests/top/coverage.mk
 
 BENCH_MKS := $(sort $(wildcard dv/tests/*/bench.mk))
 BENCHES := $(patsubst dv/tests/%/bench.mk,%,$(BENCH_MKS))

@@ -27,20 +27,20 @@ First review
      - serious
      - The report carries a reference tick in the middle of the job and
        each peak's carrier (job carrier plus bin offset).
-     - COVER_R1
+     - ``test_top_jobs.outer_bin_many_passes`` (reference tick and peak carriers equal the model); the hand-off itself comes with ``mgn_lpa``
    * - R2
      - Off-centre bins slide against the resampler (2 chips over 400 ms at
        8 kHz at L1) and smear the peak.
      - serious
      - ``mgn_det`` adds a per-bin code-phase offset that advances every
        pass, rounded to a point.
-     - COVER_R2
+     - ``test_det.outer_bin_offsets``, ``test_top_jobs.outer_bin_many_passes``
    * - R3
      - Epochs on ticks 0 mod 10 never meet a 2.046 Msps stream whose
        samples sit on ticks 3 mod 10.
      - serious
      - Decimators emit when tick mod ratio = ratio − 1.
-     - COVER_R3
+     - ``test_fe`` rate tests (decimated samples only on ticks 4 mod 5 and 9 mod 10); the epoch latch comes with ``mgn_lpa``
    * - R4
      - A tone at +150 kHz with a job carrier of −3.2 kHz is excised at the
        wrong bin.
@@ -67,21 +67,21 @@ First review
      - serious
      - Kept cells counted as bins × window points × planes; segmented jobs
        capped at 16,384; push refuses more.
-     - COVER_R7
+     - ``test_ctl_jobs.push_limits``, ``test_top_queue.refusals``
    * - R8
      - PCDD's first pass multiplied by the previous job's data or random
        contents.
      - minor
      - The first PCDD pass of a plane writes only the previous output and
        a zero sum.
-     - COVER_R8
+     - ``test_det.pcdd_after_coherent``, ``test_det.pcdd_from_random_state``, ``test_top_jobs.pcdd_after_coherent``
    * - R9
      - ``rst_fe_n`` low for 5 µs stops the tick; capture and tracking slip
        with normal status.
      - serious
      - Gap flag on the first sample after a gap, capture restart, job gap
        status.
-     - COVER_R9
+     - ``test_fe.gap_fe_reset``, ``test_snap.rate_change_and_gap``, ``test_top_reset.front_end_reset_mid_stream``, ``test_top_reset.front_end_reset_mid_job``
    * - R10
      - A rate change mid-capture mapped a window to the wrong word, and a
        window far ahead overtook capture.
@@ -89,7 +89,7 @@ First review
      - Stall and lapped checks compare 48-bit ticks in the read cycle;
        capture restarts on a rate or IF change; a job whose stream setting
        differs ends at start.
-     - COVER_R10
+     - ``test_snap.far_ahead_and_lapped``, ``test_snap.rate_change_and_gap``, ``test_snap.live_follow_same_word``, ``test_top_corners.no_data_and_lapped``, the snapshot checker's no-overtake assertion
    * - R11
      - A stale loop-assist dump was applied to a channel just handed off.
      - serious
@@ -101,35 +101,35 @@ First review
      - serious
      - ``rst_core_n`` also resets the APB and AXI peers; the testbench
        resets its peers with it.
-     - COVER_R12
+     - ``test_ctl_jobs.core_reset_mid_traffic``, ``test_top_reset.core_reset_with_bursts_in_flight``
    * - R13
      - An abort meant for job 7 landed after job 7 ended and killed job 8.
      - minor
      - Abort names the job's sequence number and is ignored otherwise.
-     - COVER_R13
+     - ``test_ctl_jobs.abort_and_race``, ``test_top_corners.abort_flush_and_late_abort``
    * - R14
      - An AXI error on a report write lost the record of the failure.
      - minor
      - The failed report is held in APB-readable registers.
-     - COVER_R14
+     - ``test_ctl_jobs.report_errors_held``, ``test_top_queue.report_write_error_is_held``
    * - R15
      - PSNR squared on power statistics doubled every dB figure.
      - serious
      - PSNR = (peak − noise mean) / noise standard deviation, as 10 log10
        of that ratio.
-     - COVER_R15
+     - ``test_pk.psnr_range``; the loss-factor and sinc-squared runs of ``make stats``
    * - R16
      - A peak scan per pass doubled the pass time.
      - serious
      - ``mgn_pk`` takes the write-back stream; only the peak zone is read
        back at job end.
-     - COVER_R16
+     - ``test_fft_pass.pass_time``, ``test_top_perf.pass_time_target`` (peak search on)
    * - R17
      - A float layer on unquantized samples sat 0.55 dB above any 2-bit
        capture.
      - serious
      - Both model layers start from the same 2+2-bit samples.
-     - COVER_R17
+     - ``make stats``, bit-accurate against float layer from the same 2+2-bit samples
    * - R18
      - Grid store size misstated.
      - minor
@@ -161,14 +161,14 @@ Second reading
      - PCDD keeps the complex sum of y · conj(previous y) in two 32-bit
        stores and uses its magnitude, as the reference document's PCDD
        statistic does. A third 1 Mbit store keeps 32,768 cells.
-     - COVER_S1
+     - ``test_det.pcdd_quarter_bin``, ``test_detpk.pcdd_quarter_bin_detected``
    * - S2
      - With several planes, the report held only the last plane's peaks,
        and subtracting a plane 0 peak from plane 1's sums is wrong.
      - serious
      - One job-level peak list over the final pass of every plane, tagged
        by plane, and noise sums over those same passes.
-     - COVER_S2
+     - ``test_pk.strongest_in_plane_zero``, ``test_detpk.multi_plane_peak_in_plane_zero``, ``test_top_jobs.pcnd_255_512_planes``
    * - S3
      - NH synchronization scores the correct overlay phase last at a 50 Hz
        residual offset.
@@ -183,17 +183,17 @@ Second reading
      - Carrier sub-offsets (``NSUB``, ``SUB_FREQ``): each sub-offset wipes
        and folds the window again with its own forward frame; rotation
        covers whole FFT bins only.
-     - COVER_S4
+     - ``test_wipe.test_planes_and_subs``, ``test_top_review``
    * - S5
      - Dropped FIFO entries or a missing valid advance the tick but not the
        snapshot address or the NCOs.
      - serious
      - Any overflow or missing input sample raises the stream's gap flag,
        with all its consequences.
-     - COVER_S5
+     - ``test_fe.gap_missing_sample``, ``test_fe.overflow_drop_count``, ``test_top_reset.missing_sample_gap``
    * - S6
      - A second failed report write overwrote the first held report.
      - serious
      - A report is issued only when the previous report's responses are
        back and the holding registers are free; firmware frees them.
-     - COVER_S6
+     - ``test_ctl_jobs.report_errors_held``, ``test_top_queue.report_write_error_is_held``
