@@ -1,62 +1,190 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run its test.
 
-A mutant is killed only when its test runs and fails. A copy that does not
-build, a line that no longer matches, or a wall-clock time-out is reported
-as such and never counts as a kill.
+A mutant is killed only when its test runs and fails; a failure of the
+bench's cycle watchdog counts. A copy that does not build, a line that no
+longer matches, or a wall-clock time-out is reported as such and never
+counts as a kill. Rows marked equivalent are proved again with their eqy
+file instead of being simulated, and waived rows are listed with their
+reason.
 """
 import argparse
 import concurrent.futures
 import csv
+import json
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+PROOFS = ROOT / "dv" / "mutants" / "eqy"
 WORK = ROOT / "build" / "mutants"
 
+PASSING = ("killed", "equivalent", "waived")
+MAX_WAIVERS = 2
 
-def run_one(row, timeout):
-    copy = WORK / row["id"]
+
+def run_limited(command, cwd, timeout):
+    """Run a command in its own process group, so a time-out ends the simulator too."""
+    process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return process.returncode, output, False
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output, True
+
+
+def mutate(row, text):
+    """Apply the row to the text of its file, or return None when its line is gone.
+
+    When lines were added or removed above it, the row follows its old text
+    to the nearest line that still carries it.
+    """
+    lines = text.splitlines(keepends=True)
+    recorded = int(row["line"]) - 1
+    carriers = [index for index, line in enumerate(lines) if row["old"] in line]
+    if not carriers:
+        return None
+    index = min(carriers, key=lambda candidate: (abs(candidate - recorded), candidate))
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    return "".join(lines)
+
+
+def copy_tree(copy):
     if copy.exists():
         shutil.rmtree(copy)
     files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, capture_output=True,
                            text=True, check=True).stdout.split()
     for name in files:
-        if name.startswith("build/"):
+        if name.startswith("build/") or not (ROOT / name).is_file():
             continue
         target = copy / name
         target.parent.mkdir(parents=True, exist_ok=True)
-        if (ROOT / name).is_file():
-            shutil.copy2(ROOT / name, target)
+        shutil.copy2(ROOT / name, target)
+
+
+def simulate(row, timeout):
+    copy = WORK / row["id"]
+    copy_tree(copy)
     path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        return row["id"], "line-gone"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    path.write_text("".join(lines))
-    try:
-        result = subprocess.run(["make", "-C", str(copy), row["test"]], capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
-    log = result.stdout + result.stderr
+    mutated = mutate(row, path.read_text())
+    if mutated is None:
+        return "line-gone"
+    path.write_text(mutated)
+
+    returncode, log, expired = run_limited(["make", "-C", str(copy), row["test"]], ROOT, timeout)
     (WORK / f"{row['id']}.log").write_text(log)
-    if result.returncode == 0:
-        return row["id"], "survived"
-    if "simulator exit code 124" in log:
-        return row["id"], "timeout"
+    if expired or "simulator exit code 124" in log:
+        return "timeout"
+    if returncode == 0:
+        return "survived"
     if "no readable results file" in log or "FAIL: the run executed no test" in log:
-        return row["id"], "no-build"
-    return row["id"], "killed"
+        return "no-build"
+    return "killed"
+
+
+def section(config, name):
+    lines = []
+    inside = False
+    for line in config.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith("["):
+            inside = stripped == f"[{name}]"
+            continue
+        if inside and stripped and not stripped.startswith("#"):
+            lines.append(stripped)
+    return lines
+
+
+def reset_inits(config, side, work):
+    """Write a script that starts every register with an asynchronous reset from its reset value.
+
+    The design is read with the side's own commands, so the register names
+    match the ones eqy will see.
+    """
+    commands = [c for c in section(config, side) if not c.startswith("script")]
+    dump = work / f"{side}.json"
+    subprocess.run(["yosys", "-q", "-p", "; ".join(commands + [f"write_json {dump}"])], cwd=work, check=True,
+                   capture_output=True, text=True)
+    design = json.loads(dump.read_text())
+    lines = []
+    for module in design["modules"].values():
+        if module.get("attributes", {}).get("blackbox"):
+            continue
+        reset_bits = {}
+        for cell in module["cells"].values():
+            if cell["type"] not in ("$adff", "$adffe"):
+                continue
+            value = cell["parameters"]["ARST_VALUE"]
+            if isinstance(value, int):
+                value = format(value, f"0{len(cell['connections']['Q'])}b")
+            value = value[::-1]
+            for position, bit in enumerate(cell["connections"]["Q"]):
+                reset_bits[bit] = value[position]
+        for name, net in module["netnames"].items():
+            if name.startswith("$"):
+                continue
+            bits = [reset_bits.get(bit, "x") for bit in net["bits"]]
+            if all(b == "x" for b in bits):
+                continue
+            lines.append(f"setattr -set init {len(bits)}'b{''.join(reversed(bits))} w:{name}")
+    (work / f"{side}_inits.ys").write_text("\n".join(lines) + "\n")
+
+
+def prove(row, timeout):
+    config = PROOFS / f"{row['id']}.eqy"
+    if not config.is_file():
+        return "no-proof"
+    work = WORK / f"{row['id']}-eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    source = (ROOT / row["file"]).read_text()
+    mutated = mutate(row, source)
+    if mutated is None:
+        return "line-gone"
+    (work / "gold.v").write_text(source)
+    (work / "gate.v").write_text(mutated)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for header in (ROOT / "rtl" / "include").glob("*.vh"):
+        shutil.copy2(header, work / header.name)
+    try:
+        for side in ("gold", "gate"):
+            reset_inits(config, side, work)
+    except subprocess.CalledProcessError as error:
+        (WORK / f"{row['id']}-eqy.log").write_text(error.stdout + error.stderr)
+        return "no-build"
+
+    returncode, log, expired = run_limited(["eqy", "-f", str(config), "-d", "proof"], work, timeout)
+    (WORK / f"{row['id']}-eqy.log").write_text(log)
+    if expired:
+        return "proof-timeout"
+    if returncode == 0 and "DONE (PASS" in log:
+        return "equivalent"
+    return "not-proved"
+
+
+def run_one(row, timeout):
+    result = row["result"].strip()
+    if result.startswith("waived"):
+        reason = result.partition(":")[2].strip()
+        return row["id"], "waived" if reason else "waiver-without-reason"
+    if result.startswith("equivalent"):
+        return row["id"], prove(row, timeout)
+    return row["id"], simulate(row, timeout)
 
 
 def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
@@ -64,19 +192,29 @@ def main() -> int:
         rows = list(csv.DictReader(handle))
     if args.units:
         rows = [r for r in rows if r["unit"] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    waivers = [r["id"] for r in rows if r["result"].strip().startswith("waived")]
     if not rows:
         print("no mutants to run")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
             outcomes[ident] = outcome
             print(f"{ident}: {outcome}", flush=True)
-    killed = sum(1 for o in outcomes.values() if o == "killed")
-    bad = [i for i, o in outcomes.items() if o != "killed"]
-    print(f"{killed} passed, {len(bad)} failed")
-    return 1 if bad else 0
+
+    # the table allows two waivers at most, so a third one fails every row it covers
+    if len(waivers) > MAX_WAIVERS:
+        for ident in waivers:
+            outcomes[ident] = "too-many-waivers"
+            print(f"{ident}: too-many-waivers")
+
+    passed = sum(1 for o in outcomes.values() if o in PASSING)
+    print(f"{passed} passed, {len(outcomes) - passed} failed")
+    return 0 if passed == len(outcomes) else 1
 
 
 if __name__ == "__main__":

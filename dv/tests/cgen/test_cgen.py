@@ -7,6 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer, with_timeout
 
+from mgn_watchdog import wait_until, watchdog
 from cgen_ref import (CA_FIRST_CHIPS_OCTAL, CA_G1_TAPS, CA_G2_TAPS, L2C_POLY, L2C_STATES, L5_NH10,
                       L5_NH20, L5_XA_TAPS, L5_XB_INIT, L5_XB_TAPS, GenRef, ca_code, fib_state_from_chips,
                       l2c_code, l5_code, tap_mask)
@@ -90,10 +91,10 @@ class Bench:
         dut.wipe_gen_load.value = 0
         edges = 1
         if limit is None or limit < 64:
-            while not int(dut.cgen_acq_ready.value):
-                await FallingEdge(dut.clk_core)
-                edges += 1
-                assert limit is None or edges <= limit + 4, "seek did not finish"
+            # a seek to chip t is ready after t + 2 cycles, so a target plus a margin bounds it
+            bound = (target + 61 if limit is None else limit) + 3
+            edges += await wait_until(dut.clk_core, lambda: int(dut.cgen_acq_ready.value), bound,
+                                      "cgen_acq_ready after the load", rising=False)
         else:
             await with_timeout(RisingEdge(dut.cgen_acq_ready), (limit + 8) * CLOCK_PS, "ps")
             await FallingEdge(dut.clk_core)
@@ -147,6 +148,7 @@ def ca_config(prn):
 
 
 @cocotb.test()
+@watchdog(22_000)
 async def ca_codes(dut):
     """C/A PRNs programmed through G2 initial states match the G2 phase-selector definition."""
     bench = Bench(dut)
@@ -167,6 +169,7 @@ async def ca_codes(dut):
 
 
 @cocotb.test()
+@watchdog(130_000)
 async def l5_codes(dut):
     """L5 I5 and Q5 with the XA short cycle at 8190 chips match XA XOR XB from IS-GPS-705."""
     bench = Bench(dut)
@@ -190,6 +193,7 @@ async def l5_codes(dut):
 
 
 @cocotb.test()
+@watchdog(130_000)
 async def l2c_multiplex(dut):
     """CM/CL chip multiplex around the CM reload, and CM-only and CL-only selections."""
     bench = Bench(dut)
@@ -224,6 +228,7 @@ async def l2c_multiplex(dut):
 
 
 @cocotb.test()
+@watchdog(3_100_000)
 async def cl_rollover(dut):
     """Both codes across the CL period end at 767,250 chips, after a long seek."""
     bench = Bench(dut)
@@ -248,6 +253,7 @@ async def cl_rollover(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def short_codes(dut):
     """127- and 255-chip maximal-length codes in G1-alone mode, and a G1 short cycle."""
     bench = Bench(dut)
@@ -274,6 +280,7 @@ async def short_codes(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def overlays(dut):
     """Overlay bits per code period, the overlay length wrap, and the disabled cases."""
     bench = Bench(dut)
@@ -297,6 +304,7 @@ async def overlays(dut):
 
 
 @cocotb.test()
+@watchdog(28_000)
 async def seeks(dut):
     """Random registers and lengths, random seek targets, the ready latency and a target past the end."""
     bench = Bench(dut)
@@ -328,6 +336,7 @@ async def seeks(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def registers_and_abort(dut):
     """Register window contents and errors, abort and job start during a seek, steps while not ready."""
     bench = Bench(dut)
@@ -390,6 +399,7 @@ async def registers_and_abort(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def reset_in_seek(dut):
     """Core reset in mid-seek, an access in the first cycle after, then a normal job."""
     bench = Bench(dut)

@@ -222,9 +222,12 @@ class ErrorMemory:
 class JobPlan:
     """How the chain stand-in behaves for one job, chosen by TAG."""
 
-    def __init__(self, run=20, dump_words=0, err=None, hang=False, abort_idle=6, valid_prob=0.7):
+    def __init__(self, run=20, dump_words=0, err=None, hang=False, abort_idle=6, valid_prob=0.7, last_word=True,
+                 pk_delay=4):
         self.run = run
         self.dump_words = dump_words
+        self.last_word = last_word
+        self.pk_delay = pk_delay
         self.err = err
         self.hang = hang
         self.abort_idle = abort_idle
@@ -248,6 +251,7 @@ class CtlEnv:
         self.hold_busy = set()
         self.apb_cycles = []
         self.pk_done_cycles = []
+        self.det_done_cycles = []
         self.cycle = 0
         self.job = None
         self.job_seq_for_pk = 0
@@ -546,7 +550,7 @@ class CtlEnv:
                 offer = self.rng.random() < plan.valid_prob
                 dut.det_dump_valid.value = int(offer)
                 dut.det_dump_data.value = dump_word(job["seq"], job["sent"])
-                dut.det_dump_last.value = int(offer and job["sent"] == plan.dump_words - 1)
+                dut.det_dump_last.value = int(offer and plan.last_word and job["sent"] == plan.dump_words - 1)
             return
 
         # a hanging job delivers its dump and then waits for an abort
@@ -555,8 +559,9 @@ class CtlEnv:
 
         # done pulses
         if job["pk_at"] is None and age >= plan.run:
-            job["pk_at"] = self.cycle + 4
+            job["pk_at"] = self.cycle + plan.pk_delay
             dut.det_done.value = 1
+            self.det_done_cycles.append(self.cycle)
         elif job["pk_at"] is not None and self.cycle == job["pk_at"]:
             dut.pk_done.value = 1
             self.pk_done_cycles.append(self.cycle)

@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
+from mgn_watchdog import watchdog
 from ctl_env import (
     APB_LIMIT,
     HELD_BASE,
@@ -108,6 +109,7 @@ LIMIT_CASES = [
 
 
 @cocotb.test()
+@watchdog(35_000)
 async def push_limits(dut):
     env = await setup(dut, stall=0.0)
     expected = []
@@ -136,6 +138,7 @@ async def push_limits(dut):
 
 
 @cocotb.test()
+@watchdog(21_000)
 async def full_queue(dut):
     env = await setup(dut, stall=0.2)
     env.hold_busy = {"det"}
@@ -161,6 +164,7 @@ async def full_queue(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def dumps_and_reports_in_order(dut):
     env = await setup(dut, stall=0.4)
     jobs = [
@@ -186,6 +190,27 @@ async def dumps_and_reports_in_order(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
+async def dump_ends_at_det_done(dut):
+    """A dump without a last word ends at det_done, so its tail is written before a late pk_done."""
+    env = await setup(dut, stall=0.0)
+    tag, addr, words = 0x21, 0x0060_0000, 21
+    env.plans[tag] = JobPlan(run=10, dump_words=words, last_word=False, pk_delay=600)
+    accepted, _, _ = await env.push(make_desc(TAG=tag, DUMP=1, DUMP_ADDR=addr))
+    assert accepted
+
+    # 16 words leave as a full burst, the other 5 only once the stream has ended
+    await env.wait_for(lambda: env.det_done_cycles, "det_done", 2000)
+    await env.wait_for(lambda: env.mem.written(addr + 8 * (words - 1)), "the dump tail after det_done", 300)
+    assert not env.pk_done_cycles, "pk_done came before the dump tail was written"
+
+    await env.wait_reports(1)
+    check_dump(env, 0, addr, words)
+    check_ring(env, [(0, tag, ST["OK"], True, False)])
+
+
+@cocotb.test()
+@watchdog(20_000)
 async def config_mismatch(dut):
     env = await setup(dut)
     dut.fe_b_rate.value = 1
@@ -217,6 +242,7 @@ async def abort_when(env, seq, flush=False):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def abort_and_race(dut):
     env = await setup(dut, stall=0.2)
     env.plans[0x31] = JobPlan(hang=True)
@@ -300,6 +326,7 @@ async def abort_with_pk_done(env, seq):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def abort_with_flush(dut):
     env = await setup(dut, stall=0.3)
     env.plans[0x41] = JobPlan(hang=True)
@@ -320,6 +347,7 @@ async def abort_with_flush(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def snapshot_errors(dut):
     env = await setup(dut)
     cases = [(0x51, 1, ST["LAPPED"]), (0x52, 2, ST["NODATA"]), (0x53, 3, ST["GAP"])]
@@ -337,6 +365,7 @@ async def snapshot_errors(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def report_errors_held(dut):
     env = await setup(dut, ring_log2=3, stall=0.3)
     entry0 = RING_BASE
@@ -397,6 +426,7 @@ async def report_errors_held(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def dump_error(dut):
     env = await setup(dut, stall=0.3)
     addr = 0x0070_0000
@@ -415,6 +445,7 @@ async def dump_error(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def ring_full(dut):
     env = await setup(dut, ring_log2=1, stall=0.2)
     for idx in range(5):
@@ -437,6 +468,7 @@ async def ring_full(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def core_reset_mid_traffic(dut):
     env = await setup(dut, stall=0.6)
     env.plans[0x91] = JobPlan(run=5, dump_words=200, valid_prob=1.0)

@@ -3,12 +3,14 @@
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
+from mgn_watchdog import watchdog
 from ctl_env import APB_LIMIT, DESC_BASE, HELD_BASE, IRQ, REG, REG_SPEC, UNITS, CtlEnv
 
 HOLES = [0x04C, 0x050, 0x0FC, 0x180, 0x1FC, 0x300, 0x800, 0xFFC]
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def reset_values(dut):
     env = CtlEnv(dut)
     await env.start()
@@ -23,6 +25,7 @@ async def reset_values(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def access_types(dut):
     env = CtlEnv(dut)
     await env.start()
@@ -90,6 +93,7 @@ async def access_types(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def unit_windows(dut):
     env = CtlEnv(dut)
     await env.start()
@@ -136,6 +140,7 @@ async def unit_windows(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def interrupts(dut):
     env = CtlEnv(dut)
     await env.start()
@@ -189,6 +194,7 @@ async def interrupts(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def access_timing(dut):
     """Wait states as doc/ctl.rst gives them."""
     env = CtlEnv(dut)

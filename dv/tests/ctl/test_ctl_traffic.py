@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from mgn_watchdog import watchdog
 from ctl_env import HELD_BASE, MASK32, ST, CtlEnv, JobPlan, dump_word, expected_report, make_desc
 
 RING_BASE = 0x0010_0000
@@ -11,6 +12,7 @@ JOBS = 24
 
 
 @cocotb.test()
+@watchdog(32_000)
 async def random_traffic(dut):
     env = CtlEnv(dut)
     await env.start()

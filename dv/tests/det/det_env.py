@@ -6,8 +6,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from det_ref import Frame, Grid, signed
+from mgn_watchdog import wait_until
 
 CLOCK_PS = 16290
+WAIT_CYCLES = 100_000
 
 
 def random_frames(job, rng, amplitude=2000, exp_choices=(0,), signal=None):
@@ -125,8 +127,8 @@ class DetBench:
     async def job_start(self, job):
         dut = self.dut
         # the controller starts a job only when every unit is idle
-        while not (dut.det_idle.value and dut.pk_idle.value):
-            await RisingEdge(dut.clk_core)
+        await wait_until(dut.clk_core, lambda: dut.det_idle.value and dut.pk_idle.value, WAIT_CYCLES,
+                         "det_idle and pk_idle before the job start")
         dut.ctl_job_desc.value = job.descriptor()
         dut.ctl_job_start.value = 1
         await RisingEdge(dut.clk_core)
@@ -141,8 +143,8 @@ class DetBench:
             gap = self.rng.choice(gaps)
             for _ in range(gap):
                 await RisingEdge(dut.clk_core)
-            while not dut.det_frame_ready.value:
-                await RisingEdge(dut.clk_core)
+            await wait_until(dut.clk_core, lambda: dut.det_frame_ready.value, WAIT_CYCLES,
+                             f"det_frame_ready before frame {number}")
             stream = frame.stream(job.log2n)
             for position, (index, re, im) in enumerate(stream):
                 if abort_at == (number, position):

@@ -4,6 +4,7 @@ import random
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mgn_watchdog import watchdog
 from det_env import DetBench, check_job, random_frames, run_job
 from det_ref import MODE_COH, MODE_PCDD, MODE_PCND, Frame, Grid, Job
 
@@ -26,6 +27,7 @@ def renumber(frames, passes):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def pcdd_from_random_state(dut):
     """First job after reset: nothing the stores held at power-up may reach a result."""
     bench = DetBench(dut, seed=1)
@@ -45,6 +47,7 @@ async def pcdd_from_random_state(dut):
 
 
 @cocotb.test()
+@watchdog(80_000)
 async def each_mode(dut):
     bench = DetBench(dut, seed=2)
     await bench.start()
@@ -58,6 +61,7 @@ async def each_mode(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def pcdd_after_coherent(dut):
     bench = DetBench(dut, seed=3)
     await bench.start()
@@ -72,6 +76,7 @@ async def pcdd_after_coherent(dut):
 
 
 @cocotb.test()
+@watchdog(72_000)
 async def windows(dut):
     """Windows shorter than half a frame, longer with odd row bases, and wrapping."""
     bench = DetBench(dut, seed=4)
@@ -91,6 +96,7 @@ async def windows(dut):
 
 
 @cocotb.test()
+@watchdog(27_000)
 async def shared_word_forwarding(dut):
     """Rows that share a store word, updated two cycles apart across a frame boundary."""
     bench = DetBench(dut, seed=5)
@@ -106,6 +112,7 @@ async def shared_word_forwarding(dut):
 
 
 @cocotb.test()
+@watchdog(43_000)
 async def outer_bin_offsets(dut):
     """Large rotations and sub-offset slips over passes up to 1999."""
     bench = DetBench(dut, seed=6)
@@ -122,6 +129,7 @@ async def outer_bin_offsets(dut):
 
 
 @cocotb.test()
+@watchdog(30_000)
 async def saturation(dut):
     """Large inputs clip terms and sums; the count follows the reference."""
     bench = DetBench(dut, seed=7)
@@ -144,6 +152,7 @@ async def saturation(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def pcdd_quarter_bin(dut):
     """A signal turning a quarter cycle per pass: Re{y conj(prev)} is zero, |sum| is not."""
     bench = DetBench(dut, seed=8)
@@ -164,6 +173,7 @@ async def pcdd_quarter_bin(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def dump_backpressure(dut):
     bench = DetBench(dut, seed=9)
     await bench.start()
@@ -178,6 +188,7 @@ async def dump_backpressure(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def abort_mid_frame(dut):
     bench = DetBench(dut, seed=10)
     await bench.start()
@@ -208,6 +219,7 @@ async def abort_mid_frame(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def zone_none_and_registers(dut):
     bench = DetBench(dut, seed=12)
     await bench.start()

@@ -2,6 +2,7 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from mgn_watchdog import watchdog
 from det_env import DetBench, random_frames
 from det_ref import MODE_COH, MODE_PCDD, MODE_PCND, Grid, Job
 from pk_ref import PeakSearch
@@ -34,6 +35,7 @@ async def run_full_job(bench, job, frames, fft_sat=0, gaps=(0,)):
 
 
 @cocotb.test()
+@watchdog(25_000)
 async def multi_plane_peak_in_plane_zero(dut):
     """Peaks of every plane in one list; the zone of the plane-0 peak leaves the noise."""
     bench = DetBench(dut, seed=31)
@@ -58,6 +60,7 @@ async def multi_plane_peak_in_plane_zero(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def pcdd_quarter_bin_detected(dut):
     bench = DetBench(dut, seed=32)
     await bench.start()
@@ -71,6 +74,7 @@ async def pcdd_quarter_bin_detected(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def coherent_window_outer_bins(dut):
     bench = DetBench(dut, seed=33)
     await bench.start()

@@ -3,6 +3,7 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from mgn_watchdog import watchdog
 import fe_ref
 from fe_env import (CORE_PERIOD_PS, CTRL, DC_CTRL, DC_I, DROP_COUNT, GAP_COUNT, HIST_I, HIST_Q, HIST_WIN, IF_FREQ,
                     MISS_COUNT, OVF_COUNT, STATUS, STATUS_GAP, STATUS_HIST, STATUS_OVF, STREAM_BASE,
@@ -55,24 +56,28 @@ async def rate_case(dut, rates, salt):
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def rate_a_2m(dut):
     """Stream A at 2.046 Msps, B at 20.46 Msps, every mode mixed per sample, against the model."""
     await rate_case(dut, {"a": fe_ref.RATE_2M, "b": fe_ref.RATE_20M}, 1)
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def rate_a_4m(dut):
     """Stream A at 4.092 Msps, B at 20.46 Msps."""
     await rate_case(dut, {"a": fe_ref.RATE_4M, "b": fe_ref.RATE_20M}, 2)
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def rate_b_2m(dut):
     """Stream B at 2.046 Msps, A at 20.46 Msps."""
     await rate_case(dut, {"a": fe_ref.RATE_20M, "b": fe_ref.RATE_2M}, 3)
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def rate_b_4m(dut):
     """Stream B at 4.092 Msps, A at 20.46 Msps."""
     await rate_case(dut, {"a": fe_ref.RATE_20M, "b": fe_ref.RATE_4M}, 4)
@@ -131,6 +136,7 @@ def env_offset_ps():
 # histograms
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def histograms(dut):
     """Complete windows only, held until released, valid-low entries not counted, disabled stream counted."""
     rng = seeded(10)
@@ -193,6 +199,7 @@ async def histograms(dut):
 # gaps
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def gap_missing_sample(dut):
     """Valid low for one or more cycles restarts stream A, flags its next sample and counts the misses."""
     rng = seeded(20)
@@ -232,6 +239,7 @@ async def gap_missing_sample(dut):
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def gap_fe_reset(dut):
     """A front-end reset alone mid-stream: the tick stands still, both streams restart with a gap flag."""
     rng = seeded(30)
@@ -272,6 +280,7 @@ async def gap_fe_reset(dut):
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def gap_core_reset(dut):
     """A core reset alone mid-stream: registers and tick restart, access in the first cycle after it."""
     rng = seeded(40)
@@ -319,6 +328,7 @@ async def gap_core_reset(dut):
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def gap_rate_and_if_change(dut):
     """IF and rate writes each restart stream A at once with a gap flag, and drop the samples in flight."""
     rng = seeded(50)
@@ -377,6 +387,7 @@ async def gap_rate_and_if_change(dut):
 # overflow
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def overflow_drop_count(dut):
     """Core clock stopped: entries are dropped, the tick stays exact, status, count and event are set."""
     rng = seeded(60)
@@ -420,6 +431,7 @@ RW_REGISTERS = {CTRL: 0x1F, IF_FREQ: 0xFFFFFFFF, DC_CTRL: 0xF, HIST_WIN: 0xFFFFF
 
 
 @cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def registers(dut):
     """Reset values, read back, refused writes to RO registers, errors on unmapped offsets."""
     rng = seeded(70)

@@ -5,6 +5,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from mgn_watchdog import watchdog
 import fft_env
 from fft_env import FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, check_frames, data_blocks, exponent_for, random_block
 
@@ -12,6 +13,7 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def smoke(dut):
     """One 256-point job with two rotations."""
     bench = Bench(dut, SEED)
@@ -27,6 +29,7 @@ async def smoke(dut):
 
 
 @cocotb.test()
+@watchdog(360_000)
 async def sizes_both_directions(dut):
     """Every size from 256 to 8192, halving at every stage, against NumPy."""
     bench = Bench(dut, SEED)
@@ -44,6 +47,7 @@ async def sizes_both_directions(dut):
 
 
 @cocotb.test()
+@watchdog(160_000)
 async def random_schedules(dut):
     """Random schedules, sub-offsets, planes and grid stalls at 256 and 512 points."""
     bench = Bench(dut, SEED)
@@ -78,6 +82,7 @@ async def random_schedules(dut):
 
 
 @cocotb.test()
+@watchdog(56_000)
 async def full_scale_inputs(dut):
     """Inputs on the full-scale circle with every stage halving, against NumPy."""
     bench = Bench(dut, SEED)
@@ -101,6 +106,7 @@ async def full_scale_inputs(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def saturating_inputs(dut):
     """Extreme corner values with every stage halving: clamps are counted, frames stay whole."""
     bench = Bench(dut, SEED)
@@ -120,6 +126,7 @@ async def saturating_inputs(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def saturation_counts(dut):
     """No halving: constants and impulses whose clamp counts are known by hand."""
     bench = Bench(dut, SEED)
@@ -160,6 +167,7 @@ async def saturation_counts(dut):
 
 
 @cocotb.test()
+@watchdog(170_000)
 async def rotation_edges(dut):
     """Rotations at the wrap: first -1 and N - 1, steps 0x8000 and 0x7FFF, 128 rotations."""
     bench = Bench(dut, SEED)
@@ -205,6 +213,7 @@ async def abort_when(bench, dut, condition, limit=200000):
 
 
 @cocotb.test()
+@watchdog(110_000)
 async def abort_mid_frame(dut):
     """Abort inside an output frame and inside a wipe block, then run clean jobs."""
     bench = Bench(dut, SEED)
@@ -241,6 +250,7 @@ async def abort_mid_frame(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def registers(dut):
     """Register values after a job, and errors on writes and holes."""
     bench = Bench(dut, SEED)
@@ -272,6 +282,7 @@ async def registers(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def reset_mid_job(dut):
     """Core reset inside a job, a register access in the first cycle after it, then a clean job."""
     bench = Bench(dut, SEED)

@@ -4,6 +4,7 @@ import os
 import cocotb
 import numpy as np
 
+from mgn_watchdog import watchdog
 import fft_env
 from fft_env import FULL, KIND_CODE, Bench, Job, check_frames, data_blocks, exponent_for, random_block
 
@@ -11,6 +12,7 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 
 @cocotb.test()
+@watchdog(1_500_000)
 async def pass_time(dut):
     """2048 points, 16 bins, 9 passes: interval between pass completions, and one isolated pass."""
     bench = Bench(dut, SEED)

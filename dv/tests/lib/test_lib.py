@@ -6,6 +6,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from mgn_watchdog import watchdog
+
 FIFO_DEPTH = 8
 R1_BIG_DEPTH = 300
 R1_SMALL_DEPTH = 64
@@ -41,6 +43,7 @@ def start_clocks(dut, period_a, period_b):
 # synchronous FIFO
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def fifo_sync_random(dut):
     """Random valid and ready against a queue model, count checked every cycle."""
     rng = random.Random(11 + 1000 * cocotb.RANDOM_SEED)
@@ -191,18 +194,21 @@ async def async_fifo_traffic(dut, period_a, period_b, seed):
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def fifo_async_slow_writer(dut):
     """Unrelated clocks, reader faster, random valid and ready, resets of each side alone."""
     await async_fifo_traffic(dut, 10000, 6130, 21)
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def fifo_async_fast_writer(dut):
     """Writer faster than the reader, so the FIFO runs full, resets of each side alone."""
     await async_fifo_traffic(dut, 4870, 11030, 22)
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def fifo_async_full_empty(dut):
     """A stalled reader lets exactly the depth in, then the reader drains to empty."""
     rng = random.Random(23 + 1000 * cocotb.RANDOM_SEED)
@@ -227,6 +233,7 @@ async def fifo_async_full_empty(dut):
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def fifo_async_reset_empties(dut):
     """A write-side reset with words queued leaves both sides empty."""
     start_clocks(dut, 10000, 13370)
@@ -274,6 +281,7 @@ class PipelineCheck:
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def ram_1p_random(dut):
     """Random reads and writes, rdata two cycles after a read and held otherwise."""
     rng = random.Random(31 + 1000 * cocotb.RANDOM_SEED)
@@ -313,6 +321,7 @@ async def ram_1p_random(dut):
 
 
 @cocotb.test()
+@watchdog(50_000, clock="clk_a")
 async def ram_2p_random(dut):
     """Random writes and reads in the same cycle, same-address reads return the old word."""
     rng = random.Random(32 + 1000 * cocotb.RANDOM_SEED)

@@ -6,8 +6,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from pk_ref import PeakSearch
+from mgn_watchdog import wait_until
 
 CLOCK_PS = 16290
+WAIT_CYCLES = 100_000
 
 
 class FinalCells:
@@ -71,8 +73,7 @@ class PkBench:
 
     async def job_start(self, job):
         dut = self.dut
-        while not dut.pk_idle.value:
-            await RisingEdge(dut.clk_core)
+        await wait_until(dut.clk_core, lambda: dut.pk_idle.value, WAIT_CYCLES, "pk_idle before the job start")
         dut.ctl_job_desc.value = job.descriptor()
         dut.ctl_job_start.value = 1
         await RisingEdge(dut.clk_core)

@@ -4,6 +4,7 @@ import math
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from mgn_watchdog import watchdog
 from det_ref import MODE_PCND, Job
 from pk_env import PkBench, run_pk_job
 from pk_ref import psnr_fixed, psnr_float
@@ -45,6 +46,7 @@ def base_job(**changes):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def random_jobs(dut):
     bench = PkBench(dut, seed=21)
     await bench.start()
@@ -67,6 +69,7 @@ async def random_jobs(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def exclusion_and_ties(dut):
     bench = PkBench(dut, seed=22)
     await bench.start()
@@ -97,6 +100,7 @@ async def exclusion_and_ties(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def strongest_in_plane_zero(dut):
     """Three planes, strongest peak in plane 0; every plane reaches the list."""
     bench = PkBench(dut, seed=23)
@@ -118,6 +122,7 @@ async def strongest_in_plane_zero(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def psnr_range(dut):
     """PSNR from below 0 dB to 60 dB against floating point, plus the special values."""
     bench = PkBench(dut, seed=24)
@@ -173,6 +178,7 @@ async def psnr_range(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def threshold_boundary(dut):
     bench = PkBench(dut, seed=25)
     await bench.start()
@@ -193,6 +199,7 @@ async def threshold_boundary(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def registers_and_abort(dut):
     bench = PkBench(dut, seed=26)
     await bench.start()

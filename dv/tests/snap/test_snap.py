@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
+from mgn_watchdog import watchdog
 from snap_model import ERR_GAP, ERR_LAPPED, ERR_NO_DATA, SAMPLES, SnapModel
 
 CLOCK_PS = 16290
@@ -214,6 +215,7 @@ class Bench:
 
 
 @cocotb.test()
+@watchdog(67_000)
 async def replay_basic(dut):
     """Windows inside a held capture at the real 20.46 Msps pace, with back-pressure."""
     bench = Bench(dut)
@@ -259,6 +261,7 @@ async def replay_basic(dut):
 
 
 @cocotb.test()
+@watchdog(1_200_000)
 async def far_ahead_and_lapped(dut):
     """A window more than a buffer ahead waits for capture; lapped windows stop with error 1."""
     bench = Bench(dut)
@@ -312,6 +315,7 @@ async def far_ahead_and_lapped(dut):
 
 
 @cocotb.test()
+@watchdog(1_100_000)
 async def one_shot_and_no_data(dut):
     """One-shot capture at 2.046 Msps fills and freezes; windows past its end stop with error 2."""
     bench = Bench(dut)
@@ -362,6 +366,7 @@ async def one_shot_and_no_data(dut):
 
 
 @cocotb.test()
+@watchdog(36_000)
 async def rate_change_and_gap(dut):
     """A gap with a rate change restarts capture; a window across it stops with error 3."""
     bench = Bench(dut)
@@ -411,6 +416,7 @@ async def rate_change_and_gap(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def live_follow_same_word(dut):
     """Readers that want the word capture is writing wait for the write and read it the cycle after."""
     bench = Bench(dut)
@@ -431,6 +437,7 @@ async def live_follow_same_word(dut):
 
 
 @cocotb.test()
+@watchdog(150_000)
 async def both_readers_and_priority(dut):
     """Both readers at full speed over old data while capture writes at full rate."""
     bench = Bench(dut)
@@ -497,6 +504,7 @@ async def both_readers_and_priority(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def registers_and_threshold(dut):
     """Reset values, threshold, stream select, holding registers, errors and reader 0 before data."""
     bench = Bench(dut)
@@ -546,6 +554,7 @@ async def registers_and_threshold(dut):
 
 
 @cocotb.test()
+@watchdog(23_000)
 async def reset_in_traffic(dut):
     """Core reset while capture runs and reader 0 streams, and an access in the first cycle after."""
     bench = Bench(dut)

@@ -1,6 +1,7 @@
 """Carrier wipe unit tests against wipe_ref."""
 import cocotb
 
+from mgn_watchdog import watchdog
 import wipe_ref as ref
 from wipe_env import (REG_BLOCKS_FILLED, REG_BLOCKS_TAKEN, REG_FILL_POS, REG_LAST_EXP,
                       REG_NCO_FREQ_HI, REG_NCO_FREQ_LO, REG_NCO_PHASE_HI, REG_NCO_PHASE_LO,
@@ -24,6 +25,7 @@ async def new_env(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_code_block_127(dut):
     """127-chip code on 256 points, chip rate below one chip a point."""
     env = await new_env(dut)
@@ -33,6 +35,7 @@ async def test_code_block_127(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_code_block_255(dut):
     """255-chip code with several generator steps per point and a slow seek."""
     env = await new_env(dut)
@@ -44,6 +47,7 @@ async def test_code_block_255(dut):
 
 
 @cocotb.test()
+@watchdog(55_000)
 async def test_fold_orders(dut):
     """Coherent pre-filter of order 1, 2, 5 and 20 over two passes."""
     env = await new_env(dut)
@@ -56,6 +60,7 @@ async def test_fold_orders(dut):
 
 
 @cocotb.test()
+@watchdog(49_000)
 async def test_planes_and_subs(dut):
     """Bit-edge planes and carrier sub-offsets, in pass, plane, sub order."""
     env = await new_env(dut)
@@ -67,6 +72,7 @@ async def test_planes_and_subs(dut):
 
 
 @cocotb.test()
+@watchdog(55_000)
 async def test_point_rates(dut):
     """Resampling below and above one point a sample, with zero words and bank waits."""
     env = await new_env(dut)
@@ -87,6 +93,7 @@ async def test_point_rates(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_throughput(dut):
     """One sample a clock near one point a sample when the reader never pauses."""
     env = await new_env(dut)
@@ -105,6 +112,7 @@ async def test_throughput(dut):
 
 
 @cocotb.test()
+@watchdog(49_000)
 async def test_nco_exact(dut):
     """Large frequency and rate, phase at every window start and end against a running sum."""
     env = await new_env(dut)
@@ -127,6 +135,7 @@ async def test_nco_exact(dut):
 
 
 @cocotb.test()
+@watchdog(110_000)
 async def test_normalization_and_saturation(dut):
     """Coherent sums that reach and pass the 16-bit range, and small sums."""
     env = await new_env(dut)
@@ -147,6 +156,7 @@ async def test_normalization_and_saturation(dut):
 
 
 @cocotb.test()
+@watchdog(22_000)
 async def test_reader_errors(dut):
     """Lapped, no data and gap end the job with the code and no further request."""
     env = await new_env(dut)
@@ -177,6 +187,7 @@ async def test_reader_errors(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_abort_mid_block(dut):
     """Abort while the setup runs, while a window streams and while a block is read out."""
     env = await new_env(dut)
@@ -214,6 +225,7 @@ async def test_abort_mid_block(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_reset_mid_job(dut):
     """Core reset while a window streams and a block is read out, then a clean job."""
     env = await new_env(dut)
@@ -234,6 +246,7 @@ async def test_reset_mid_job(dut):
 
 
 @cocotb.test()
+@watchdog(76_000)
 async def test_late_consumer(dut):
     """Back-to-back blocks with the engine taking them late."""
     env = await new_env(dut)
@@ -247,6 +260,7 @@ async def test_late_consumer(dut):
 
 
 @cocotb.test()
+@watchdog(20_000)
 async def test_registers(dut):
     """Read-only window: values, refused writes and holes."""
     env = await new_env(dut)
@@ -268,6 +282,7 @@ async def test_registers(dut):
 
 
 @cocotb.test()
+@watchdog(210_000)
 async def test_full_length(dut):
     """C/A length on 2048 points at 2.046 Msps, and 8192 points at 20.46 Msps."""
     env = await new_env(dut)
