@@ -37,7 +37,8 @@ module mgn_ctl_chk (
     input logic        rpt_fail,
     input logic [31:0] job_seq,
     input logic        flushing,
-    input logic        queue_pop
+    input logic        queue_pop,
+    input logic        job_in_hand
 );
 
   localparam int APB_LIMIT = 48;
@@ -173,6 +174,10 @@ module mgn_ctl_chk (
       rpt_end |-> job_seq == reported_q && reported_q < pushed_now);
   a_seq_matches_pushes :
   assert property (@(posedge clk_core) disable iff (!core_rst_n) next_seq == pushed_now);
+  // every accepted push is queued, in the chain or reported, exactly once
+  a_jobs_conserved :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      pushed_now == reported_q + 32'(queue_count) + 32'(job_in_hand || rpt_end));
   a_queue_count :
   assert property (@(posedge clk_core) disable iff (!core_rst_n)
       queue_count <= 5'd16 && 32'(queue_count) == pushed_now - popped_q &&
@@ -234,5 +239,6 @@ bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
     .rpt_fail(ctl_rpt_fail),
     .job_seq(ctl_job_seq),
     .flushing(u_queue.flush_left_q != 5'd0),
-    .queue_pop(u_queue.pop)
+    .queue_pop(u_queue.pop),
+    .job_in_hand(u_queue.sq_state_q != 4'd0 && u_queue.sq_state_q != 4'd1)
 );
