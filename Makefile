@@ -6,7 +6,9 @@
 #   make synth    full-design synthesis at the slow corner (by hand)
 #   make test-<bench>   one bench (dv/tests/<bench>/)
 #   make mutants  planted one-line faults, each must be caught by its test
-#   make ci       lint, elab, test and mutants, as CI runs them
+#   make formal   SymbiYosys proofs of snapshot replay and job ordering
+#   make coverage-top  line and branch coverage of the top bench under Verilator
+#   make ci       lint, elab, test, then mutants, formal and coverage, as CI runs them
 
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
@@ -20,6 +22,7 @@ include tools/elab.mk
 include tools/synth.mk
 include dv/model/model.mk
 include dv/tests/top/coverage.mk
+include dv/formal/formal.mk
 
 BENCH_MKS := $(sort $(wildcard dv/tests/*/bench.mk))
 BENCHES := $(patsubst dv/tests/%/bench.mk,%,$(BENCH_MKS))
@@ -33,7 +36,8 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
-	$(MAKE) mutants
+	$(MAKE) mutants formal coverage-top
+	@python3 dv/tests/common/summarize.py $(BUILD)/sim
 
 # bench and seed targets
 define bench_template
