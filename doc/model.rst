@@ -418,6 +418,9 @@ These runs were made with the model as it stands.
    * - ``make stats``
      - Every target met (tables below), in 19 minutes on eight processes
        of a shared machine
+   * - ``make acceptance``
+     - Acceptance case 1 met, right cell in 10 of 10 seeds (see Acceptance
+       case 1)
 
 The statistical targets, as measured by ``make stats`` with the
 parameters above (100 trials per drift, 200 per offset):
@@ -512,6 +515,208 @@ Taken at the largest cell instead of the signal's, the gains are 1.13 dB
 (real part) and 2.10 dB (magnitude), because the largest cell is often a
 noise cell at these levels. The floating-point layer gives the same gains
 to 0.01 dB. No grid sum saturated in any run.
+
+Acceptance case 1
+-----------------
+
+Acceptance case 1 asks that a weak-signal L1 C/A cold search reports the
+right code phase and Doppler bin at 25 dB-Hz. A full search takes seconds
+of signal and cannot be simulated, so we judge it on the bit-accurate
+layer, which the design matches bit for bit. The top-level test
+``acceptance_cold_search_25dbhz`` runs the first passes of the same
+descriptor on the design and compares its report and dump with this layer.
+``dv/model/acceptance.py`` runs the search, and ``make acceptance`` (from
+``dv/model/acceptance.mk``) runs it on eight processes and exits non-zero
+on a miss. It is run by hand, not in CI.
+
+1 ms blocks are not enough at this level. PCND reaches a mean PSNR of 6.7
+dB after 400 passes (see Layers and gain), which is about where the
+largest noise cell of a 32,768-cell grid sits, and PCDD on 1 ms blocks
+still missed after 1,000 passes. We therefore fold two code periods into
+each block (P = 2), which doubles the coherent SNR. The fold also puts a
+comb null half a rotation bin from every rotation, so each rotation gets
+two carrier sub-offsets 500 Hz apart. Eight rotations by two sub-offsets
+give 16 bins of 500 Hz, and 16 bins of 2048 points fill the grid exactly.
+
+The job
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``CTRL``
+     - Stream A, L1, 20.46 Msps, PCDD, ``LOG2N`` 11 (2048 points)
+   * - ``NROT``, ``NSUB``
+     - 8 and 2, so 16 bins
+   * - ``ROT_FIRST``, ``ROT_STEP``
+     - −4 and 1
+   * - ``CARR_FREQ``
+     - +250 Hz. The bins then sit at −3.75 to +3.75 kHz in 500 Hz steps and
+       cover ±4 kHz.
+   * - ``SUB_FREQ``
+     - 500 Hz
+   * - ``P``
+     - 2
+   * - ``PASSES``
+     - 1,000 (2 s of signal)
+   * - ``PLANES``, window
+     - One plane, all 2048 points (32,768 cells)
+   * - ``DET_SCALE``
+     - ``0x101F`` (``REF_EXP`` 31, ``PREV_EXP`` 16), the firmware default
+   * - ``THRESH``
+     - 8.0 dB
+   * - ``EXCL``
+     - 3 points, 1 bin
+   * - Code fields
+     - PRN 7 from ``cgen.ca_fields``, every other field from ``Job``
+
+The signal is PRN 7 at 25 dB-Hz with navigation data bits (random, 20 ms)
+and no drift. Each seed draws its Doppler uniformly from ±4 kHz and its
+code phase and carrier phase uniformly. The snapshot codes come straight
+from the generator's 2-bit quantizer, as in the statistical runs. Seeds 0
+to 9 carry the signal, and six more trials (seeds 1000 to 1005) have
+noise only.
+
+A seed counts as found when the report's strongest peak lies within one
+point of the signal's code phase at ``REF_TICK`` and in the bin nearest
+its Doppler. The peak's carrier (report words 16 to 23) must therefore be
+within 250 Hz of the Doppler, and within 300 Hz when the signal sits less
+than 50 Hz from the edge between two bins. The signal's point is
+−c × 2048 / 1023 − 1/2, modulo 2048, where c is its chip at
+``REF_TICK``. The half point comes from the wipe, because a point sums
+the samples from its own start to the next point while the replica takes
+the chip at the point's start. The case is met when 9 of the 10 seeds are
+found. ``DECISION`` is listed but not judged (see below).
+
+Results
+~~~~~~~
+
+``make acceptance`` took 161 seconds on eight processes of a shared
+machine (15 minutes of CPU time). The strongest peak was the right cell
+for all ten seeds, so the case is met, and every one of them also set
+``DECISION``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Doppler (Hz)
+     - Signal point
+     - Peak point
+     - Peak bin (Hz)
+     - PSNR (dB)
+   * - 0
+     - 1095.7
+     - 1493.9
+     - 1494
+     - 1250
+     - 11.62
+   * - 1
+     - 94.6
+     - 101.1
+     - 101
+     - 250
+     - 11.22
+   * - 2
+     - −1907.1
+     - 1439.0
+     - 1439
+     - −1750
+     - 10.80
+   * - 3
+     - −3314.8
+     - 1567.1
+     - 1567
+     - −3250
+     - 11.55
+   * - 4
+     - 3544.4
+     - 996.0
+     - 996
+     - 3750
+     - 11.07
+   * - 5
+     - 2440.0
+     - 390.0
+     - 390
+     - 2250
+     - 10.08
+   * - 6
+     - 305.3
+     - 1344.4
+     - 1344
+     - 250
+     - 12.80
+   * - 7
+     - 1000.8
+     - 209.0
+     - 209
+     - 1250
+     - 9.63
+   * - 8
+     - −1384.2
+     - 27.7
+     - 28
+     - −1250
+     - 11.49
+   * - 9
+     - 2962.0
+     - 1456.5
+     - 1457
+     - 2750
+     - 11.05
+
+The six noise-only trials gave PSNR values of 6.77 to 7.71 dB, so none set
+``DECISION``. Seeds 0 and 8 saturated 29 and 4 grid updates at their peak
+cells, and no other trial saturated the grid.
+
+The margin is small. The lowest signal PSNR is 9.63 dB (seed 7, within
+1 Hz of a bin edge, where the 2 ms fold loses 3.9 dB), and the noise-only
+values reach 7.71 dB. Over the 18 noise-only trials of the three runs
+below the largest was 8.12 dB, so a threshold of 8.0 dB passes noise now
+and then.
+
+The same seeds with other pass counts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Passes
+     - Right cell
+     - Right cell with ``DECISION``
+     - Noise-only PSNR (dB)
+     - Seeds with grid saturation
+     - Run time
+   * - 500 (1 s)
+     - 9 of 10 (seed 7 missed)
+     - 8
+     - 6.87 to 8.12, one above ``THRESH``
+     - none
+     - 71 s
+   * - 1,000 (2 s)
+     - 10 of 10
+     - 10
+     - 6.77 to 7.71
+     - 2
+     - 161 s
+   * - 2,000 (4 s)
+     - 9 of 10 (seed 7 at 1.03 points)
+     - 9
+     - 6.74 to 7.56
+     - 10
+     - 270 s
+
+Longer jobs do not help at 20.46 Msps. ``REF_EXP`` cannot go above 31, so
+the noise of 2,000 passes fills the 32-bit sums far enough that every
+signal peak clips, and the PSNR stays near 10 to 11 dB. A signal at a bin
+edge also drifts against its bin's code-phase offset by 0.3 points per
+second (250 Hz at L1), which smears its peak over 1.3 points in 4 s, and
+that is how seed 7 ends up 1.03 points off. A 2.046 Msps job would have
+3.3 bits more room in the sums, but the top-level bench plays jobs at
+20.46 Msps only, and we kept the rate that the design test repeats.
 
 Findings
 --------

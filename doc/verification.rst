@@ -301,16 +301,63 @@ Targets (``test_top_perf``)
        C/A length.
      - Pass-time target, COVER_R16
    * - ``acceptance_cold_search_25dbhz`` (long)
-     - Acceptance case 1. PRN 7 at 25 dB-Hz, 1023 chips, 2048 points, 16
-       bins, PCDD over 120 passes (``MGN_ACCEPT_PASSES``), following live
-       capture. The report must be bit-exact to the model, and its
-       strongest peak must lie in the bin and within one point of the peak
-       that the model finds for the same signal without noise.
+     - Acceptance case 1 on the design. The descriptor of the model's cold
+       search (``dv/model/acceptance.py``, see the model document) runs its
+       first four passes (``MGN_ACCEPT_PASSES``) on the signal of the
+       search's first seed, following live capture. The report and the
+       whole grid dump must equal the model's. Detection is left to the
+       model's run, because four passes at 25 dB-Hz cannot show it, and the
+       test only logs where the peak lands.
      - Acceptance case 1
 
-A pass is complete when the grid unit's ``LAST_FRAME`` register shows the
-pass with the last bin. The bench polls it every 64 core cycles, so each
-interval carries that much uncertainty.
+A pass is complete once the grid unit's ``FRAMES`` register, which
+restarts with every job, has counted that pass's last bin. The bench first
+waits for the control unit to show the job running, then polls ``FRAMES``
+every 64 core cycles, so each interval carries that much uncertainty.
+
+Review cases (``test_top_review``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``half_bin_signal_needs_sub_offsets``
+     - A 52 dB-Hz signal of the 127-chip code half a rotation bin (4,028 Hz)
+       above the carrier, PCND, 256 points, P = 2, four rotations, three
+       passes. With ``NSUB`` = 2 and ``SUB_FREQ`` at half a rotation bin the
+       strongest peak must be in the bin of rotation 0 and s = 1, within one
+       point of the signal. With ``NSUB`` = 1 the signal's cells in the two
+       rotation bins around it must stay within five noise deviations of the
+       noise mean (from the report's noise sums), which documents the
+       failing case. Both reports and dumps are bit-exact to the model.
+     - COVER_S4
+
+The 127-chip code has a rotation bin of 8,055 Hz, so this is the 500 Hz
+C/A case of the review scaled by the code period.
+
+Planned for units not built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - NH phase under residual carrier (``mgn_gpc``)
+     - An L5 NH20 job, no noise, with a 50 Hz residual carrier, at every
+       overlay phase offset: the reported phase is the true one and its
+       margin over the next is positive. The same at NH10.
+     - S3 of the review
+   * - Excision with a carrier offset (``mgn_icm``)
+     - Acceptance case 5 with a job carrier of −3.2 kHz, a rate term and a
+       tone at +150 kHz: the excised bins sit at the tone.
+     - R4 of the review
 
 Assertions
 ----------
@@ -413,16 +460,32 @@ CPU time). Every test passes except the ones below.
        in ``abort_mid_fft`` and ``abort_flush_and_late_abort``, so the run
        ends with a nonzero exit code although both tests pass.
 
-The acceptance case was run only with ``MGN_ACCEPT_PASSES=4`` (80
-seconds): the report equals the model's at full C/A length, and the peak
-is in the wrong bin, as expected after 4 ms. It was not run at full length.
-The model alone, on the same signal and seed, misses the peak with PCDD
-after 120, 400 and 1,000 passes at 25 dB-Hz (PSNR 7.9, 7.9 and 7.2 dB,
-wrong cells), and finds it at 29 dB-Hz after 100 passes and at 33 dB-Hz
-after 40. With 1 ms blocks and 32,768 cells, 25 dB-Hz needs more
-integration than a simulation can give, so the case needs a longer
-coherent time (pre-filter folding with sub-offsets) or a smaller grid
-before it can pass.
+The acceptance case and the review case were run on their own afterwards
+(``MGN_LONG=1 COCOTB_TEST_FILTER=acceptance make test-top-perf`` and
+``make test-top-review``), with the design as it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``acceptance_cold_search_25dbhz``
+     - Passes, in 174 seconds of wall time (168 seconds of simulation for
+       9.7 ms of simulated time, most of it the live capture that four 2 ms
+       passes need). The report and all 32,768 dump words equal the model's.
+       After four passes the strongest peak is a noise cell (point 646,
+       8.63 dB) and the signal is at point 1495.0, as expected. The full
+       search is met on the model (``make acceptance``, see the model
+       document), where the strongest peak is the right cell for all ten
+       seeds after 1,000 passes.
+   * - ``half_bin_signal_needs_sub_offsets``
+     - Passes, in 31 seconds of simulation (40 to 88 seconds of wall time
+       on a loaded machine). With ``NSUB`` = 2 the peak is in bin 5 at point
+       181 with the signal at 181.0, PSNR 16.3 dB. With ``NSUB`` = 1 the
+       strongest peak is a noise cell (bin 0, point 30, 6.6 dB) and the
+       signal's cells reach at most 2.1 noise deviations above the noise
+       mean. Both jobs are bit-exact to the model.
 
 One coverage run was made with the register, reset, queue, job and corner
 modules. The grid unit's checker stopped it at the first abort (Verilator

@@ -130,7 +130,7 @@ async def acceptance_cold_search_25dbhz(tb):
     report, _ = await bench.run(job, offset=0, timeout_cycles=(passes + 4) * 200000)
     peak = report.peaks[0]
     chip = model_gen.satellite_chips(sat, (report.ref_tick - bench.t0) / model_gen.FS_FE) % 1023
-    truth = (-chip * 2048 / 1023) % 2048
+    truth = (-chip * 2048 / 1023 - 0.5) % 2048
     tb._log.info("%d passes bit-exact; peak point %d bin %d (%.2f dB), signal at point %.1f and %.0f Hz",
                  passes, peak.point, peak.bin, report.psnr_db, truth, sat.doppler)
 

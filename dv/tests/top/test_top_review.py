@@ -34,7 +34,10 @@ def signal_point(sat, tick, t0):
     """Code-phase point of the signal at a tick, as the grid and the report count it."""
     n = 1 << LOG2N
     chip = model_gen.satellite_chips(sat, (tick - t0) / model_gen.FS_FE) % CODE_CHIPS
-    return (-chip * n / CODE_CHIPS) % n
+
+    # A point sums the samples from its own start to the next point, while the
+    # replica takes the chip at the point's start, so the peak sits half a point low.
+    return (-chip * n / CODE_CHIPS - 0.5) % n
 
 
 def point_distance(a, b):
