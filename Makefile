@@ -3,6 +3,7 @@
 #   make elab     synthesis front end reads the design; no latch, loop or bad net
 #   make test     the model's own tests, then every cocotb bench on its fixed seeds
 #   make stats    statistical targets on the bit-accurate model (by hand, about 20 min)
+#   make acceptance  acceptance case 1 on the bit-accurate model (by hand, about 3 min)
 #   make synth    full-design synthesis at the slow corner (by hand)
 #   make test-<bench>   one bench (dv/tests/<bench>/)
 #   make mutants  planted one-line faults, each must be caught by its test
@@ -21,6 +22,7 @@ include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
 include dv/model/model.mk
+include dv/model/acceptance.mk
 include dv/tests/top/coverage.mk
 include dv/formal/formal.mk
 

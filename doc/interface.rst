@@ -403,8 +403,9 @@ p × ``P`` + h × ``HOFF``.
    * - 14
      - ``ROT_FREQ``
      - 32
-     - Frequency of one rotation bin (1 / block duration), as
-       ``CARR_FREQ``; used for the report's peak carriers
+     - Frequency of one rotation bin, as ``CARR_FREQ``. N points span one
+       code period, so this is 1 / code period (2^56 / ``SPP``) whatever
+       ``P`` is. Used for the report's peak carriers.
    * - 15
      - ``CODE_SLIP``
      - 32
