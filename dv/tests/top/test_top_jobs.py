@@ -129,8 +129,7 @@ async def pcnd_255_512_planes(tb):
     bench = JobBench(tb)
     await bench.capture([satellite(doppler=-1500.0, code_phase=101.5)], samples=24000, rng_seed=seed() + 1)
     await bench.run(job(log2n=9, detector=model_fw.DET_PCND, nrot=8, nsub=2, sub_step=500.0, rot_first=-4,
-                        planes=2, hoff=1, passes=3, win_start=120, win_len=200, dump=True,
-                        det_scale=model_fw.det_scale(ref_exp=0)))
+                        planes=2, hoff=1, passes=3, win_start=120, win_len=200, dump=True))
 
 
 @cocotb.test()
@@ -152,8 +151,12 @@ async def outer_bin_many_passes(tb):
     await bench.capture([satellite(code=127, cn0=50.0, doppler=7 * bin_hz * 0.998)], samples=42000,
                         rng_seed=seed() + 3)
     report, _ = await bench.run(job(code=127, log2n=8, detector=model_fw.DET_PCND, nrot=16, rot_first=-8,
-                                    passes=16, dump=True, det_scale=model_fw.det_scale(ref_exp=2)))
+                                    passes=16, dump=True))
     assert report.peaks_valid > 0
+    # with the default scaling the grid holds the signal, so the offsets had something to follow
+    assert not report.grid_sat, "grid saturated, so the peak says nothing about the offsets"
+    assert report.peaks[0].bin == 15, f"strongest peak in bin {report.peaks[0].bin}, signal in bin 15"
+
 
 
 @cocotb.test()
@@ -163,7 +166,7 @@ async def prefilter_orders(tb):
     await bench.capture([satellite(code=127, cn0=48.0, doppler=300.0)], samples=24000, rng_seed=seed() + 4)
     for periods in (2, 3):
         await bench.run(job(code=127, log2n=8, detector=model_fw.DET_PCND, nrot=4, rot_first=-2, p=periods,
-                            passes=2, dump=True, det_scale=model_fw.det_scale(ref_exp=2)))
+                            passes=2, dump=True))
 
 
 @cocotb.test()
