@@ -73,4 +73,4 @@ clean:
 # deliberate one-line faults (dv/mutants/mutants.csv), each run on a copy of the tree
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --jobs 4
+	python3 dv/mutants/run.py --jobs 4 --timeout 1800
