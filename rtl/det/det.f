@@ -1,5 +1,4 @@
 +incdir+rtl/include
--f rtl/lib/lib.f
 rtl/det/mgn_det_slot.v
 rtl/det/mgn_det_shift.v
 rtl/det/mgn_det_offset.v

@@ -70,7 +70,6 @@ module mgn_det (
 
   `include "mgn_defs.vh"
 
-  localparam integer DW_SUB_SLIP = 31;
   localparam integer CELL_DELAY = 7;
   localparam integer STAT_LATENCY = 38;
 
@@ -173,7 +172,7 @@ module mgn_det (
       cfg_win_start   <= desc_window[MGN_WIN_START_LSB+:13];
       cfg_win_len     <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
       cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
-      cfg_sub_slip    <= ctl_job_desc[32*DW_SUB_SLIP+:32];
+      cfg_sub_slip    <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
       cfg_ref_exp     <= desc_scale[5:0];
       cfg_prev_exp    <= desc_scale[13:8];
       cfg_stat_shift  <= desc_scale[21:16];

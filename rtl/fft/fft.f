@@ -1,5 +1,4 @@
 +incdir+rtl/include
--f rtl/lib/lib.f
 rtl/fft/mgn_fft_twiddle_rom.v
 rtl/fft/mgn_fft_cmul.v
 rtl/fft/mgn_fft_delay.v

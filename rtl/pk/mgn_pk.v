@@ -51,7 +51,6 @@ module mgn_pk (
 
   `include "mgn_defs.vh"
 
-  localparam integer DW_SUB_SLIP = 31;
   localparam integer PEAKS = 8;
   localparam integer ENTRY_W = 58;
   localparam integer GEOMETRY_CYCLES = 20;
@@ -129,7 +128,7 @@ module mgn_pk (
       cfg_rot_first   <= desc_rot[MGN_ROT_FIRST_LSB+:16];
       cfg_rot_step    <= desc_rot[MGN_ROT_STEP_LSB+:16];
       cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
-      cfg_sub_slip    <= ctl_job_desc[32*DW_SUB_SLIP+:32];
+      cfg_sub_slip    <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
       cfg_carr_freq   <= ctl_job_desc[32*MGN_DW_CARR_FREQ+:32];
       cfg_sub_freq    <= ctl_job_desc[32*MGN_DW_SUB_FREQ+:32];
       cfg_rot_freq    <= ctl_job_desc[32*MGN_DW_ROT_FREQ+:32];

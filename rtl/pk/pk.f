@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/det/mgn_det_offset.v
 rtl/pk/mgn_pk_log2_rom.v
 rtl/pk/mgn_pk_mul.v
 rtl/pk/mgn_pk_psnr.v

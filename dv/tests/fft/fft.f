@@ -1,3 +1,4 @@
+-f rtl/lib/lib.f
 -f rtl/fft/fft.f
 dv/checkers/mgn_fft_chk.sv
 dv/tests/fft/mgn_fft_tb.sv

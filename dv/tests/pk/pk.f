@@ -1,2 +1,3 @@
 -f rtl/pk/pk.f
+rtl/det/mgn_det_offset.v
 dv/checkers/mgn_pk_chk.sv
