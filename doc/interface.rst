@@ -145,6 +145,14 @@ Address map
      - Grid accumulation (``mgn_det``)
    * - ``0x7000``
      - Peak search and decision (``mgn_pk``)
+   * - ``0x8000``
+     - Interference monitor and notches (``mgn_icm``)
+   * - ``0x9000``
+     - Confirmation and fine frequency (``mgn_gpc``)
+   * - ``0xA000``
+     - Tracking channels and their code generators (``mgn_trk``)
+   * - ``0xB000``
+     - Loop assist, time base and hand-off (``mgn_lpa``)
 
 Register access types: RW read and write, RO read only (a write gives
 ``pslverr``), WO write only (reads return zero), W1C write one to clear,
@@ -263,6 +271,16 @@ Interrupt
    * - 9
      - ``QUEUE_EMPTY``
      - The last queued job ended and the queue is empty
+   * - 10
+     - ``ICM``
+     - Read only: an enabled status bit of the interference window is set
+       (cleared there)
+   * - 11
+     - ``TRK``
+     - Read only: an enabled status bit of the tracking window is set
+   * - 12
+     - ``LPA``
+     - Read only: an enabled status bit of the loop-assist window is set
 
 Job descriptor
 --------------
@@ -360,6 +378,10 @@ p × ``P`` + h × ``HOFF``.
      -
      - [20:16]
      - ``P``: code periods folded into one block, 1 to 20
+   * -
+     -
+     - [28:24]
+     - ``GPC_M``: GPCDD branches M, 2 to 16 (GPCDD jobs only)
    * - 4
      - ``WINDOW``
      - [15:0]
@@ -481,6 +503,16 @@ p × ``P`` + h × ``HOFF``.
      - ``THRESH``
      - [15:0]
      - Decision threshold, PSNR in dB, unsigned Q8.8
+   * -
+     -
+     - [22:16]
+     - ``CAND_N``: confirmation candidates, 1 to 64 for GPCDD and 1 to 4
+       for MCDD (GPCDD and MCDD jobs only)
+   * -
+     -
+     - [23]
+     - ``CAND_SRC``: 0 the candidate table of the confirmation window,
+       1 the peaks of the previous job, strongest first (at most eight)
    * - 29
      - ``DUMP_ADDR``
      - 32
@@ -580,6 +612,21 @@ pair into the next ring entry. Fields not listed are zero.
      - [31:0]
      - Peak i carrier: ``CARR_FREQ`` + s × ``SUB_FREQ`` + rotation ×
        ``ROT_FREQ``, modulo 2^32
+   * - 24 to 27
+     - [12:0]
+     - Excision range t: first zeroed bin of the signal spectrum
+   * -
+     - [28:16]
+     - Excision range t: last zeroed bin (the range wraps modulo N)
+   * -
+     - [31]
+     - Excision range t applied
+   * -
+     - [63:32]
+     - Tone t frequency latched at job start, as ``CARR_FREQ``
+   * - 28 to 31
+     - 64
+     - Confirmation results of GPCDD and MCDD jobs (see Confirmation)
 
 Unit registers
 --------------

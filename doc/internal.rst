@@ -358,3 +358,156 @@ bits or less are built from flops in both cases.
      - ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``,
        ``rd_addr``, ``rd_data``; read latency two cycles; a read of the
        address written in the same cycle returns the old word
+
+Tracking and loop assist
+------------------------
+
+``mgn_trk`` takes the two front-end streams (``fe_X_out_*``) directly and
+needs no other input to correlate. ``mgn_lpa`` closes the loops through the
+connections below. Channel c of a 24-bit-per-field bus sits at bits
+[c × width + width − 1 : c × width].
+
+Dumps go from ``mgn_trk`` to the loop-assist queue, at most one per cycle,
+no back-pressure. ``mgn_lpa`` handles a dump in at most 2,000 cycles and its
+queue holds 32 dumps, so 24 channels dumping every millisecond (61,380
+cycles) cannot fill it. A dump that finds the queue full is still dropped
+and counted in ``mgn_lpa``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``trk_dump_valid``
+     - 1
+     - Pulse, one dump
+   * - ``trk_dump_ch``
+     - 5
+     - Channel, 0 to 23
+   * - ``trk_dump_gen``
+     - 4
+     - The channel's generation when the dump's first sample was taken
+   * - ``trk_dump_tick``
+     - 48
+     - Tick of the dump's last sample
+   * - ``trk_dump_ms``
+     - 5
+     - Integration length in code epochs of 1 ms, 1 to 20
+   * - ``trk_dump_flags``
+     - 4
+     - [0] stream gap inside the dump, [1] aligned to the bit edge, [2] data
+       wipe applied, [3] pilot wipe applied
+   * - ``trk_dump_e_i``, ``trk_dump_e_q``, ``trk_dump_p_i``,
+       ``trk_dump_p_q``, ``trk_dump_l_i``, ``trk_dump_l_q``
+     - 32
+     - Early, prompt and late sums, signed
+   * - ``trk_dump_carr_freq``, ``trk_dump_code_freq``
+     - 32
+     - The channel's carrier and code NCO frequency words at the dump's last
+       sample
+
+NCO updates and channel control from ``mgn_lpa``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``lpa_nco_valid``
+     - 1
+     - Pulse, new NCO frequencies for one channel
+   * - ``lpa_nco_ch``, ``lpa_nco_gen``
+     - 5, 4
+     - Channel and the generation the update was computed for. ``mgn_trk``
+       drops an update whose generation is not the channel's current one.
+   * - ``lpa_nco_carr_freq``, ``lpa_nco_code_freq``
+     - 32
+     - Frequency words, as the channel's ``CARR_FREQ`` and ``CODE_FREQ``
+       registers. They take effect at the channel's next sample boundary
+       and never change a phase.
+   * - ``trk_gen``
+     - 24 × 4
+     - Each channel's current generation
+   * - ``lpa_gen_bump``, ``lpa_gen_bump_ch``
+     - 1, 5
+     - Pulse, increment the channel's generation (hand-off, override set
+       or released)
+   * - ``lpa_bitsync_valid``, ``lpa_bitsync_ch``, ``lpa_bitsync_ms``
+     - 1, 5, 5
+     - Pulse, the bit edge of the channel falls on code epochs whose count
+       modulo 20 equals ``lpa_bitsync_ms``. From its next dump on, the
+       channel's dumps end on bit edges.
+
+Hand-off load, from ``mgn_lpa`` to ``mgn_trk``. The channel's stream and
+generator registers are set by firmware beforehand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``lpa_ho_valid``
+     - 1
+     - Pulse, load and start a channel
+   * - ``lpa_ho_ch``
+     - 5
+     - Channel
+   * - ``lpa_ho_tick``
+     - 48
+     - The channel starts with the first sample of its stream whose tick is
+       at or after this tick
+   * - ``lpa_ho_chip``, ``lpa_ho_code_phase``
+     - 20, 32
+     - Chip index and chip fraction (× 2^32) of the code at that sample
+   * - ``lpa_ho_code_freq``, ``lpa_ho_carr_freq``, ``lpa_ho_carr_phase``
+     - 32
+     - Code and carrier NCO words, and the carrier phase (cycles × 2^32)
+       at that sample
+   * - ``trk_ho_ack``, ``trk_ho_err``
+     - 1, 2
+     - Pulse, the load is taken (0), refused because the channel is busy
+       (1) or missed its start tick because the seek was too slow (2)
+
+Time base. ``mgn_lpa`` keeps the next measurement epoch on
+``lpa_epoch_tick`` (48) with ``lpa_epoch_arm`` high. Every running
+channel latches its code phase and carrier phase after it has taken the
+sample of its stream whose tick equals ``lpa_epoch_tick``, and
+``mgn_trk`` pulses ``trk_epoch_done`` once both streams have passed that
+tick. Epoch ticks are 9 modulo 10, so every stream rate has a sample on
+them. The latched phases are read in the tracking window.
+
+Confirmation
+------------
+
+The candidate tap of ``mgn_det`` compares every output cell, after the
+per-bin offset, with the candidate table and passes the matches to
+``mgn_gpc`` through a FIFO, as :doc:`gpc` specifies. ``mgn_gpc`` pulses
+``gpc_done`` once a job's confirmation results are final (for a job with
+another detector, within four cycles of ``det_done``), and ``mgn_ctl``
+waits for both ``pk_done`` and ``gpc_done`` before it writes the report.
+Report words 28 to 31 come from ``gpc_rpt_word`` (64) and words 24 to 27
+from ``fft_rpt_word`` (64), both combinational on ``ctl_rpt_idx``.
+``mgn_gpc`` has its own ``gpc_idle``.
+
+Interference
+------------
+
+``mgn_icm`` reads snapshot reader 1 (``icm_rd_*``, ``snap_rd1_*``) and the
+notch input of each stream, which ``mgn_fe`` offers as
+``fe_X_tap_valid``, ``fe_X_tap_i``, ``fe_X_tap_q`` and ``fe_X_tap_tick``
+with the meaning of ``fe_X_out_*``. The tone tables, notch seeds and notch
+reports between ``mgn_icm``, ``mgn_fe`` and ``mgn_fft`` are specified in
+:doc:`icm`.
+
+Events and reports to control
+-----------------------------
+
+``icm_irq``, ``trk_irq`` and ``lpa_irq`` are levels, each the OR of the
+unit's own enabled status bits, and appear as ``IRQ_STATUS`` bits
+``ICM``, ``TRK`` and ``LPA``. ``mgn_ctl`` offers every report word to
+``mgn_lpa`` as it is written: ``ctl_rpt_tap_valid`` (pulse),
+``ctl_rpt_tap_idx`` (5) and ``ctl_rpt_tap_word`` (64), words in order 0 to
+31, and the record's sequence number in word 0.

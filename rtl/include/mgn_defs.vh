@@ -59,6 +59,10 @@ localparam [3:0] MGN_WIN_WIPE = 4'h4;
 localparam [3:0] MGN_WIN_FFT = 4'h5;
 localparam [3:0] MGN_WIN_DET = 4'h6;
 localparam [3:0] MGN_WIN_PK = 4'h7;
+localparam [3:0] MGN_WIN_ICM = 4'h8;
+localparam [3:0] MGN_WIN_GPC = 4'h9;
+localparam [3:0] MGN_WIN_TRK = 4'hA;
+localparam [3:0] MGN_WIN_LPA = 4'hB;
 
 // AXI master
 localparam integer MGN_AXI_ADDR_W = 32;
@@ -130,6 +134,17 @@ localparam integer MGN_ROT_STEP_LSB = 16;
 // PASS word fields
 localparam integer MGN_PASS_COUNT_LSB = 0;
 localparam integer MGN_PASS_PREFILT_LSB = 16;
+localparam integer MGN_PASS_GPC_M_LSB = 24;
+localparam integer MGN_GPC_M_W = 5;
+localparam integer MGN_GPC_M_MAX = 16;
+
+// THRESH word fields
+localparam integer MGN_THRESH_LSB = 0;
+localparam integer MGN_THRESH_CAND_N_LSB = 16;
+localparam integer MGN_THRESH_CAND_SRC = 23;
+localparam integer MGN_CAND_N_W = 7;
+localparam integer MGN_CANDS_MAX = 64;
+localparam integer MGN_NH_CANDS_MAX = 4;
 
 // WINDOW word fields
 localparam integer MGN_WIN_START_LSB = 0;
@@ -179,11 +194,18 @@ localparam [7:0] MGN_REF_UNSUPPORTED = 8'd11;
 localparam [7:0] MGN_REF_GEN = 8'd12;
 localparam [7:0] MGN_REF_ROT = 8'd13;
 localparam [7:0] MGN_REF_DUMP_ADDR = 8'd14;
+localparam [7:0] MGN_REF_BRANCHES = 8'd15;
+localparam [7:0] MGN_REF_CANDS = 8'd16;
+localparam [7:0] MGN_REF_OVERLAY = 8'd17;
 
 // report record
 localparam integer MGN_RPT_WORDS = 32;
 localparam integer MGN_RPT_BYTES = MGN_RPT_WORDS * 8;
 localparam integer MGN_RPT_PEAKS = 8;
+localparam integer MGN_RPT_EXC_FIRST = 24;
+localparam integer MGN_RPT_EXC_LAST = 27;
+localparam integer MGN_RPT_GPC_FIRST = 28;
+localparam integer MGN_RPT_GPC_LAST = 31;
 
 // interrupt status bits
 localparam integer MGN_IRQ_REPORT = 0;
@@ -196,6 +218,9 @@ localparam integer MGN_IRQ_OVF = 6;
 localparam integer MGN_IRQ_SNAP = 7;
 localparam integer MGN_IRQ_HIST = 8;
 localparam integer MGN_IRQ_QUEUE_EMPTY = 9;
+localparam integer MGN_IRQ_ICM = 10;
+localparam integer MGN_IRQ_TRK = 11;
+localparam integer MGN_IRQ_LPA = 12;
 localparam integer MGN_IRQ_BITS = 10;
 
 // 2-bit snapshot sample: bit 1 sign (1 = negative), bit 0 magnitude (1 = 3)
@@ -206,3 +231,17 @@ localparam integer MGN_SNAP_MAG = 0;
 localparam [1:0] MGN_FRAME_CODE = 2'd0;
 localparam [1:0] MGN_FRAME_FWD = 2'd1;
 localparam [1:0] MGN_FRAME_INV = 2'd2;
+
+// tracking
+localparam integer MGN_CHANNELS = 24;
+localparam integer MGN_LANES = 8;
+localparam integer MGN_LANE_CHANNELS = 3;
+localparam integer MGN_CH_W = 5;
+localparam integer MGN_GEN_W = 4;
+localparam integer MGN_CORR_W = 32;
+localparam integer MGN_NCO_W = 32;
+localparam integer MGN_CHIP_W = 20;
+
+// tones and notches
+localparam integer MGN_TONES = 4;
+localparam integer MGN_NOTCHES = 4;
