@@ -1,0 +1,420 @@
+Loop assist, time base and hand-off
+===================================
+
+``mgn_lpa`` closes the carrier and code loops of all 24 tracking channels
+with one time-multiplexed engine. Every dump that ``mgn_trk`` produces goes
+into a 32-entry queue, and the engine takes the dumps out one at a time. For
+each dump it runs the discriminators, the loop filters, the lock detectors
+and the bit-sync histogram of that dump's channel, and writes new NCO
+frequency words back to ``mgn_trk`` unless firmware has taken the channel
+over. Beside the engine sit the receiver time base, which schedules the
+measurement epochs, and the hand-off unit, which turns a peak of an
+acquisition report into a channel start.
+
+All arithmetic below is on integers. ``>>`` is a shift towards minus
+infinity (floor) for signed values, ``mod`` is the non-negative remainder,
+and a product is exact before any shift is applied. A result written into
+a field of w bits keeps its low w bits unless the text says it saturates.
+
+Dump queue
+----------
+
+``trk_dump_valid`` writes the dump (channel, generation, length, flags,
+the six early, prompt and late sums and the two NCO words) into the queue in
+the same cycle. The queue holds 32 dumps in a two-port RAM. A dump that
+finds the queue full is dropped and counted in ``DROP_COUNT``, and the
+``DROP`` interrupt status is set. The engine needs at most 400 cycles per
+dump (see Throughput), so 24 channels with 1 ms dumps (24 dumps in 61,380
+cycles) use less than a sixth of its time and the queue never fills in
+normal operation.
+
+Handling a dump
+---------------
+
+The engine handles the dump at the head of the queue in these steps. The
+channel's generation held by ``mgn_trk`` is ``trk_gen`` for that channel,
+read when the dump leaves the queue.
+
+1. **Stale check.** A dump whose generation differs from ``trk_gen`` is
+   dropped and counted in ``STALE_COUNT``. Nothing else changes.
+2. **Reseed.** If the channel has not been seen since reset, or its last
+   generation differs from the dump's, its state restarts from the dump:
+   the carrier integrator becomes ``trk_dump_carr_freq`` × 2^24 and the code
+   integrator ``trk_dump_code_freq`` × 2^24 (both modulo 2^56), the FLL has
+   no previous prompt, the epoch count is 0, the lock average is 16,384, both
+   lock flags are clear, the C/N0 window is empty and the C/N0 value is 0,
+   and the bit-sync histogram is cleared with its decision. No event is
+   raised by this clearing. The dump's generation becomes the channel's.
+3. **Gap.** A dump with flag [0] (stream gap inside the dump) is counted in
+   ``GAP_COUNT`` and used for nothing else. The FLL loses its previous
+   prompt and the epoch count advances by the dump's length (step 9).
+4. **Discriminators**, below.
+5. **Filters and NCO write**, unless the channel's ``OVERRIDE`` bit is set.
+6. **Phase lock.**
+7. **C/N0 estimate.**
+8. **Bit sync.**
+9. **History.** The normalized prompt (In, Qn), the dump length and the
+   sign of the prompt I sum are kept for the next dump, the FLL then has a
+   previous prompt, and the epoch count E becomes (E + ``trk_dump_ms``) mod
+   20.
+
+Because a generation change always reseeds the filters from the NCO words
+of the new generation's first dump, firmware can take a channel over, move
+its NCOs and release it without a step, and a hand-off never inherits the
+filter state of the signal the channel tracked before.
+
+Normalization
+~~~~~~~~~~~~~
+
+The discriminators work on 15-bit values. For a set of signed 32-bit sums
+the normalization shift s is the smallest s in 0 to 17 for which every sum
+>> s lies in [-16,384, 16,383]. The prompt pair (``p_i``, ``p_q``) has its
+own shift sP and gives In = p_i >> sP and Qn = p_q >> sP. The early and
+late sums share one shift sEL over all four values, giving (Ei, Eq) and
+(Li, Lq).
+
+CORDIC
+~~~~~~
+
+Angles and magnitudes come from one sequential CORDIC in vectoring mode. It
+takes a pair (x0, y0) of 15-bit values and gives an angle θ in units of
+2^-16 cycle (65,536 is a full turn) and a magnitude m:
+
+* If x0 = 0 and y0 = 0, θ = 0 and m = 0.
+* Otherwise, if x0 < 0, both are negated (x = -x0, y = -y0), else x = x0,
+  y = y0. This folds the angle into a half turn, which makes both the PLL
+  and the FLL insensitive to data bits. z = 0.
+* For i = 0 to 13 (14 iterations, one per cycle), with x, y held as 18-bit
+  signed values: if y >= 0, x' = x + (y >> i), y' = y - (x >> i),
+  z' = z + a(i); otherwise x' = x - (y >> i), y' = y + (x >> i),
+  z' = z - a(i).
+* θ = z (a 16-bit signed value) and m = x (17 bits, about 1.6468 times the
+  true magnitude).
+
+The angle table a(i) = round(atan(2^-i) / 2π × 65,536) is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+   * - a(i)
+     - 8192
+     - 4836
+     - 2555
+     - 1297
+     - 651
+     - 326
+     - 163
+     - 81
+     - 41
+     - 20
+     - 10
+     - 5
+     - 3
+     - 1
+
+Discriminators
+~~~~~~~~~~~~~~
+
+**PLL (Costas).** eP = θ of (In, Qn), in [-18,181, 18,181], so a phase
+error of ±1/4 cycle reads ±16,384.
+
+**FLL.** The FLL needs the previous prompt of the same generation, with the
+same dump length, and neither dump may have the gap flag. When it has one,
+(Ip, Qp), it forms::
+
+  cross = Ip × Qn - Qp × In
+  dot   = Ip × In + Qp × Qn
+
+normalizes (dot, cross) with one shift as above, and eF = θ of
+(dot, cross), the phase advance over one dump interval in 2^-16 cycle.
+Otherwise eF = 0.
+
+**DLL.** mE and mL are the CORDIC magnitudes of (Ei, Eq) and (Li, Lq). The
+normalized early-minus-late envelope is::
+
+  q  = min(floor(|mE - mL| × 2^15 / (mE + mL)), 32,767)
+  eD = q with the sign of mE - mL          (0 when mE + mL = 0)
+
+so eD is a signed Q1.15 value. The quotient comes from the sequential
+divider (a restoring divider, one quotient bit per cycle).
+
+Loop filters
+~~~~~~~~~~~~
+
+Each channel has a carrier filter (FLL-aided second-order PLL) and a code
+filter (second-order DLL). Both work in NCO word units: the carrier word is
+cycles per sample × 2^32 and the code word chips per sample × 2^32, at the
+channel's stream rate, so firmware folds the sample rate and the dump length
+into the coefficients. Each integrator is a 56-bit value in units of
+2^-24 NCO word (Q32.24) and wraps modulo 2^56.
+
+The coefficients are 16-bit signed, and each filter has a left shift G (0 to
+15) applied to every product. Every product is one 16 × 16 signed multiply::
+
+  wC  = wC + ((eP × CK2) << CG) + ((eF × CKF) << CG)
+  carr_word = (wC + ((eP × CK1) << CG) + 2^23) >> 24,   mod 2^32
+
+  wD  = wD + ((eD × DK2) << DG)
+  code_word = (wD + ((eD × DK1) << DG) + 2^23) >> 24,   mod 2^32
+
+The integrators are updated first, and the words use the updated values.
+The engine then sends ``lpa_nco_valid`` with the channel, the dump's
+generation and both words. ``mgn_trk`` drops the update if the channel's
+generation has moved on in the meantime.
+
+As a guide, take a carrier loop of noise bandwidth 15 Hz and damping 0.707
+with 1 ms dumps at 2.046 Msps. Then ω0 = 15 / 0.53 = 28.3 rad/s, the
+proportional gain 2ζω0 is 40 Hz per cycle of phase error and the integral
+gain ω0²T is 0.80 Hz per cycle per dump. One error unit is 2^-16 cycle and
+1 Hz is 2^32 / 2.046e6 = 2,099 NCO units, so the proportional term is 40 ×
+2,099 × 2^24 / 2^16 = 2.15e7 integrator units per error unit, which is
+CK1 = 21,000 with CG = 10, and the integral term gives CK2 = 420.
+Signs are the firmware's to choose: positive coefficients raise the
+frequency for a positive error.
+
+Override
+~~~~~~~~
+
+When the channel's bit in ``OVERRIDE`` is set, firmware owns its NCOs. The
+engine still runs the discriminators, the lock detectors and bit sync, but
+the integrators stay as they are and no NCO update is sent. Setting or
+clearing an ``OVERRIDE`` bit increments the channel's generation
+(``lpa_gen_bump``), so dumps taken under the old setting are dropped as
+stale, and the first dump after the change reseeds the filters from the
+NCO words that firmware left. The loop therefore resumes without a
+frequency step.
+
+Lock detectors
+--------------
+
+**Phase lock.** Each dump updates the lock average A (15 bits)::
+
+  A = A + ((|eP| - A) >> PL_SHIFT)
+
+The channel gains phase lock (``PLOCK`` set, its bit in ``LOCK_EVT`` set and
+the ``LOCK`` interrupt status set) when it is not locked and A < ``PL_ON``,
+and loses it (``PLOCK`` cleared, ``LOSS_EVT`` bit and ``LOSS`` status
+set) when it is locked and A > ``PL_OFF``. Noise alone gives A near 8,192
+(1/8 cycle), and a locked channel stays well under 2,000.
+
+**C/N0.** The estimate is the signal-to-noise variance ratio of the prompt
+over a window of W = 2^``CN_LOG2W`` dumps (W from 4 to 256). The first dump
+of a window fixes the window's shift sW = sP of that dump. Every dump of the
+window adds::
+
+  Iw = sat(p_i >> sW),   Qw = sat(p_q >> sW)      (sat to [-16,384, 16,383])
+  S1 = S1 + |Iw|
+  S2 = S2 + Iw² + Qw²
+
+and after the dump that brings the window to W dumps or more (W as
+``CN_LOG2W`` gives it at that dump) the unit computes, with the sequential
+divider::
+
+  num = S1²
+  den = S2 × W - S1²
+  CN0 = 65,535                               if den <= 0
+  CN0 = min(floor(num × 2^8 / den), 65,535)  otherwise
+
+CN0 is the ratio of signal power to noise power in one dump as unsigned
+Q8.8, so C/N0 in dB-Hz is 10·log10(CN0 / 256 / T) for dump length T. The
+window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON`` and cleared
+when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
+channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status.
+
+Bit sync
+--------
+
+Each channel has 20 eight-bit bins and an eight-bit total. A dump counts
+for bit sync when it is 1 ms long, its flags show no gap and no bit
+alignment, the FLL has a previous prompt of 1 ms, and the channel has no
+bit-sync decision yet. If the sign of ``p_i`` (0 counts as positive)
+differs from the previous dump's, a data bit changed at the epoch where
+this dump started, whose count is E. Then bin E and the total go up by one.
+
+The decision follows at once: when bin E >= ``BS_MIN`` and 2 × bin E >
+total, the bit edge is at epochs whose count modulo 20 is E. The unit pulses
+``lpa_bitsync_valid`` with ``lpa_bitsync_ch`` and ``lpa_bitsync_ms`` = E,
+sets the channel's ``BITSYNC`` flag, ``BS_MS`` field and ``BITSYNC_EVT``
+bit and the ``BITSYNC`` status, and stops counting. If the total reaches
+255 without a decision, all bins and the total are cleared and counting goes
+on.
+
+The epoch count E is the number of code epochs since the start of the
+first dump of the channel's generation, modulo 20, kept as the running sum
+of the dump lengths. ``mgn_trk`` counts its epochs from the same point, so
+``lpa_bitsync_ms`` means the same to both. A dump lost to a full queue
+breaks this count, and the firmware should restart the channel if
+``DROP_COUNT`` moves.
+
+Time base
+---------
+
+Writing ``EPOCH_CTRL.EN`` from 0 to 1 arms the time base. The unit rounds
+``EPOCH_START`` up to the first tick t >= ``EPOCH_START`` with t mod 10 = 9
+(a sequential remainder, 48 cycles) and offers it on ``lpa_epoch_tick``
+with ``lpa_epoch_arm`` high. When ``trk_epoch_done`` pulses, that tick
+becomes ``EPOCH_LAST``, ``EPOCH_COUNT`` goes up by one, the ``EPOCH``
+status is set, and the next epoch is 10 × ``EPOCH_PERIOD`` ticks later.
+``EPOCH_PERIOD`` counts in units of 10 ticks, so every epoch falls on a
+tick that is 9 modulo 10, where every stream rate has a sample, and all
+channels latch at the same instant. Clearing ``EN`` drops
+``lpa_epoch_arm`` and leaves ``EPOCH_COUNT`` as it is. Firmware must choose
+``EPOCH_START`` ahead of the current tick, and a period of 0 is treated as
+1.
+
+A pulse on ``fe_evt_gap_a`` or ``fe_evt_gap_b`` means the tick has lost
+samples of that stream, so latched phases no longer follow from the
+commanded rates. It sets the sticky ``BROKEN`` flag in ``EPOCH_STATUS``
+and the ``BROKEN`` interrupt status. Epochs go on, and ``BROKEN`` stays set
+until firmware writes 1 to it.
+
+Hand-off
+--------
+
+Report and job capture
+~~~~~~~~~~~~~~~~~~~~~~
+
+At every ``ctl_job_start`` the unit keeps, in a two-entry table by
+``ctl_job_seq``, the job fields it needs from ``ctl_job_desc``:
+``START_TICK``, ``RATE``, ``CARR_FREQ``, ``CARR_RATE``, ``POINT_RATE``,
+``CHIP_RATE`` and ``GEN_LEN``. From the report tap it keeps the four most
+recent reports: ``SEQ`` (word 0), ``REF_TICK`` (word 1), and for each peak
+i its point, valid bit (words 8 to 15) and carrier (words 16 to 23). When
+word 0 of a report arrives, the job entry with the same sequence number is
+copied beside it. A report whose job is not in the table is kept but marked
+unusable. A report being received replaces the oldest one, which is not
+usable until the report's word 31 has arrived.
+
+Command
+~~~~~~~
+
+Firmware sets the channel's stream (at the job's rate) and generator
+registers in the tracking window, writes ``HO_SEQ``, and writes ``HO_CTRL``
+with the channel, the peak index and ``GO``. A ``GO`` while ``HO_STATUS.BUSY``
+is set is ignored. Otherwise ``BUSY`` is set and t_cmd is ``fe_tick`` in
+the cycle of the write. The command ends with result ``NO_REPORT`` if no
+usable kept report has that sequence number, and with ``NO_PEAK`` if the
+peak is not valid. Otherwise the unit computes the start, as follows, with
+a sequential 32 × 32 multiplier (one bit a cycle) and the sequential
+divider. Every quantity is at the job's sample rate, with R = 10, 5 or 1
+ticks per sample for ``RATE`` 0, 1 or 2, and L = ``GEN_LEN`` + 1::
+
+  T_start = the first tick t >= t_cmd + HO_MARGIN with t mod 10 = 9
+  S_ref   = floor(((REF_TICK - START_TICK) mod 2^48) / R)
+  S_fwd   = floor(((T_start - REF_TICK) mod 2^48) / R)
+
+  f_ref   = (f_pk + ((CARR_RATE × S_ref) >> 16))   mod 2^32
+  f_start = (f_ref + ((CARR_RATE × S_fwd) >> 16))  mod 2^32
+  c_job   = ((POINT_RATE × CHIP_RATE) >> 24)       mod 2^32
+  c_ref   = (c_job + ((HO_RATIO × (f_ref - CARR_FREQ)) >> 32))   mod 2^32
+  c_start = (c_job + ((HO_RATIO × (f_start - CARR_FREQ)) >> 32)) mod 2^32
+  c_mid   = floor((c_ref + c_start) / 2)
+
+  X       = (2p + 1) × CHIP_RATE × 8
+  Xr      = X mod (L × 2^32)
+  Ar      = (c_mid × S_fwd) mod (L × 2^32)
+  phase   = (Ar - Xr) mod (L × 2^32)
+
+Here f_pk is the peak's carrier and p its point. ``CARR_FREQ``,
+``CARR_RATE``, f_pk, f_ref and f_start are signed, and the differences
+f - ``CARR_FREQ`` are taken as signed 32-bit values. ``HO_RATIO`` is the
+code chips per carrier cycle, unsigned × 2^32 (1/1540 at L1, 1/1200 at L2,
+1/115 at L5). The peak's point p means that the code chip at ``REF_TICK``
+is -(p + 1/2) × ``CHIP_RATE`` / 2^28, which X holds in units of 2^-32 chip,
+and the code then advances at the mean rate c_mid over the S_fwd samples
+to the start. If S_ref or S_fwd is 2^32 or more the command ends with
+``RANGE``.
+
+The unit then pulses ``lpa_ho_valid`` with::
+
+  lpa_ho_tick       = T_start
+  lpa_ho_chip       = phase >> 32
+  lpa_ho_code_phase = phase mod 2^32
+  lpa_ho_code_freq  = c_start
+  lpa_ho_carr_freq  = f_start
+  lpa_ho_carr_phase = 0
+
+and copies them into ``HO_TICK``, ``HO_CHIP``, ``HO_CODE_PHASE``,
+``HO_CODE_FREQ`` and ``HO_CARR_FREQ``. When ``trk_ho_ack`` returns, error 0
+ends the command with ``TAKEN`` and increments the channel's generation, so
+its loops start from the hand-off words with its first dump. Error 1 ends
+it with ``BUSY_CH`` (the channel was running) and error 2 with ``LATE``
+(the seek did not finish before ``T_start``). In every case ``BUSY`` clears,
+``RESULT`` holds the outcome, and ``HO_DONE`` or ``HO_ERR`` status is set.
+
+The computation takes at most 700 cycles (about 233 ticks), and the start
+is at most ``HO_MARGIN`` + 9 ticks after the command. The default
+``HO_MARGIN`` of 1,000 ticks (49 µs) leaves ``mgn_trk`` over 2,000 cycles to
+seek, and puts the start well within one code period of the command even
+for a 127-chip code (124 µs). For long codes, firmware raises ``HO_MARGIN``
+to cover the seek.
+
+The test compares what ``mgn_trk`` loads with the formulas above, using
+the ``HO_TICK`` that the unit reports, because t_cmd depends on the cycle of
+the APB write. The review's case of a peak in an outer bin after a long job
+is met because the code rate comes from the peak's own carrier at the
+reference tick and at the start, not from the job's code rate.
+
+Generation bumps
+----------------
+
+``OVERRIDE`` changes and taken hand-offs put the channel into a 24-bit
+pending vector. Each cycle the lowest pending channel is sent on
+``lpa_gen_bump`` and ``lpa_gen_bump_ch`` and leaves the vector, so a write
+that changes many ``OVERRIDE`` bits bumps them over as many cycles. A
+channel bumped twice before it is sent is bumped once.
+
+Throughput and latency
+----------------------
+
+The engine handles one dump at a time in a fixed sequence. A dump needs 11
+cycles of queue and state access, up to four CORDIC runs of 15 cycles, up to
+two divisions of 64 cycles and about 20 cycles of products and updates, in
+all at most 400 cycles. An NCO update leaves at most 300 cycles after the
+dump enters an empty queue. These bounds are checked by assertions in the
+unit's checker, and the figures measured by the tests are given in the
+verification document.
+
+Per-channel state
+-----------------
+
+The integrators, the FLL history, the epoch count and the C/N0 sums of the
+24 channels (234 bits each, 5,616 bits in all) are held in a single-port
+RAM. They are read when a dump leaves the queue and written back when it is
+done. The lock flags, lock average, CN0 value, bit-sync histogram and the
+generation last seen sit in flops, which the registers read directly.
+
+Reset
+-----
+
+``core_rst_n`` clears the queue, the counters and every flag, returns every
+register to its reset value, marks every channel unseen (so its next dump
+reseeds it), disarms the time base and forgets the kept jobs and reports.
+A hand-off in progress is abandoned without an ``lpa_ho_valid``. The RAM
+contents are not cleared and nothing reads them before a reseed writes
+them. No register access is accepted while the unit is in reset.
+
+Registers and interrupts
+------------------------
+
+The register window is specified in the interface document (loop-assist
+registers).
+
+``lpa_irq`` is high while any bit of ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is
+set. The status bits are sticky and cleared by writing one, and a new event
+in the cycle of the clearing write wins.
