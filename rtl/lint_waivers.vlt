@@ -10,12 +10,9 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
 // Units whose windows hold only read-only registers ignore the write data.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_rb_wdata'*"
 
-// Snapshot reader 1 and the overlay output serve the interference monitor and
-// tracking, which are not built yet; the tick and job sequence are spare taps.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'snap_rd1_*'"
+// The acquisition overlay output is for confirmation jobs, whose unit takes the
+// overlay from the descriptor instead.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'cgen_acq_ovl'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'fe_tick'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mgn_top.v" -match "*'ctl_job_seq'"
 
 // APB pprot and AXI bid are ignored by the interface definition; paddr[1:0] too.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ctl/mgn_ctl.v" -match "*'pprot'*"
@@ -30,3 +27,9 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/ctl/mgn_ctl_axi.v"
 
 // Short delay lines are flop chains that carry data only and need no reset.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
+
+// Placeholder bodies of units not built yet take their ports unused.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/mgn_trk.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v"

@@ -7,5 +7,9 @@
 -f rtl/fft/fft.f
 -f rtl/det/det.f
 -f rtl/pk/pk.f
+-f rtl/icm/icm.f
+-f rtl/gpc/gpc.f
+-f rtl/trk/trk.f
+-f rtl/lpa/lpa.f
 -f rtl/ctl/ctl.f
 rtl/mgn_top.v

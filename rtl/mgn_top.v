@@ -48,7 +48,7 @@ module mgn_top (
     output wire        irq
 );
 
-`include "mgn_defs.vh"
+  `include "mgn_defs.vh"
 
   // reset synchronizers
   wire core_rst_n;
@@ -67,156 +67,248 @@ module mgn_top (
   );
 
   // register bus
-  wire                     ctl_rb_req_fe;
-  wire                     ctl_rb_req_snap;
-  wire                     ctl_rb_req_cgen;
-  wire                     ctl_rb_req_wipe;
-  wire                     ctl_rb_req_fft;
-  wire                     ctl_rb_req_det;
-  wire                     ctl_rb_req_pk;
-  wire                     ctl_rb_write;
-  wire [MGN_RB_ADDR_W-1:0] ctl_rb_addr;
-  wire [MGN_RB_DATA_W-1:0] ctl_rb_wdata;
-  wire                     fe_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] fe_rb_rdata;
-  wire                     fe_rb_err;
-  wire                     snap_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] snap_rb_rdata;
-  wire                     snap_rb_err;
-  wire                     cgen_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] cgen_rb_rdata;
-  wire                     cgen_rb_err;
-  wire                     wipe_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] wipe_rb_rdata;
-  wire                     wipe_rb_err;
-  wire                     fft_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] fft_rb_rdata;
-  wire                     fft_rb_err;
-  wire                     det_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] det_rb_rdata;
-  wire                     det_rb_err;
-  wire                     pk_rb_ack;
-  wire [MGN_RB_DATA_W-1:0] pk_rb_rdata;
-  wire                     pk_rb_err;
+  wire                              ctl_rb_req_fe;
+  wire                              ctl_rb_req_snap;
+  wire                              ctl_rb_req_cgen;
+  wire                              ctl_rb_req_wipe;
+  wire                              ctl_rb_req_fft;
+  wire                              ctl_rb_req_det;
+  wire                              ctl_rb_req_pk;
+  wire                              ctl_rb_req_icm;
+  wire                              ctl_rb_req_gpc;
+  wire                              ctl_rb_req_trk;
+  wire                              ctl_rb_req_lpa;
+  wire                              ctl_rb_write;
+  wire [         MGN_RB_ADDR_W-1:0] ctl_rb_addr;
+  wire [         MGN_RB_DATA_W-1:0] ctl_rb_wdata;
+  wire                              fe_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] fe_rb_rdata;
+  wire                              fe_rb_err;
+  wire                              snap_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] snap_rb_rdata;
+  wire                              snap_rb_err;
+  wire                              cgen_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] cgen_rb_rdata;
+  wire                              cgen_rb_err;
+  wire                              wipe_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] wipe_rb_rdata;
+  wire                              wipe_rb_err;
+  wire                              fft_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] fft_rb_rdata;
+  wire                              fft_rb_err;
+  wire                              det_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] det_rb_rdata;
+  wire                              det_rb_err;
+  wire                              pk_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] pk_rb_rdata;
+  wire                              pk_rb_err;
+  wire                              icm_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] icm_rb_rdata;
+  wire                              icm_rb_err;
+  wire                              gpc_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] gpc_rb_rdata;
+  wire                              gpc_rb_err;
+  wire                              trk_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] trk_rb_rdata;
+  wire                              trk_rb_err;
+  wire                              lpa_rb_ack;
+  wire [         MGN_RB_DATA_W-1:0] lpa_rb_rdata;
+  wire                              lpa_rb_err;
 
   // job broadcast
-  wire                     ctl_job_start;
-  wire [   MGN_DESC_W-1:0] ctl_job_desc;
-  wire [             31:0] ctl_job_seq;
-  wire                     ctl_job_abort;
-  wire                     snap_idle;
-  wire                     cgen_idle;
-  wire                     wipe_idle;
-  wire                     fft_idle;
-  wire                     det_idle;
-  wire                     pk_idle;
+  wire                              ctl_job_start;
+  wire [            MGN_DESC_W-1:0] ctl_job_desc;
+  wire [                      31:0] ctl_job_seq;
+  wire                              ctl_job_abort;
+  wire                              snap_idle;
+  wire                              cgen_idle;
+  wire                              wipe_idle;
+  wire                              fft_idle;
+  wire                              det_idle;
+  wire                              pk_idle;
 
   // front-end streams
-  wire                     fe_a_out_valid;
-  wire [ MGN_SAMPLE_W-1:0] fe_a_out_i;
-  wire [ MGN_SAMPLE_W-1:0] fe_a_out_q;
-  wire [   MGN_TICK_W-1:0] fe_a_out_tick;
-  wire                     fe_a_out_gap;
-  wire [              1:0] fe_a_rate;
-  wire [              1:0] fe_a_band;
-  wire                     fe_b_out_valid;
-  wire [ MGN_SAMPLE_W-1:0] fe_b_out_i;
-  wire [ MGN_SAMPLE_W-1:0] fe_b_out_q;
-  wire [   MGN_TICK_W-1:0] fe_b_out_tick;
-  wire                     fe_b_out_gap;
-  wire [              1:0] fe_b_rate;
-  wire [              1:0] fe_b_band;
-  wire [   MGN_TICK_W-1:0] fe_tick;
-  wire                     fe_evt_gap_a;
-  wire                     fe_evt_gap_b;
-  wire                     fe_evt_ovf;
-  wire                     fe_evt_hist;
+  wire                              fe_a_out_valid;
+  wire [          MGN_SAMPLE_W-1:0] fe_a_out_i;
+  wire [          MGN_SAMPLE_W-1:0] fe_a_out_q;
+  wire [            MGN_TICK_W-1:0] fe_a_out_tick;
+  wire                              fe_a_out_gap;
+  wire [                       1:0] fe_a_rate;
+  wire [                       1:0] fe_a_band;
+  wire                              fe_b_out_valid;
+  wire [          MGN_SAMPLE_W-1:0] fe_b_out_i;
+  wire [          MGN_SAMPLE_W-1:0] fe_b_out_q;
+  wire [            MGN_TICK_W-1:0] fe_b_out_tick;
+  wire                              fe_b_out_gap;
+  wire [                       1:0] fe_b_rate;
+  wire [                       1:0] fe_b_band;
+  wire [            MGN_TICK_W-1:0] fe_tick;
+  wire                              fe_evt_gap_a;
+  wire                              fe_evt_gap_b;
+  wire                              fe_evt_ovf;
+  wire                              fe_evt_hist;
 
   // snapshot reader 0
-  wire                     wipe_rd_req;
-  wire [   MGN_TICK_W-1:0] wipe_rd_tick;
-  wire [             23:0] wipe_rd_len;
-  wire                     wipe_rd_cancel;
-  wire                     wipe_rd_ready;
-  wire                     snap_rd0_valid;
-  wire [   MGN_SNAP_W-1:0] snap_rd0_i;
-  wire [   MGN_SNAP_W-1:0] snap_rd0_q;
-  wire                     snap_rd0_last;
-  wire [              1:0] snap_rd0_err;
-  wire                     snap_evt;
+  wire                              wipe_rd_req;
+  wire [            MGN_TICK_W-1:0] wipe_rd_tick;
+  wire [                      23:0] wipe_rd_len;
+  wire                              wipe_rd_cancel;
+  wire                              wipe_rd_ready;
+  wire                              snap_rd0_valid;
+  wire [            MGN_SNAP_W-1:0] snap_rd0_i;
+  wire [            MGN_SNAP_W-1:0] snap_rd0_q;
+  wire                              snap_rd0_last;
+  wire [                       1:0] snap_rd0_err;
+  wire                              snap_evt;
 
-  // snapshot reader 1 waits for the interference monitor
-  wire                     snap_rd1_valid;
-  wire [   MGN_SNAP_W-1:0] snap_rd1_i;
-  wire [   MGN_SNAP_W-1:0] snap_rd1_q;
-  wire                     snap_rd1_last;
-  wire [              1:0] snap_rd1_err;
+  // snapshot reader 1 and the notch inputs to the interference monitor
+  wire                              icm_rd_req;
+  wire [            MGN_TICK_W-1:0] icm_rd_tick;
+  wire [                      23:0] icm_rd_len;
+  wire                              icm_rd_cancel;
+  wire                              icm_rd_ready;
+  wire                              fe_a_tap_valid;
+  wire [          MGN_SAMPLE_W-1:0] fe_a_tap_i;
+  wire [          MGN_SAMPLE_W-1:0] fe_a_tap_q;
+  wire [            MGN_TICK_W-1:0] fe_a_tap_tick;
+  wire                              fe_b_tap_valid;
+  wire [          MGN_SAMPLE_W-1:0] fe_b_tap_i;
+  wire [          MGN_SAMPLE_W-1:0] fe_b_tap_q;
+  wire [            MGN_TICK_W-1:0] fe_b_tap_tick;
+  wire                              icm_irq;
+  wire                              snap_rd1_valid;
+  wire [            MGN_SNAP_W-1:0] snap_rd1_i;
+  wire [            MGN_SNAP_W-1:0] snap_rd1_q;
+  wire                              snap_rd1_last;
+  wire [                       1:0] snap_rd1_err;
 
   // acquisition code generator
-  wire                     wipe_gen_load;
-  wire [             19:0] wipe_gen_chip;
-  wire                     wipe_gen_step;
-  wire                     cgen_acq_ready;
-  wire                     cgen_acq_chip;
-  wire                     cgen_acq_ovl;
+  wire                              wipe_gen_load;
+  wire [                      19:0] wipe_gen_chip;
+  wire                              wipe_gen_step;
+  wire                              cgen_acq_ready;
+  wire                              cgen_acq_chip;
+  wire                              cgen_acq_ovl;
 
   // wipe blocks
-  wire                     wipe_blk_ready;
-  wire [              1:0] wipe_blk_kind;
-  wire [    MGN_PASS_W-1:0] wipe_blk_pass;
-  wire [   MGN_PLANE_W-1:0] wipe_blk_plane;
-  wire [              2:0] wipe_blk_sub;
-  wire                     wipe_blk_last_pass;
-  wire                     wipe_blk_last;
-  wire [     MGN_EXP_W-1:0] wipe_blk_exp;
-  wire                     fft_blk_take;
-  wire                     wipe_out_valid;
-  wire [    MGN_DATA_W-1:0] wipe_out_re;
-  wire [    MGN_DATA_W-1:0] wipe_out_im;
-  wire [              1:0] wipe_job_err;
+  wire                              wipe_blk_ready;
+  wire [                       1:0] wipe_blk_kind;
+  wire [            MGN_PASS_W-1:0] wipe_blk_pass;
+  wire [           MGN_PLANE_W-1:0] wipe_blk_plane;
+  wire [                       2:0] wipe_blk_sub;
+  wire                              wipe_blk_last_pass;
+  wire                              wipe_blk_last;
+  wire [             MGN_EXP_W-1:0] wipe_blk_exp;
+  wire                              fft_blk_take;
+  wire                              wipe_out_valid;
+  wire [            MGN_DATA_W-1:0] wipe_out_re;
+  wire [            MGN_DATA_W-1:0] wipe_out_im;
+  wire [                       1:0] wipe_job_err;
 
   // engine output
-  wire                     fft_out_valid;
-  wire [    MGN_DATA_W-1:0] fft_out_re;
-  wire [    MGN_DATA_W-1:0] fft_out_im;
-  wire [   MGN_POINT_W-1:0] fft_out_idx;
-  wire                     fft_out_sof;
-  wire                     fft_out_eof;
-  wire [    MGN_PASS_W-1:0] fft_out_pass;
-  wire [   MGN_PLANE_W-1:0] fft_out_plane;
-  wire [     MGN_BIN_W-1:0] fft_out_bin;
-  wire [     MGN_EXP_W-1:0] fft_out_exp;
-  wire                     fft_out_last_pass;
-  wire                     fft_out_last;
-  wire [             31:0] fft_sat_count;
-  wire                     det_frame_ready;
+  wire                              fft_out_valid;
+  wire [            MGN_DATA_W-1:0] fft_out_re;
+  wire [            MGN_DATA_W-1:0] fft_out_im;
+  wire [           MGN_POINT_W-1:0] fft_out_idx;
+  wire                              fft_out_sof;
+  wire                              fft_out_eof;
+  wire [            MGN_PASS_W-1:0] fft_out_pass;
+  wire [           MGN_PLANE_W-1:0] fft_out_plane;
+  wire [             MGN_BIN_W-1:0] fft_out_bin;
+  wire [             MGN_EXP_W-1:0] fft_out_exp;
+  wire                              fft_out_last_pass;
+  wire                              fft_out_last;
+  wire [                      31:0] fft_sat_count;
+  wire                              det_frame_ready;
 
   // grid to peaks and dump
-  wire                     det_wb_valid;
-  wire [             31:0] det_wb_value;
-  wire [   MGN_POINT_W-1:0] det_wb_point;
-  wire [     MGN_BIN_W-1:0] det_wb_bin;
-  wire [   MGN_PLANE_W-1:0] det_wb_plane;
-  wire                     det_wb_final;
-  wire                     det_wb_eof;
-  wire                     det_dump_valid;
-  wire [             63:0] det_dump_data;
-  wire                     det_dump_last;
-  wire                     ctl_dump_ready;
-  wire                     det_done;
-  wire [             31:0] det_sat_count;
-  wire                     det_acc_done;
-  wire [             15:0] det_passes_done;
-  wire                     pk_zone_req;
-  wire                     pk_zone_none;
-  wire [   MGN_PLANE_W-1:0] pk_zone_plane;
-  wire [     MGN_BIN_W-1:0] pk_zone_bin;
-  wire [   MGN_POINT_W-1:0] pk_zone_point;
-  wire                     det_zone_valid;
-  wire [             31:0] det_zone_value;
-  wire                     pk_done;
-  wire [              4:0] ctl_rpt_idx;
-  wire [             63:0] pk_rpt_word;
+  wire                              det_wb_valid;
+  wire [                      31:0] det_wb_value;
+  wire [           MGN_POINT_W-1:0] det_wb_point;
+  wire [             MGN_BIN_W-1:0] det_wb_bin;
+  wire [           MGN_PLANE_W-1:0] det_wb_plane;
+  wire                              det_wb_final;
+  wire                              det_wb_eof;
+  wire                              det_dump_valid;
+  wire [                      63:0] det_dump_data;
+  wire                              det_dump_last;
+  wire                              ctl_dump_ready;
+  wire                              det_done;
+  wire [                      31:0] det_sat_count;
+  wire                              det_acc_done;
+  wire [                      15:0] det_passes_done;
+  wire                              pk_zone_req;
+  wire                              pk_zone_none;
+  wire [           MGN_PLANE_W-1:0] pk_zone_plane;
+  wire [             MGN_BIN_W-1:0] pk_zone_bin;
+  wire [           MGN_POINT_W-1:0] pk_zone_point;
+  wire                              det_zone_valid;
+  wire [                      31:0] det_zone_value;
+  wire                              pk_done;
+  wire [                       4:0] ctl_rpt_idx;
+  wire [                      63:0] pk_rpt_word;
+
+  // confirmation and report words from the engine
+  wire                              gpc_idle;
+  wire                              gpc_done;
+  wire [                      63:0] gpc_rpt_word;
+  wire [                      63:0] fft_rpt_word;
+  wire                              ctl_rpt_tap_valid;
+  wire [                       4:0] ctl_rpt_tap_idx;
+  wire [                      63:0] ctl_rpt_tap_word;
+
+  // tracking and loop assist
+  wire                              trk_irq;
+  wire                              lpa_irq;
+  wire                              trk_dump_valid;
+  wire [              MGN_CH_W-1:0] trk_dump_ch;
+  wire [             MGN_GEN_W-1:0] trk_dump_gen;
+  wire [            MGN_TICK_W-1:0] trk_dump_tick;
+  wire [                       4:0] trk_dump_ms;
+  wire [                       3:0] trk_dump_flags;
+  wire [            MGN_CORR_W-1:0] trk_dump_e_i;
+  wire [            MGN_CORR_W-1:0] trk_dump_e_q;
+  wire [            MGN_CORR_W-1:0] trk_dump_p_i;
+  wire [            MGN_CORR_W-1:0] trk_dump_p_q;
+  wire [            MGN_CORR_W-1:0] trk_dump_l_i;
+  wire [            MGN_CORR_W-1:0] trk_dump_l_q;
+  wire [             MGN_NCO_W-1:0] trk_dump_carr_freq;
+  wire [             MGN_NCO_W-1:0] trk_dump_code_freq;
+  wire                              lpa_nco_valid;
+  wire [              MGN_CH_W-1:0] lpa_nco_ch;
+  wire [             MGN_GEN_W-1:0] lpa_nco_gen;
+  wire [             MGN_NCO_W-1:0] lpa_nco_carr_freq;
+  wire [             MGN_NCO_W-1:0] lpa_nco_code_freq;
+  wire [MGN_CHANNELS*MGN_GEN_W-1:0] trk_gen;
+  wire                              lpa_gen_bump;
+  wire [              MGN_CH_W-1:0] lpa_gen_bump_ch;
+  wire                              lpa_bitsync_valid;
+  wire [              MGN_CH_W-1:0] lpa_bitsync_ch;
+  wire [                       4:0] lpa_bitsync_ms;
+  wire                              lpa_ho_valid;
+  wire [              MGN_CH_W-1:0] lpa_ho_ch;
+  wire [            MGN_TICK_W-1:0] lpa_ho_tick;
+  wire [            MGN_CHIP_W-1:0] lpa_ho_chip;
+  wire [             MGN_NCO_W-1:0] lpa_ho_code_phase;
+  wire [             MGN_NCO_W-1:0] lpa_ho_code_freq;
+  wire [             MGN_NCO_W-1:0] lpa_ho_carr_freq;
+  wire [             MGN_NCO_W-1:0] lpa_ho_carr_phase;
+  wire                              trk_ho_ack;
+  wire [                       1:0] trk_ho_err;
+  wire [            MGN_TICK_W-1:0] lpa_epoch_tick;
+  wire                              lpa_epoch_arm;
+  wire                              trk_epoch_done;
+
+  // the notch taps and the engine's excision words arrive with their units
+  assign fe_a_tap_valid = 1'b0;
+  assign fe_a_tap_i = {MGN_SAMPLE_W{1'b0}};
+  assign fe_a_tap_q = {MGN_SAMPLE_W{1'b0}};
+  assign fe_a_tap_tick = {MGN_TICK_W{1'b0}};
+  assign fe_b_tap_valid = 1'b0;
+  assign fe_b_tap_i = {MGN_SAMPLE_W{1'b0}};
+  assign fe_b_tap_q = {MGN_SAMPLE_W{1'b0}};
+  assign fe_b_tap_tick = {MGN_TICK_W{1'b0}};
+  assign fft_rpt_word = 64'd0;
 
   // units
   mgn_fe u_fe (
@@ -293,11 +385,11 @@ module mgn_top (
       .snap_rd0_q    (snap_rd0_q),
       .snap_rd0_last (snap_rd0_last),
       .snap_rd0_err  (snap_rd0_err),
-      .icm_rd_req    (1'b0),
-      .icm_rd_tick   ({MGN_TICK_W{1'b0}}),
-      .icm_rd_len    (24'd0),
-      .icm_rd_cancel (1'b0),
-      .icm_rd_ready  (1'b0),
+      .icm_rd_req    (icm_rd_req),
+      .icm_rd_tick   (icm_rd_tick),
+      .icm_rd_len    (icm_rd_len),
+      .icm_rd_cancel (icm_rd_cancel),
+      .icm_rd_ready  (icm_rd_ready),
       .snap_rd1_valid(snap_rd1_valid),
       .snap_rd1_i    (snap_rd1_i),
       .snap_rd1_q    (snap_rd1_q),
@@ -504,99 +596,300 @@ module mgn_top (
       .pk_rpt_word    (pk_rpt_word)
   );
 
+  mgn_icm u_icm (
+      .clk_core      (clk_core),
+      .core_rst_n    (core_rst_n),
+      .ctl_rb_req    (ctl_rb_req_icm),
+      .ctl_rb_write  (ctl_rb_write),
+      .ctl_rb_addr   (ctl_rb_addr),
+      .ctl_rb_wdata  (ctl_rb_wdata),
+      .icm_rb_ack    (icm_rb_ack),
+      .icm_rb_rdata  (icm_rb_rdata),
+      .icm_rb_err    (icm_rb_err),
+      .icm_irq       (icm_irq),
+      .icm_rd_req    (icm_rd_req),
+      .icm_rd_tick   (icm_rd_tick),
+      .icm_rd_len    (icm_rd_len),
+      .icm_rd_cancel (icm_rd_cancel),
+      .icm_rd_ready  (icm_rd_ready),
+      .snap_rd1_valid(snap_rd1_valid),
+      .snap_rd1_i    (snap_rd1_i),
+      .snap_rd1_q    (snap_rd1_q),
+      .snap_rd1_last (snap_rd1_last),
+      .snap_rd1_err  (snap_rd1_err),
+      .fe_a_tap_valid(fe_a_tap_valid),
+      .fe_a_tap_i    (fe_a_tap_i),
+      .fe_a_tap_q    (fe_a_tap_q),
+      .fe_a_tap_tick (fe_a_tap_tick),
+      .fe_b_tap_valid(fe_b_tap_valid),
+      .fe_b_tap_i    (fe_b_tap_i),
+      .fe_b_tap_q    (fe_b_tap_q),
+      .fe_b_tap_tick (fe_b_tap_tick)
+  );
+
+  mgn_gpc u_gpc (
+      .clk_core     (clk_core),
+      .core_rst_n   (core_rst_n),
+      .ctl_rb_req   (ctl_rb_req_gpc),
+      .ctl_rb_write (ctl_rb_write),
+      .ctl_rb_addr  (ctl_rb_addr),
+      .ctl_rb_wdata (ctl_rb_wdata),
+      .gpc_rb_ack   (gpc_rb_ack),
+      .gpc_rb_rdata (gpc_rb_rdata),
+      .gpc_rb_err   (gpc_rb_err),
+      .ctl_job_start(ctl_job_start),
+      .ctl_job_desc (ctl_job_desc),
+      .ctl_job_seq  (ctl_job_seq),
+      .ctl_job_abort(ctl_job_abort),
+      .gpc_idle     (gpc_idle),
+      .det_done     (det_done),
+      .gpc_done     (gpc_done),
+      .ctl_rpt_idx  (ctl_rpt_idx),
+      .gpc_rpt_word (gpc_rpt_word)
+  );
+
+  mgn_trk u_trk (
+      .clk_core          (clk_core),
+      .core_rst_n        (core_rst_n),
+      .ctl_rb_req        (ctl_rb_req_trk),
+      .ctl_rb_write      (ctl_rb_write),
+      .ctl_rb_addr       (ctl_rb_addr),
+      .ctl_rb_wdata      (ctl_rb_wdata),
+      .trk_rb_ack        (trk_rb_ack),
+      .trk_rb_rdata      (trk_rb_rdata),
+      .trk_rb_err        (trk_rb_err),
+      .trk_irq           (trk_irq),
+      .fe_a_out_valid    (fe_a_out_valid),
+      .fe_a_out_i        (fe_a_out_i),
+      .fe_a_out_q        (fe_a_out_q),
+      .fe_a_out_tick     (fe_a_out_tick),
+      .fe_a_out_gap      (fe_a_out_gap),
+      .fe_a_rate         (fe_a_rate),
+      .fe_b_out_valid    (fe_b_out_valid),
+      .fe_b_out_i        (fe_b_out_i),
+      .fe_b_out_q        (fe_b_out_q),
+      .fe_b_out_tick     (fe_b_out_tick),
+      .fe_b_out_gap      (fe_b_out_gap),
+      .fe_b_rate         (fe_b_rate),
+      .trk_dump_valid    (trk_dump_valid),
+      .trk_dump_ch       (trk_dump_ch),
+      .trk_dump_gen      (trk_dump_gen),
+      .trk_dump_tick     (trk_dump_tick),
+      .trk_dump_ms       (trk_dump_ms),
+      .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_e_i      (trk_dump_e_i),
+      .trk_dump_e_q      (trk_dump_e_q),
+      .trk_dump_p_i      (trk_dump_p_i),
+      .trk_dump_p_q      (trk_dump_p_q),
+      .trk_dump_l_i      (trk_dump_l_i),
+      .trk_dump_l_q      (trk_dump_l_q),
+      .trk_dump_carr_freq(trk_dump_carr_freq),
+      .trk_dump_code_freq(trk_dump_code_freq),
+      .lpa_nco_valid     (lpa_nco_valid),
+      .lpa_nco_ch        (lpa_nco_ch),
+      .lpa_nco_gen       (lpa_nco_gen),
+      .lpa_nco_carr_freq (lpa_nco_carr_freq),
+      .lpa_nco_code_freq (lpa_nco_code_freq),
+      .trk_gen           (trk_gen),
+      .lpa_gen_bump      (lpa_gen_bump),
+      .lpa_gen_bump_ch   (lpa_gen_bump_ch),
+      .lpa_bitsync_valid (lpa_bitsync_valid),
+      .lpa_bitsync_ch    (lpa_bitsync_ch),
+      .lpa_bitsync_ms    (lpa_bitsync_ms),
+      .lpa_ho_valid      (lpa_ho_valid),
+      .lpa_ho_ch         (lpa_ho_ch),
+      .lpa_ho_tick       (lpa_ho_tick),
+      .lpa_ho_chip       (lpa_ho_chip),
+      .lpa_ho_code_phase (lpa_ho_code_phase),
+      .lpa_ho_code_freq  (lpa_ho_code_freq),
+      .lpa_ho_carr_freq  (lpa_ho_carr_freq),
+      .lpa_ho_carr_phase (lpa_ho_carr_phase),
+      .trk_ho_ack        (trk_ho_ack),
+      .trk_ho_err        (trk_ho_err),
+      .lpa_epoch_tick    (lpa_epoch_tick),
+      .lpa_epoch_arm     (lpa_epoch_arm),
+      .trk_epoch_done    (trk_epoch_done)
+  );
+
+  mgn_lpa u_lpa (
+      .clk_core          (clk_core),
+      .core_rst_n        (core_rst_n),
+      .ctl_rb_req        (ctl_rb_req_lpa),
+      .ctl_rb_write      (ctl_rb_write),
+      .ctl_rb_addr       (ctl_rb_addr),
+      .ctl_rb_wdata      (ctl_rb_wdata),
+      .lpa_rb_ack        (lpa_rb_ack),
+      .lpa_rb_rdata      (lpa_rb_rdata),
+      .lpa_rb_err        (lpa_rb_err),
+      .lpa_irq           (lpa_irq),
+      .fe_tick           (fe_tick),
+      .fe_evt_gap_a      (fe_evt_gap_a),
+      .fe_evt_gap_b      (fe_evt_gap_b),
+      .ctl_job_start     (ctl_job_start),
+      .ctl_job_desc      (ctl_job_desc),
+      .ctl_job_seq       (ctl_job_seq),
+      .ctl_rpt_tap_valid (ctl_rpt_tap_valid),
+      .ctl_rpt_tap_idx   (ctl_rpt_tap_idx),
+      .ctl_rpt_tap_word  (ctl_rpt_tap_word),
+      .trk_dump_valid    (trk_dump_valid),
+      .trk_dump_ch       (trk_dump_ch),
+      .trk_dump_gen      (trk_dump_gen),
+      .trk_dump_tick     (trk_dump_tick),
+      .trk_dump_ms       (trk_dump_ms),
+      .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_e_i      (trk_dump_e_i),
+      .trk_dump_e_q      (trk_dump_e_q),
+      .trk_dump_p_i      (trk_dump_p_i),
+      .trk_dump_p_q      (trk_dump_p_q),
+      .trk_dump_l_i      (trk_dump_l_i),
+      .trk_dump_l_q      (trk_dump_l_q),
+      .trk_dump_carr_freq(trk_dump_carr_freq),
+      .trk_dump_code_freq(trk_dump_code_freq),
+      .lpa_nco_valid     (lpa_nco_valid),
+      .lpa_nco_ch        (lpa_nco_ch),
+      .lpa_nco_gen       (lpa_nco_gen),
+      .lpa_nco_carr_freq (lpa_nco_carr_freq),
+      .lpa_nco_code_freq (lpa_nco_code_freq),
+      .trk_gen           (trk_gen),
+      .lpa_gen_bump      (lpa_gen_bump),
+      .lpa_gen_bump_ch   (lpa_gen_bump_ch),
+      .lpa_bitsync_valid (lpa_bitsync_valid),
+      .lpa_bitsync_ch    (lpa_bitsync_ch),
+      .lpa_bitsync_ms    (lpa_bitsync_ms),
+      .lpa_ho_valid      (lpa_ho_valid),
+      .lpa_ho_ch         (lpa_ho_ch),
+      .lpa_ho_tick       (lpa_ho_tick),
+      .lpa_ho_chip       (lpa_ho_chip),
+      .lpa_ho_code_phase (lpa_ho_code_phase),
+      .lpa_ho_code_freq  (lpa_ho_code_freq),
+      .lpa_ho_carr_freq  (lpa_ho_carr_freq),
+      .lpa_ho_carr_phase (lpa_ho_carr_phase),
+      .trk_ho_ack        (trk_ho_ack),
+      .trk_ho_err        (trk_ho_err),
+      .lpa_epoch_tick    (lpa_epoch_tick),
+      .lpa_epoch_arm     (lpa_epoch_arm),
+      .trk_epoch_done    (trk_epoch_done)
+  );
+
   mgn_ctl u_ctl (
-      .clk_core       (clk_core),
-      .core_rst_n     (core_rst_n),
-      .psel           (psel),
-      .penable        (penable),
-      .pwrite         (pwrite),
-      .paddr          (paddr),
-      .pwdata         (pwdata),
-      .pstrb          (pstrb),
-      .pprot          (pprot),
-      .prdata         (prdata),
-      .pready         (pready),
-      .pslverr        (pslverr),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_awlen    (m_axi_awlen),
-      .m_axi_awsize   (m_axi_awsize),
-      .m_axi_awburst  (m_axi_awburst),
-      .m_axi_awlock   (m_axi_awlock),
-      .m_axi_awcache  (m_axi_awcache),
-      .m_axi_awprot   (m_axi_awprot),
-      .m_axi_awqos    (m_axi_awqos),
-      .m_axi_awvalid  (m_axi_awvalid),
-      .m_axi_awready  (m_axi_awready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wstrb    (m_axi_wstrb),
-      .m_axi_wlast    (m_axi_wlast),
-      .m_axi_wvalid   (m_axi_wvalid),
-      .m_axi_wready   (m_axi_wready),
-      .m_axi_bid      (m_axi_bid),
-      .m_axi_bresp    (m_axi_bresp),
-      .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
-      .irq            (irq),
-      .ctl_rb_req_fe  (ctl_rb_req_fe),
-      .ctl_rb_req_snap(ctl_rb_req_snap),
-      .ctl_rb_req_cgen(ctl_rb_req_cgen),
-      .ctl_rb_req_wipe(ctl_rb_req_wipe),
-      .ctl_rb_req_fft (ctl_rb_req_fft),
-      .ctl_rb_req_det (ctl_rb_req_det),
-      .ctl_rb_req_pk  (ctl_rb_req_pk),
-      .ctl_rb_write   (ctl_rb_write),
-      .ctl_rb_addr    (ctl_rb_addr),
-      .ctl_rb_wdata   (ctl_rb_wdata),
-      .fe_rb_ack      (fe_rb_ack),
-      .fe_rb_rdata    (fe_rb_rdata),
-      .fe_rb_err      (fe_rb_err),
-      .snap_rb_ack    (snap_rb_ack),
-      .snap_rb_rdata  (snap_rb_rdata),
-      .snap_rb_err    (snap_rb_err),
-      .cgen_rb_ack    (cgen_rb_ack),
-      .cgen_rb_rdata  (cgen_rb_rdata),
-      .cgen_rb_err    (cgen_rb_err),
-      .wipe_rb_ack    (wipe_rb_ack),
-      .wipe_rb_rdata  (wipe_rb_rdata),
-      .wipe_rb_err    (wipe_rb_err),
-      .fft_rb_ack     (fft_rb_ack),
-      .fft_rb_rdata   (fft_rb_rdata),
-      .fft_rb_err     (fft_rb_err),
-      .det_rb_ack     (det_rb_ack),
-      .det_rb_rdata   (det_rb_rdata),
-      .det_rb_err     (det_rb_err),
-      .pk_rb_ack      (pk_rb_ack),
-      .pk_rb_rdata    (pk_rb_rdata),
-      .pk_rb_err      (pk_rb_err),
-      .ctl_job_start  (ctl_job_start),
-      .ctl_job_desc   (ctl_job_desc),
-      .ctl_job_seq    (ctl_job_seq),
-      .ctl_job_abort  (ctl_job_abort),
-      .snap_idle      (snap_idle),
-      .cgen_idle      (cgen_idle),
-      .wipe_idle      (wipe_idle),
-      .fft_idle       (fft_idle),
-      .det_idle       (det_idle),
-      .pk_idle        (pk_idle),
-      .fe_a_rate      (fe_a_rate),
-      .fe_a_band      (fe_a_band),
-      .fe_b_rate      (fe_b_rate),
-      .fe_b_band      (fe_b_band),
-      .wipe_job_err   (wipe_job_err),
-      .det_dump_valid (det_dump_valid),
-      .det_dump_data  (det_dump_data),
-      .det_dump_last  (det_dump_last),
-      .ctl_dump_ready (ctl_dump_ready),
-      .det_done       (det_done),
-      .pk_done        (pk_done),
-      .ctl_rpt_idx    (ctl_rpt_idx),
-      .pk_rpt_word    (pk_rpt_word),
-      .fe_evt_gap_a   (fe_evt_gap_a),
-      .fe_evt_gap_b   (fe_evt_gap_b),
-      .fe_evt_ovf     (fe_evt_ovf),
-      .fe_evt_hist    (fe_evt_hist),
-      .snap_evt       (snap_evt)
+      .clk_core         (clk_core),
+      .core_rst_n       (core_rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .irq              (irq),
+      .ctl_rb_req_fe    (ctl_rb_req_fe),
+      .ctl_rb_req_snap  (ctl_rb_req_snap),
+      .ctl_rb_req_cgen  (ctl_rb_req_cgen),
+      .ctl_rb_req_wipe  (ctl_rb_req_wipe),
+      .ctl_rb_req_fft   (ctl_rb_req_fft),
+      .ctl_rb_req_det   (ctl_rb_req_det),
+      .ctl_rb_req_pk    (ctl_rb_req_pk),
+      .ctl_rb_req_icm   (ctl_rb_req_icm),
+      .ctl_rb_req_gpc   (ctl_rb_req_gpc),
+      .ctl_rb_req_trk   (ctl_rb_req_trk),
+      .ctl_rb_req_lpa   (ctl_rb_req_lpa),
+      .ctl_rb_write     (ctl_rb_write),
+      .ctl_rb_addr      (ctl_rb_addr),
+      .ctl_rb_wdata     (ctl_rb_wdata),
+      .fe_rb_ack        (fe_rb_ack),
+      .fe_rb_rdata      (fe_rb_rdata),
+      .fe_rb_err        (fe_rb_err),
+      .snap_rb_ack      (snap_rb_ack),
+      .snap_rb_rdata    (snap_rb_rdata),
+      .snap_rb_err      (snap_rb_err),
+      .cgen_rb_ack      (cgen_rb_ack),
+      .cgen_rb_rdata    (cgen_rb_rdata),
+      .cgen_rb_err      (cgen_rb_err),
+      .wipe_rb_ack      (wipe_rb_ack),
+      .wipe_rb_rdata    (wipe_rb_rdata),
+      .wipe_rb_err      (wipe_rb_err),
+      .fft_rb_ack       (fft_rb_ack),
+      .fft_rb_rdata     (fft_rb_rdata),
+      .fft_rb_err       (fft_rb_err),
+      .det_rb_ack       (det_rb_ack),
+      .det_rb_rdata     (det_rb_rdata),
+      .det_rb_err       (det_rb_err),
+      .pk_rb_ack        (pk_rb_ack),
+      .pk_rb_rdata      (pk_rb_rdata),
+      .pk_rb_err        (pk_rb_err),
+      .icm_rb_ack       (icm_rb_ack),
+      .icm_rb_rdata     (icm_rb_rdata),
+      .icm_rb_err       (icm_rb_err),
+      .gpc_rb_ack       (gpc_rb_ack),
+      .gpc_rb_rdata     (gpc_rb_rdata),
+      .gpc_rb_err       (gpc_rb_err),
+      .trk_rb_ack       (trk_rb_ack),
+      .trk_rb_rdata     (trk_rb_rdata),
+      .trk_rb_err       (trk_rb_err),
+      .lpa_rb_ack       (lpa_rb_ack),
+      .lpa_rb_rdata     (lpa_rb_rdata),
+      .lpa_rb_err       (lpa_rb_err),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_seq      (ctl_job_seq),
+      .ctl_job_abort    (ctl_job_abort),
+      .snap_idle        (snap_idle),
+      .cgen_idle        (cgen_idle),
+      .wipe_idle        (wipe_idle),
+      .fft_idle         (fft_idle),
+      .det_idle         (det_idle),
+      .pk_idle          (pk_idle),
+      .gpc_idle         (gpc_idle),
+      .fe_a_rate        (fe_a_rate),
+      .fe_a_band        (fe_a_band),
+      .fe_b_rate        (fe_b_rate),
+      .fe_b_band        (fe_b_band),
+      .wipe_job_err     (wipe_job_err),
+      .det_dump_valid   (det_dump_valid),
+      .det_dump_data    (det_dump_data),
+      .det_dump_last    (det_dump_last),
+      .ctl_dump_ready   (ctl_dump_ready),
+      .det_done         (det_done),
+      .pk_done          (pk_done),
+      .gpc_done         (gpc_done),
+      .ctl_rpt_idx      (ctl_rpt_idx),
+      .pk_rpt_word      (pk_rpt_word),
+      .fft_rpt_word     (fft_rpt_word),
+      .gpc_rpt_word     (gpc_rpt_word),
+      .ctl_rpt_tap_valid(ctl_rpt_tap_valid),
+      .ctl_rpt_tap_idx  (ctl_rpt_tap_idx),
+      .ctl_rpt_tap_word (ctl_rpt_tap_word),
+      .fe_evt_gap_a     (fe_evt_gap_a),
+      .fe_evt_gap_b     (fe_evt_gap_b),
+      .fe_evt_ovf       (fe_evt_ovf),
+      .fe_evt_hist      (fe_evt_hist),
+      .snap_evt         (snap_evt),
+      .icm_irq          (icm_irq),
+      .trk_irq          (trk_irq),
+      .lpa_irq          (lpa_irq)
   );
 
 endmodule

@@ -31,12 +31,14 @@ cycles while the descriptor is checked and copied into the queue.
      - W1C
      - 0
      - [9:0] event bits as in the interrupt table. An event and a clearing
-       write on the same bit in one cycle leave the bit set.
+       write on the same bit in one cycle leave the bit set. [12:10] the
+       unit summaries ``ICM``, ``TRK`` and ``LPA``, read only, which follow
+       the units' own status and ignore a clearing write here.
    * - ``0x00C``
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] enable per ``IRQ_STATUS`` bit
+     - [12:0] enable per ``IRQ_STATUS`` bit
    * - ``0x010``
      - ``QUEUE_STATUS``
      - RO

@@ -14,6 +14,7 @@ module mgn_ctl_formal (
     input wire          fft_idle,
     input wire          det_idle,
     input wire          pk_idle,
+    input wire          gpc_idle,
     input wire [   1:0] fe_a_rate,
     input wire [   1:0] fe_a_band,
     input wire [   1:0] fe_b_rate,
@@ -21,10 +22,13 @@ module mgn_ctl_formal (
     input wire [   1:0] wipe_job_err,
     input wire          det_done,
     input wire          pk_done,
+    input wire          gpc_done,
     input wire          det_dump_valid,
     input wire [  63:0] det_dump_data,
     input wire          det_dump_last,
     input wire [  63:0] pk_rpt_word,
+    input wire [  63:0] fft_rpt_word,
+    input wire [  63:0] gpc_rpt_word,
     input wire          ctl_ring_room,
     input wire [  31:0] ctl_ring_entry_addr,
     input wire          ctl_held_free,
@@ -70,6 +74,9 @@ module mgn_ctl_formal (
   wire          ctl_wr_drained;
   wire          ctl_wr_dump_err;
   wire          ctl_wr_report_err;
+  wire          ctl_rpt_tap_valid;
+  wire [   4:0] ctl_rpt_tap_idx;
+  wire [  63:0] ctl_rpt_tap_word;
   wire [  31:0] m_axi_awaddr;
   wire [   7:0] m_axi_awlen;
   wire          m_axi_awvalid;
@@ -99,6 +106,7 @@ module mgn_ctl_formal (
       .fft_idle           (fft_idle),
       .det_idle           (det_idle),
       .pk_idle            (pk_idle),
+      .gpc_idle           (gpc_idle),
       .fe_a_rate          (fe_a_rate),
       .fe_a_band          (fe_a_band),
       .fe_b_rate          (fe_b_rate),
@@ -106,6 +114,7 @@ module mgn_ctl_formal (
       .wipe_job_err       (wipe_job_err),
       .det_done           (det_done),
       .pk_done            (pk_done),
+      .gpc_done           (gpc_done),
       .ctl_job_start      (ctl_job_start),
       .ctl_job_abort      (ctl_job_abort),
       .ctl_job_desc       (ctl_job_desc),
@@ -116,6 +125,11 @@ module mgn_ctl_formal (
       .ctl_dump_ready     (ctl_dump_ready),
       .ctl_rpt_idx        (ctl_rpt_idx),
       .pk_rpt_word        (pk_rpt_word),
+      .fft_rpt_word       (fft_rpt_word),
+      .gpc_rpt_word       (gpc_rpt_word),
+      .ctl_rpt_tap_valid  (ctl_rpt_tap_valid),
+      .ctl_rpt_tap_idx    (ctl_rpt_tap_idx),
+      .ctl_rpt_tap_word   (ctl_rpt_tap_word),
       .ctl_ring_room      (ctl_ring_room),
       .ctl_ring_entry_addr(ctl_ring_entry_addr),
       .ctl_held_free      (ctl_held_free),
@@ -409,8 +423,8 @@ module mgn_ctl_formal (
 
   always @(*) begin
     assume (ctl_check_done == (reach_cycle_q == 2'd2));
-    assume (snap_idle && cgen_idle && wipe_idle && fft_idle && det_idle && pk_idle);
-    assume (ctl_ring_room && ctl_held_free);
+    assume (snap_idle && cgen_idle && wipe_idle && fft_idle && det_idle && pk_idle && gpc_idle);
+    assume (ctl_ring_room && ctl_held_free && gpc_done);
     assume (m_axi_awready && m_axi_wready && det_dump_valid);
     assume (!ctl_abort_req && wipe_job_err == 2'd0 && ctl_check_reason == MGN_REF_NONE);
   end

@@ -29,6 +29,10 @@ module mgn_ctl_apb (
     output reg         ctl_rb_req_fft,
     output reg         ctl_rb_req_det,
     output reg         ctl_rb_req_pk,
+    output reg         ctl_rb_req_icm,
+    output reg         ctl_rb_req_gpc,
+    output reg         ctl_rb_req_trk,
+    output reg         ctl_rb_req_lpa,
     output reg         ctl_rb_write,
     output reg  [11:0] ctl_rb_addr,
     output reg  [31:0] ctl_rb_wdata,
@@ -52,7 +56,19 @@ module mgn_ctl_apb (
     input  wire        det_rb_err,
     input  wire        pk_rb_ack,
     input  wire [31:0] pk_rb_rdata,
-    input  wire        pk_rb_err
+    input  wire        pk_rb_err,
+    input  wire        icm_rb_ack,
+    input  wire [31:0] icm_rb_rdata,
+    input  wire        icm_rb_err,
+    input  wire        gpc_rb_ack,
+    input  wire [31:0] gpc_rb_rdata,
+    input  wire        gpc_rb_err,
+    input  wire        trk_rb_ack,
+    input  wire [31:0] trk_rb_rdata,
+    input  wire        trk_rb_err,
+    input  wire        lpa_rb_ack,
+    input  wire [31:0] lpa_rb_rdata,
+    input  wire        lpa_rb_err
 );
 
   `include "mgn_defs.vh"
@@ -78,7 +94,7 @@ module mgn_ctl_apb (
   assign apb_access   = psel & penable & ~pready;
   assign apb_window   = paddr[15:12];
   assign apb_partial  = pwrite & (pstrb != 4'hF);
-  assign apb_unit_hit = (apb_window >= MGN_WIN_FE) & (apb_window <= MGN_WIN_PK);
+  assign apb_unit_hit = (apb_window >= MGN_WIN_FE) & (apb_window <= MGN_WIN_LPA);
 
   // answer of the unit we asked
   always @(*) begin
@@ -118,6 +134,26 @@ module mgn_ctl_apb (
         unit_rdata = pk_rb_rdata;
         unit_err   = pk_rb_err;
       end
+      MGN_WIN_ICM: begin
+        unit_ack   = icm_rb_ack;
+        unit_rdata = icm_rb_rdata;
+        unit_err   = icm_rb_err;
+      end
+      MGN_WIN_GPC: begin
+        unit_ack   = gpc_rb_ack;
+        unit_rdata = gpc_rb_rdata;
+        unit_err   = gpc_rb_err;
+      end
+      MGN_WIN_TRK: begin
+        unit_ack   = trk_rb_ack;
+        unit_rdata = trk_rb_rdata;
+        unit_err   = trk_rb_err;
+      end
+      MGN_WIN_LPA: begin
+        unit_ack   = lpa_rb_ack;
+        unit_rdata = lpa_rb_rdata;
+        unit_err   = lpa_rb_err;
+      end
       default: begin
         unit_ack   = 1'b0;
         unit_rdata = 32'd0;
@@ -146,6 +182,10 @@ module mgn_ctl_apb (
       ctl_rb_req_fft  <= 1'b0;
       ctl_rb_req_det  <= 1'b0;
       ctl_rb_req_pk   <= 1'b0;
+      ctl_rb_req_icm  <= 1'b0;
+      ctl_rb_req_gpc  <= 1'b0;
+      ctl_rb_req_trk  <= 1'b0;
+      ctl_rb_req_lpa  <= 1'b0;
       ctl_rb_write    <= 1'b0;
       ctl_rb_addr     <= 12'd0;
       ctl_rb_wdata    <= 32'd0;
@@ -161,6 +201,10 @@ module mgn_ctl_apb (
       ctl_rb_req_fft  <= 1'b0;
       ctl_rb_req_det  <= 1'b0;
       ctl_rb_req_pk   <= 1'b0;
+      ctl_rb_req_icm  <= 1'b0;
+      ctl_rb_req_gpc  <= 1'b0;
+      ctl_rb_req_trk  <= 1'b0;
+      ctl_rb_req_lpa  <= 1'b0;
 
       case (apb_state_q)
         APB_IDLE: begin
@@ -183,6 +227,10 @@ module mgn_ctl_apb (
               ctl_rb_req_fft  <= (apb_window == MGN_WIN_FFT);
               ctl_rb_req_det  <= (apb_window == MGN_WIN_DET);
               ctl_rb_req_pk   <= (apb_window == MGN_WIN_PK);
+              ctl_rb_req_icm  <= (apb_window == MGN_WIN_ICM);
+              ctl_rb_req_gpc  <= (apb_window == MGN_WIN_GPC);
+              ctl_rb_req_trk  <= (apb_window == MGN_WIN_TRK);
+              ctl_rb_req_lpa  <= (apb_window == MGN_WIN_LPA);
               ctl_rb_write    <= pwrite;
               ctl_rb_addr     <= {paddr[11:2], 2'b00};
               ctl_rb_wdata    <= pwdata;

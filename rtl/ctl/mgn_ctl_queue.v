@@ -27,6 +27,7 @@ module mgn_ctl_queue #(
     input  wire          fft_idle,
     input  wire          det_idle,
     input  wire          pk_idle,
+    input  wire          gpc_idle,
     input  wire [   1:0] fe_a_rate,
     input  wire [   1:0] fe_a_band,
     input  wire [   1:0] fe_b_rate,
@@ -34,6 +35,7 @@ module mgn_ctl_queue #(
     input  wire [   1:0] wipe_job_err,
     input  wire          det_done,
     input  wire          pk_done,
+    input  wire          gpc_done,
     output reg           ctl_job_start,
     output reg           ctl_job_abort,
     output reg  [1023:0] ctl_job_desc,
@@ -44,6 +46,11 @@ module mgn_ctl_queue #(
     output wire          ctl_dump_ready,
     output wire [   4:0] ctl_rpt_idx,
     input  wire [  63:0] pk_rpt_word,
+    input  wire [  63:0] fft_rpt_word,
+    input  wire [  63:0] gpc_rpt_word,
+    output wire          ctl_rpt_tap_valid,
+    output wire [   4:0] ctl_rpt_tap_idx,
+    output wire [  63:0] ctl_rpt_tap_word,
     input  wire          ctl_ring_room,
     input  wire [  31:0] ctl_ring_entry_addr,
     input  wire          ctl_held_free,
@@ -102,6 +109,10 @@ module mgn_ctl_queue #(
   reg  [             4:0] flush_left_q;
   reg  [             7:0] status_q;
   reg                     pk_valid_q;
+  reg                     pk_seen_q;
+  reg                     gpc_seen_q;
+  wire                    results_done;
+  wire [            63:0] unit_rpt_word;
   reg                     dump_err_q;
   reg                     dump_open_q;
   reg                     rpt_err_q;
@@ -200,7 +211,7 @@ module mgn_ctl_queue #(
   );
 
   // job start conditions
-  assign all_idle = snap_idle & cgen_idle & wipe_idle & fft_idle & det_idle & pk_idle;
+  assign all_idle = snap_idle & cgen_idle & wipe_idle & fft_idle & det_idle & pk_idle & gpc_idle;
   assign start_ok = (ctl_queue_count != 5'd0) & ((flush_left_q != 5'd0) | all_idle) &
       ctl_ring_room & ctl_held_free & ctl_wr_drained;
 
@@ -264,8 +275,16 @@ module mgn_ctl_queue #(
     job_ctrl[MGN_CTRL_TAG_LSB+:8],
     ctl_job_seq
   };
+  assign unit_rpt_word = (feed_idx_q >= MGN_RPT_GPC_FIRST[WIDX_W-1:0]) ? gpc_rpt_word :
+      (feed_idx_q >= MGN_RPT_EXC_FIRST[WIDX_W-1:0]) ? fft_rpt_word : pk_rpt_word;
   assign feed_word = (feed_idx_q == {WIDX_W{1'b0}}) ? feed_word0 :
-      (pk_valid_q ? pk_rpt_word : 64'd0);
+      (pk_valid_q ? unit_rpt_word : 64'd0);
+  assign results_done = (pk_done | pk_seen_q) & (gpc_done | gpc_seen_q);
+
+  // report tap for the loop assist
+  assign ctl_rpt_tap_valid = feed_take;
+  assign ctl_rpt_tap_idx = feed_idx_q;
+  assign ctl_rpt_tap_word = feed_word;
   assign ctl_rpt_idx = feed_idx_q;
   assign ctl_held_wr_en = (sq_state_q == SQ_FEED) & ctl_wr_ready;
   assign ctl_held_wr_idx = feed_idx_q;
@@ -289,6 +308,8 @@ module mgn_ctl_queue #(
       flush_left_q        <= 5'd0;
       status_q            <= MGN_ST_OK;
       pk_valid_q          <= 1'b0;
+      pk_seen_q           <= 1'b0;
+      gpc_seen_q          <= 1'b0;
       dump_err_q          <= 1'b0;
       dump_open_q         <= 1'b0;
       rpt_err_q           <= 1'b0;
@@ -336,6 +357,8 @@ module mgn_ctl_queue #(
 
         SQ_CHECK: begin
           pk_valid_q <= 1'b0;
+          pk_seen_q  <= 1'b0;
+          gpc_seen_q <= 1'b0;
           dump_err_q <= 1'b0;
           if (flush_left_q != 5'd0) begin
             flush_left_q <= flush_left_q - 1'b1;
@@ -362,6 +385,12 @@ module mgn_ctl_queue #(
             ctl_wr_end  <= 1'b1;
           end
           if (pk_done) begin
+            pk_seen_q <= 1'b1;
+          end
+          if (gpc_done) begin
+            gpc_seen_q <= 1'b1;
+          end
+          if (results_done) begin
             pk_valid_q  <= 1'b1;
             dump_open_q <= 1'b0;
             ctl_wr_end  <= 1'b1;

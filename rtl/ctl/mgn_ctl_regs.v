@@ -44,10 +44,16 @@ module mgn_ctl_regs (
     input  wire          fe_evt_ovf,
     input  wire          fe_evt_hist,
     input  wire          snap_evt,
+    input  wire          icm_irq,
+    input  wire          trk_irq,
+    input  wire          lpa_irq,
     output reg           irq
 );
 
   `include "mgn_defs.vh"
+
+  localparam [MGN_IRQ_BITS-1:0] IRQ_LEVEL_MASK = (13'd1 << MGN_IRQ_ICM) | (13'd1 << MGN_IRQ_TRK) |
+      (13'd1 << MGN_IRQ_LPA);
 
   localparam [31:0] CTL_ID = 32'h4D47_4E31;
   localparam [31:0] CTL_VERSION = 32'h0001_0000;
@@ -106,6 +112,7 @@ module mgn_ctl_regs (
   wire                    wr_axi_err;
   wire                    held_rd_start;
   wire [MGN_IRQ_BITS-1:0] irq_event;
+  wire [MGN_IRQ_BITS-1:0] irq_level;
   wire [AXI_ERR_BITS-1:0] axi_err_event;
   wire [MGN_IRQ_BITS-1:0] irq_status_d;
   wire [MGN_IRQ_BITS-1:0] irq_enable_d;
@@ -175,9 +182,17 @@ module mgn_ctl_regs (
   assign irq_event[MGN_IRQ_SNAP] = snap_evt;
   assign irq_event[MGN_IRQ_HIST] = fe_evt_hist;
   assign irq_event[MGN_IRQ_QUEUE_EMPTY] = ctl_evt_queue_empty;
+  assign irq_event[MGN_IRQ_ICM] = 1'b0;
+  assign irq_event[MGN_IRQ_TRK] = 1'b0;
+  assign irq_event[MGN_IRQ_LPA] = 1'b0;
+
+  // unit summaries follow the unit's own status, so W1C here has no effect
+  assign irq_level = ({{(MGN_IRQ_BITS-1){1'b0}}, icm_irq} << MGN_IRQ_ICM) |
+      ({{(MGN_IRQ_BITS-1){1'b0}}, trk_irq} << MGN_IRQ_TRK) |
+      ({{(MGN_IRQ_BITS-1){1'b0}}, lpa_irq} << MGN_IRQ_LPA);
   // A clearing write never hides an event of the same cycle.
-  assign irq_status_d = (irq_status_q & ~({MGN_IRQ_BITS{wr_irq_status}} &
-                                          ctl_loc_wdata[MGN_IRQ_BITS-1:0])) | irq_event;
+  assign irq_status_d = (((irq_status_q & ~({MGN_IRQ_BITS{wr_irq_status}} &
+      ctl_loc_wdata[MGN_IRQ_BITS-1:0])) | irq_event) & ~IRQ_LEVEL_MASK) | irq_level;
   assign irq_enable_d = wr_irq_enable ? ctl_loc_wdata[MGN_IRQ_BITS-1:0] : irq_enable_q;
   assign axi_err_event = {
     ctl_axi_err_decerr, ctl_axi_err_slverr, ctl_axi_err_dump, ctl_axi_err_report

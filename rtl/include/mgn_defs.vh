@@ -221,7 +221,7 @@ localparam integer MGN_IRQ_QUEUE_EMPTY = 9;
 localparam integer MGN_IRQ_ICM = 10;
 localparam integer MGN_IRQ_TRK = 11;
 localparam integer MGN_IRQ_LPA = 12;
-localparam integer MGN_IRQ_BITS = 10;
+localparam integer MGN_IRQ_BITS = 13;
 
 // 2-bit snapshot sample: bit 1 sign (1 = negative), bit 0 magnitude (1 = 3)
 localparam integer MGN_SNAP_SIGN = 1;

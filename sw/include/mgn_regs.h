@@ -13,6 +13,10 @@
 #define MGN_WIN_FFT  0x5000u
 #define MGN_WIN_DET  0x6000u
 #define MGN_WIN_PK   0x7000u
+#define MGN_WIN_ICM  0x8000u
+#define MGN_WIN_GPC  0x9000u
+#define MGN_WIN_TRK  0xA000u
+#define MGN_WIN_LPA  0xB000u
 
 /* control registers */
 #define MGN_CTL_ID           0x000u
@@ -54,7 +58,10 @@
 #define MGN_IRQ_SNAP        (1u << 7)
 #define MGN_IRQ_HIST        (1u << 8)
 #define MGN_IRQ_QUEUE_EMPTY (1u << 9)
-#define MGN_IRQ_ALL         0x3FFu
+#define MGN_IRQ_ICM         (1u << 10)
+#define MGN_IRQ_TRK         (1u << 11)
+#define MGN_IRQ_LPA         (1u << 12)
+#define MGN_IRQ_ALL         0x1FFFu
 
 /* QUEUE_STATUS */
 #define MGN_QUEUE_COUNT(v)   ((v) & 0x1Fu)
@@ -99,6 +106,9 @@
 #define MGN_REF_GEN         12u
 #define MGN_REF_ROT         13u
 #define MGN_REF_DUMP_ADDR   14u
+#define MGN_REF_BRANCHES    15u
+#define MGN_REF_CANDS       16u
+#define MGN_REF_OVERLAY     17u
 
 /* job status codes, report word 0 */
 #define MGN_ST_OK      0u
@@ -185,6 +195,12 @@
 /* PASS */
 #define MGN_PASS_COUNT(v) MGN_FIELD(v, 0, 16)
 #define MGN_PASS_P(v)     MGN_FIELD(v, 16, 5)
+#define MGN_PASS_GPC_M(v) MGN_FIELD(v, 24, 5)
+
+/* THRESH */
+#define MGN_THRESH_PSNR(v)   MGN_FIELD(v, 0, 16)
+#define MGN_THRESH_CAND_N(v) MGN_FIELD(v, 16, 7)
+#define MGN_THRESH_CAND_SRC  (1u << 23)
 
 /* WINDOW */
 #define MGN_WIN_START(v) MGN_FIELD(v, 0, 16)

@@ -42,7 +42,7 @@ REG_SPEC = {
     "ID": ("RO", 0x4D474E31, 0),
     "VERSION": ("RO", 0x00010000, 0),
     "IRQ_STATUS": ("W1C", 0, 0x3FF),
-    "IRQ_ENABLE": ("RW", 0, 0x3FF),
+    "IRQ_ENABLE": ("RW", 0, 0x1FFF),
     "QUEUE_STATUS": ("RO", 0, 0),
     "PUSH": ("W1P", 0, 0),
     "PUSH_RESULT": ("RO", 0, 0),
@@ -93,8 +93,8 @@ REF = {
 
 ST = {"OK": 0, "ABORTED": 1, "LAPPED": 2, "NODATA": 3, "GAP": 4, "CONFIG": 5}
 
-UNITS = ["fe", "snap", "cgen", "wipe", "fft", "det", "pk"]
-CHAIN = ["snap", "cgen", "wipe", "fft", "det", "pk"]
+UNITS = ["fe", "snap", "cgen", "wipe", "fft", "det", "pk", "icm", "gpc", "trk", "lpa"]
+CHAIN = ["snap", "cgen", "wipe", "fft", "det", "pk", "gpc"]
 APB_LIMIT = 48
 
 DESC_DEFAULT = {
@@ -279,9 +279,12 @@ class CtlEnv:
             getattr(dut, name).value = 0
         for name in ["det_dump_valid", "det_dump_data", "det_dump_last", "det_done", "pk_done"]:
             getattr(dut, name).value = 0
-        for name in ["fe_evt_gap_a", "fe_evt_gap_b", "fe_evt_ovf", "fe_evt_hist", "snap_evt"]:
+        for name in ["fe_evt_gap_a", "fe_evt_gap_b", "fe_evt_ovf", "fe_evt_hist", "snap_evt",
+                     "icm_irq", "trk_irq", "lpa_irq"]:
             getattr(dut, name).value = 0
-        dut.pk_rpt_word.value = 0
+        # the confirmation stand-in is done whenever the peaks are
+        dut.gpc_done.value = 1
+        self.set_rpt_word(0)
 
         self.apb = ApbMaster(ApbBus.from_prefix(dut, None), dut.clk_core, timeout_max=200)
         self.apb.return_int = True
@@ -313,6 +316,11 @@ class CtlEnv:
         await Timer(CLK_PS // 3, unit="ps")
         self.dut.core_rst_n.value = 1
         await RisingEdge(self.dut.clk_core)
+
+    def set_rpt_word(self, value):
+        """The report word stand-ins: peaks, excision and confirmation offer the same word."""
+        for name in ["pk_rpt_word", "fft_rpt_word", "gpc_rpt_word"]:
+            getattr(self.dut, name).value = value
 
     def set_backpressure(self, stall):
         def pauses():
@@ -405,7 +413,7 @@ class CtlEnv:
         while True:
             await dut.ctl_rpt_idx.value_change
             seq = self.job_seq_for_pk
-            dut.pk_rpt_word.value = pk_word(seq, int(dut.ctl_rpt_idx.value))
+            self.set_rpt_word(pk_word(seq, int(dut.ctl_rpt_idx.value)))
 
     async def _cycle_loop(self):
         dut = self.dut
@@ -511,7 +519,7 @@ class CtlEnv:
             }
             self.job = job
             self.job_seq_for_pk = seq
-            dut.pk_rpt_word.value = pk_word(seq, int(dut.ctl_rpt_idx.value))
+            self.set_rpt_word(pk_word(seq, int(dut.ctl_rpt_idx.value)))
             self.started.append((seq, words))
             busy = [unit for unit in CHAIN if self.rng.random() < 0.5] or ["fft"]
             for unit in busy:

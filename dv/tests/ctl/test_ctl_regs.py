@@ -80,7 +80,7 @@ async def access_types(dut):
     assert await env.reg("IRQ_ENABLE") == 0
 
     # windows with no unit
-    for window in range(8, 16):
+    for window in range(12, 16):
         await env.read(window << 12, err=True)
         await env.write((window << 12) | 0x10, 1, err=True)
         await env.write((window << 12) | 0x10, 1, strb=0x1, err=True)
@@ -211,7 +211,7 @@ async def access_timing(dut):
     assert await waits(env.reg("ID")) == 2
     assert await waits(env.set_reg("IRQ_ENABLE", 1)) == 2
     assert await waits(env.read(0x300, err=True)) == 2
-    assert await waits(env.write(0x9000, 1, err=True)) == 1
+    assert await waits(env.write(0xC000, 1, err=True)) == 1
     assert await waits(env.write(0x1000, 1, strb=0x1, err=True)) == 1
     assert await waits(env.set_reg("PUSH", 1)) == 6
     for delay in (1, 5, 16):

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/gpc/mgn_gpc.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/icm/mgn_icm.v

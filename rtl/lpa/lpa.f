@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/lpa/mgn_lpa.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/trk/mgn_trk.v
