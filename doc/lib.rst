@@ -150,9 +150,19 @@ The bench in ``dv/tests/lib`` runs both FIFOs and both RAMs from cocotb
 with ``MGN_SRAM_MACROS`` against simple stand-in models of the
 ``RM_IHPSG13_1P_256x32_c2_bm_bist`` and ``RM_IHPSG13_2P_512x32_c2_bm_bist``
 macros. The two-port stand-in returns inverted data when its ports collide,
-so the write forwarding is exercised. Only those two macro sizes were
-simulated. Each of the 20 macro instantiations was linted with Verilator
-against the macro's Verilog port list in the PDK, one size at a time.
+so the write forwarding is exercised.
+
+``make test-lib-macro-sizes`` (part of ``make test-lib``) covers every
+wrapper size of the shipped build that maps to macros. The script
+``dv/tests/lib/macro_sizes.py`` elaborates ``rtl/mgn_top.f`` with
+``MGN_SRAM_MACROS`` under Verilator and lists each ``mgn_ram_1p`` and
+``mgn_ram_2p`` parameter set whose ``USE_MACRO`` is set. Each set then runs
+``test_lib_macro`` in ``mgn_lib_macro_tb`` against the PDK's own macro models
+(their ``FUNCTIONAL`` view, read from the PDK install where they lie): 3,000
+cycles of random reads and writes, with same-cycle collisions on the
+two-port sizes. A missing PDK model or an empty size list fails the target.
+The macros that the other wrapper sizes can select are checked by lint
+only.
 
 .. list-table::
    :header-rows: 1
@@ -179,6 +189,9 @@ against the macro's Verilog port list in the PDK, one size at a time.
    * - ``ram_2p_random``
      - Same-cycle and next-cycle reads of a written address on a 600x20
        (tiled) and a 128x20 (flop) RAM
+   * - ``macro_random``
+     - One wrapper size of the shipped build on the PDK macro models, data
+       two cycles after a read and held otherwise
 
 The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
 instance in every bench. They assert that neither FIFO overflows or
