@@ -3,6 +3,7 @@
 
 // Every module includes the whole shared definitions file and uses only some of it.
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'LPA_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
@@ -32,4 +33,26 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/mgn_trk.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v"
+
+// Loop assist: the filter sums keep only their integer part, the lock step and
+// epoch sum only their low bits after range reduction, the normalization
+// helpers only the 15-bit result, the time base only the remainder of its
+// modulo-10 division, and CARR_F has reserved bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'carr_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'code_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'lock_step'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'epoch_wrap'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'eng_carr_f'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_time.v" -match "*'time_mod_quot'*"
+
+// Hand-off: the report tap carries fields the unit does not keep, products and
+// the mean code rate are used above their floor shift, and the reduced phase
+// is below L x 2^32, which fits 52 bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'ctl_rpt_tap_word'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'mul_signed'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'ho_cmid_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'ho_phase'*"
+
+// Loop assist orders dumps by generation and epoch count, not by their tick.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v" -match "*'trk_dump_tick'*"

@@ -1,0 +1,167 @@
+// Loop-assist invariants: register bus, dump queue, engine sequence, NCO
+// writes, hand-off handshake, generation bumps, time base and interrupt
+
+module mgn_lpa_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        ctl_rb_req,
+    input logic        lpa_rb_ack,
+    input logic        lpa_irq,
+    input logic [ 8:0] irq_status,
+    input logic [ 8:0] irq_enable,
+    input logic        trk_dump_valid,
+    input logic        queue_drop,
+    input logic [ 5:0] queue_level,
+    input logic        head_valid,
+    input logic        head_pop,
+    input logic        engine_idle,
+    input logic [23:0] cfg_override,
+    input logic        lpa_nco_valid,
+    input logic [ 4:0] lpa_nco_ch,
+    input logic        lpa_gen_bump,
+    input logic [ 4:0] lpa_gen_bump_ch,
+    input logic        lpa_bitsync_valid,
+    input logic [ 4:0] lpa_bitsync_ch,
+    input logic [ 4:0] lpa_bitsync_ms,
+    input logic        lpa_ho_valid,
+    input logic [ 4:0] lpa_ho_ch,
+    input logic        ho_busy,
+    input logic        trk_ho_ack,
+    input logic [47:0] lpa_epoch_tick,
+    input logic        lpa_epoch_arm
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n); ack_follows_req :
+  assert property (ctl_rb_req |=> lpa_rb_ack)
+  else $error("mgn_lpa: register request not answered in the next cycle");
+
+  irq_is_enabled_status :
+  assert property (lpa_irq == |(irq_status & irq_enable))
+  else $error("mgn_lpa: interrupt level differs from enabled status");
+
+  // queue: drops only when full, and every accepted dump leaves exactly once
+  drop_only_when_full :
+  assert property (queue_drop |-> trk_dump_valid && queue_level == 6'd32)
+  else $error("mgn_lpa: dump dropped with room in the queue");
+
+  full_dump_is_dropped :
+  assert property (trk_dump_valid && queue_level == 6'd32 |-> queue_drop)
+  else $error("mgn_lpa: dump accepted into a full queue");
+
+  level_bounded :
+  assert property (queue_level <= 6'd32)
+  else $error("mgn_lpa: queue level above 32");
+
+  logic [31:0] pushed;
+  logic [31:0] popped;
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pushed <= '0;
+      popped <= '0;
+    end else begin
+      if (trk_dump_valid && !queue_drop) pushed <= pushed + 1;
+      if (head_pop) popped <= popped + 1;
+    end
+  end
+
+  dumps_conserved :
+  assert property (pushed - popped == {26'd0, queue_level})
+  else $error("mgn_lpa: queue lost or duplicated a dump");
+
+  // engine: one dump at a time, each done within 400 cycles
+  pop_only_when_idle :
+  assert property (head_pop |-> engine_idle && head_valid)
+  else $error("mgn_lpa: dump taken while the engine is busy");
+
+  dump_done_in_time :
+  assert property (head_pop |=> ##[0:400] engine_idle)
+  else $error("mgn_lpa: dump not finished within 400 cycles");
+
+  nco_latency :
+  assert property (head_pop |-> ##[1:300] (lpa_nco_valid || engine_idle))
+  else $error("mgn_lpa: NCO update later than 300 cycles after the dump");
+
+  nco_is_pulse :
+  assert property (lpa_nco_valid |=> !lpa_nco_valid)
+  else $error("mgn_lpa: NCO update longer than one cycle");
+
+  nco_not_under_override :
+  assert property (lpa_nco_valid |-> !$past(cfg_override[lpa_nco_ch]))
+  else $error("mgn_lpa: NCO update for a channel under firmware override");
+
+  nco_channel_range :
+  assert property (lpa_nco_valid |-> lpa_nco_ch < 5'd24)
+  else $error("mgn_lpa: NCO update for channel %0d", lpa_nco_ch);
+
+  // bumps and bit sync
+  bump_channel_range :
+  assert property (lpa_gen_bump |-> lpa_gen_bump_ch < 5'd24)
+  else $error("mgn_lpa: generation bump for channel %0d", lpa_gen_bump_ch);
+
+  bitsync_range :
+  assert property (lpa_bitsync_valid |-> lpa_bitsync_ch < 5'd24 && lpa_bitsync_ms < 5'd20)
+  else $error("mgn_lpa: bit-sync decision out of range");
+
+  // hand-off: one load outstanding until tracking answers
+  logic ho_outstanding;
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) ho_outstanding <= 1'b0;
+    else if (lpa_ho_valid) ho_outstanding <= 1'b1;
+    else if (trk_ho_ack) ho_outstanding <= 1'b0;
+  end
+
+  one_load_outstanding :
+  assert property (lpa_ho_valid |-> !ho_outstanding && ho_busy)
+  else $error("mgn_lpa: second hand-off load before the answer");
+
+  load_channel_range :
+  assert property (lpa_ho_valid |-> lpa_ho_ch < 5'd24)
+  else $error("mgn_lpa: hand-off load for channel %0d", lpa_ho_ch);
+
+  // time base: epochs on ticks that are 9 modulo 10
+  epoch_tick_aligned :
+  assert property (lpa_epoch_arm |-> lpa_epoch_tick % 48'd10 == 48'd9)
+  else $error("mgn_lpa: epoch tick %0d is not 9 modulo 10", lpa_epoch_tick);
+
+  cover_queue_full :
+  cover property (queue_drop);
+
+  cover_handoff :
+  cover property (lpa_ho_valid ##[1:$] trk_ho_ack);
+
+  cover_bitsync :
+  cover property (lpa_bitsync_valid);
+
+endmodule
+
+bind mgn_lpa mgn_lpa_chk u_mgn_lpa_chk (
+    .clk_core         (clk_core),
+    .core_rst_n       (core_rst_n),
+    .ctl_rb_req       (ctl_rb_req),
+    .lpa_rb_ack       (lpa_rb_ack),
+    .lpa_irq          (lpa_irq),
+    .irq_status       (u_regs.reg_irq_status_q),
+    .irq_enable       (u_regs.reg_irq_enable_q),
+    .trk_dump_valid   (trk_dump_valid),
+    .queue_drop       (queue_drop),
+    .queue_level      (queue_level),
+    .head_valid       (head_valid),
+    .head_pop         (head_pop),
+    .engine_idle      (u_engine.eng_state_q == 5'd0),
+    .cfg_override     (cfg_override),
+    .lpa_nco_valid    (lpa_nco_valid),
+    .lpa_nco_ch       (lpa_nco_ch),
+    .lpa_gen_bump     (lpa_gen_bump),
+    .lpa_gen_bump_ch  (lpa_gen_bump_ch),
+    .lpa_bitsync_valid(lpa_bitsync_valid),
+    .lpa_bitsync_ch   (lpa_bitsync_ch),
+    .lpa_bitsync_ms   (lpa_bitsync_ms),
+    .lpa_ho_valid     (lpa_ho_valid),
+    .lpa_ho_ch        (lpa_ho_ch),
+    .ho_busy          (ho_busy),
+    .trk_ho_ack       (trk_ho_ack),
+    .lpa_epoch_tick   (lpa_epoch_tick),
+    .lpa_epoch_arm    (lpa_epoch_arm)
+);

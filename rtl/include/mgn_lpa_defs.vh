@@ -1,0 +1,151 @@
+// Loop-assist localparams, included inside the mgn_lpa module bodies after mgn_defs.vh
+
+// dump record in the queue
+localparam integer LPA_QUEUE_AW = 5;
+localparam integer LPA_QUEUE_DEPTH = 32;
+localparam integer LPA_DUMP_CH_LSB = 0;
+localparam integer LPA_DUMP_GEN_LSB = 5;
+localparam integer LPA_DUMP_MS_LSB = 9;
+localparam integer LPA_DUMP_FLAGS_LSB = 14;
+localparam integer LPA_DUMP_EI_LSB = 18;
+localparam integer LPA_DUMP_EQ_LSB = 50;
+localparam integer LPA_DUMP_PI_LSB = 82;
+localparam integer LPA_DUMP_PQ_LSB = 114;
+localparam integer LPA_DUMP_LI_LSB = 146;
+localparam integer LPA_DUMP_LQ_LSB = 178;
+localparam integer LPA_DUMP_CARR_LSB = 210;
+localparam integer LPA_DUMP_CODE_LSB = 242;
+localparam integer LPA_DUMP_W = 274;
+localparam integer LPA_MS_W = 5;
+localparam integer LPA_FLAGS_W = 4;
+
+// dump flags
+localparam integer LPA_FLAG_GAP = 0;
+localparam integer LPA_FLAG_ALIGNED = 1;
+
+// discriminator widths
+localparam integer LPA_NORM_W = 15;
+localparam integer LPA_SHIFT_W = 5;
+localparam integer LPA_SHIFT_MAX = 17;
+localparam integer LPA_CORDIC_ITERS = 14;
+localparam integer LPA_CORDIC_W = 18;
+localparam integer LPA_ANGLE_W = 16;
+localparam integer LPA_MAG_W = 17;
+localparam integer LPA_COEF_W = 16;
+localparam integer LPA_GAIN_W = 4;
+localparam integer LPA_INT_W = 56;
+localparam integer LPA_INT_FRAC = 24;
+localparam integer LPA_DLL_FRAC = 15;
+localparam integer LPA_DLL_MAX = 32767;
+
+// lock detectors
+localparam integer LPA_LOCK_W = 15;
+localparam integer LPA_LOCK_START = 16384;
+localparam integer LPA_CN_W = 16;
+localparam integer LPA_CN_FRAC = 8;
+localparam integer LPA_CN_N_W = 9;
+localparam integer LPA_CN_S1_W = 23;
+localparam integer LPA_CN_S2_W = 38;
+localparam integer LPA_CN_LOG2W_MIN = 2;
+localparam integer LPA_CN_LOG2W_MAX = 8;
+
+// bit sync
+localparam integer LPA_BS_BINS = 20;
+localparam integer LPA_BS_W = 8;
+localparam integer LPA_EPOCH_W = 5;
+
+// per-channel state word in the state RAM
+localparam integer LPA_ST_WC_LSB = 0;
+localparam integer LPA_ST_WD_LSB = 56;
+localparam integer LPA_ST_PREV_I_LSB = 112;
+localparam integer LPA_ST_PREV_Q_LSB = 127;
+localparam integer LPA_ST_PREV_VALID = 142;
+localparam integer LPA_ST_PREV_MS_LSB = 143;
+localparam integer LPA_ST_PREV_SIGN = 148;
+localparam integer LPA_ST_EPOCH_LSB = 149;
+localparam integer LPA_ST_CN_N_LSB = 154;
+localparam integer LPA_ST_CN_SHIFT_LSB = 163;
+localparam integer LPA_ST_CN_S1_LSB = 168;
+localparam integer LPA_ST_CN_S2_LSB = 191;
+localparam integer LPA_ST_W = 229;
+
+// hand-off
+localparam integer LPA_KEPT_REPORTS = 4;
+localparam integer LPA_KEPT_JOBS = 2;
+localparam integer LPA_PEAK_W = 3;
+localparam integer LPA_MARGIN_W = 24;
+localparam integer LPA_EPOCH_MOD = 10;
+localparam [2:0] LPA_HO_NONE = 3'd0;
+localparam [2:0] LPA_HO_TAKEN = 3'd1;
+localparam [2:0] LPA_HO_BUSY_CH = 3'd2;
+localparam [2:0] LPA_HO_LATE = 3'd3;
+localparam [2:0] LPA_HO_NO_REPORT = 3'd4;
+localparam [2:0] LPA_HO_NO_PEAK = 3'd5;
+localparam [2:0] LPA_HO_RANGE = 3'd6;
+localparam [1:0] LPA_HO_ERR_OK = 2'd0;
+localparam [1:0] LPA_HO_ERR_BUSY = 2'd1;
+
+// register offsets
+localparam [11:0] LPA_REG_IRQ_STATUS = 12'h000;
+localparam [11:0] LPA_REG_IRQ_ENABLE = 12'h004;
+localparam [11:0] LPA_REG_OVERRIDE = 12'h008;
+localparam [11:0] LPA_REG_PL_CFG = 12'h00C;
+localparam [11:0] LPA_REG_LOCK_CFG = 12'h010;
+localparam [11:0] LPA_REG_CN_CFG = 12'h014;
+localparam [11:0] LPA_REG_LOCK_EVT = 12'h018;
+localparam [11:0] LPA_REG_LOSS_EVT = 12'h01C;
+localparam [11:0] LPA_REG_CNLOSS_EVT = 12'h020;
+localparam [11:0] LPA_REG_BITSYNC_EVT = 12'h024;
+localparam [11:0] LPA_REG_DROP_COUNT = 12'h028;
+localparam [11:0] LPA_REG_STALE_COUNT = 12'h02C;
+localparam [11:0] LPA_REG_GAP_COUNT = 12'h030;
+localparam [11:0] LPA_REG_DUMP_COUNT = 12'h034;
+localparam [11:0] LPA_REG_QUEUE = 12'h038;
+localparam [11:0] LPA_REG_EPOCH_CTRL = 12'h040;
+localparam [11:0] LPA_REG_EPOCH_PERIOD = 12'h044;
+localparam [11:0] LPA_REG_EPOCH_START_LO = 12'h048;
+localparam [11:0] LPA_REG_EPOCH_START_HI = 12'h04C;
+localparam [11:0] LPA_REG_EPOCH_NEXT_LO = 12'h050;
+localparam [11:0] LPA_REG_EPOCH_NEXT_HI = 12'h054;
+localparam [11:0] LPA_REG_EPOCH_LAST_LO = 12'h058;
+localparam [11:0] LPA_REG_EPOCH_LAST_HI = 12'h05C;
+localparam [11:0] LPA_REG_EPOCH_COUNT = 12'h060;
+localparam [11:0] LPA_REG_EPOCH_STATUS = 12'h064;
+localparam [11:0] LPA_REG_HO_CTRL = 12'h080;
+localparam [11:0] LPA_REG_HO_SEQ = 12'h084;
+localparam [11:0] LPA_REG_HO_MARGIN = 12'h088;
+localparam [11:0] LPA_REG_HO_RATIO = 12'h08C;
+localparam [11:0] LPA_REG_HO_STATUS = 12'h090;
+localparam [11:0] LPA_REG_HO_TICK_LO = 12'h094;
+localparam [11:0] LPA_REG_HO_TICK_HI = 12'h098;
+localparam [11:0] LPA_REG_HO_CHIP = 12'h09C;
+localparam [11:0] LPA_REG_HO_CODE_PHASE = 12'h0A0;
+localparam [11:0] LPA_REG_HO_CODE_FREQ = 12'h0A4;
+localparam [11:0] LPA_REG_HO_CARR_FREQ = 12'h0A8;
+localparam [11:0] LPA_REG_RPT_KEPT = 12'h0AC;
+localparam [11:0] LPA_REG_RPT_SEQ = 12'h0B0;
+localparam [11:0] LPA_REG_CARR_K = 12'h100;
+localparam [11:0] LPA_REG_CARR_F = 12'h180;
+localparam [11:0] LPA_REG_CODE_K = 12'h200;
+localparam [11:0] LPA_REG_CH_STATUS = 12'h280;
+localparam [11:0] LPA_REG_CH_LOCK = 12'h300;
+
+// register reset values
+localparam [31:0] LPA_PL_CFG_RESET = 32'h1000_0800;
+localparam [31:0] LPA_LOCK_CFG_RESET = 32'h0008_0503;
+localparam [31:0] LPA_CN_CFG_RESET = 32'h0100_0200;
+localparam [31:0] LPA_EPOCH_PERIOD_RESET = 32'd2046;
+localparam [23:0] LPA_HO_MARGIN_RESET = 24'd1000;
+localparam [31:0] LPA_HO_RATIO_RESET = 32'd2788940;
+
+// interrupt status bits
+localparam integer LPA_IRQ_LOCK = 0;
+localparam integer LPA_IRQ_LOSS = 1;
+localparam integer LPA_IRQ_CN_LOSS = 2;
+localparam integer LPA_IRQ_BITSYNC = 3;
+localparam integer LPA_IRQ_HO_DONE = 4;
+localparam integer LPA_IRQ_HO_ERR = 5;
+localparam integer LPA_IRQ_EPOCH = 6;
+localparam integer LPA_IRQ_BROKEN = 7;
+localparam integer LPA_IRQ_DROP = 8;
+localparam integer LPA_IRQ_BITS = 9;

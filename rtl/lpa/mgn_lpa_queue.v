@@ -1,0 +1,108 @@
+// Dump queue: 32 dumps in a two-port RAM, a registered head, drops counted
+// when full. One RAM read is in flight at a time, which is far faster than
+// the engine drains the queue.
+module mgn_lpa_queue (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         in_valid,
+    input  wire [273:0] in_data,
+    output wire         head_valid,
+    output wire [273:0] head_data,
+    input  wire         head_pop,
+    output wire         drop,
+    output wire [  5:0] level,
+    output wire [  5:0] high_water
+);
+
+  `include "mgn_defs.vh"
+  `include "mgn_lpa_defs.vh"
+
+  reg  [LPA_QUEUE_AW-1:0] queue_wr_ptr_q;
+  reg  [LPA_QUEUE_AW-1:0] queue_rd_ptr_q;
+  reg  [  LPA_QUEUE_AW:0] queue_count_q;
+  reg  [  LPA_QUEUE_AW:0] queue_unread_q;
+  reg  [  LPA_QUEUE_AW:0] queue_high_q;
+  reg  [             1:0] queue_read_pipe_q;
+  reg                     queue_head_valid_q;
+  reg  [  LPA_DUMP_W-1:0] queue_head_q;
+
+  wire [  LPA_DUMP_W-1:0] queue_rd_data;
+  wire                    queue_full;
+  wire                    queue_push;
+  wire                    queue_pop;
+  wire                    queue_read;
+  wire                    queue_read_back;
+
+  assign queue_full = (queue_count_q == LPA_QUEUE_DEPTH[LPA_QUEUE_AW:0]);
+  assign queue_push = in_valid & ~queue_full;
+  assign queue_pop = head_pop & queue_head_valid_q;
+  assign queue_read_back = queue_read_pipe_q[1];
+  assign queue_read = (queue_unread_q != {(LPA_QUEUE_AW + 1) {1'b0}})
+      & ~queue_head_valid_q & (queue_read_pipe_q == 2'b00);
+
+  assign drop = in_valid & queue_full;
+  assign head_valid = queue_head_valid_q;
+  assign head_data = queue_head_q;
+  assign level = queue_count_q;
+  assign high_water = queue_high_q;
+
+  mgn_ram_2p #(
+      .WIDTH (LPA_DUMP_W),
+      .DEPTH (LPA_QUEUE_DEPTH),
+      .ADDR_W(LPA_QUEUE_AW)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (queue_push),
+      .wr_addr(queue_wr_ptr_q),
+      .wr_data(in_data),
+      .rd_en  (queue_read),
+      .rd_addr(queue_rd_ptr_q),
+      .rd_data(queue_rd_data)
+  );
+
+  // pointers, counts and head register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_ptr_q     <= {LPA_QUEUE_AW{1'b0}};
+      queue_rd_ptr_q     <= {LPA_QUEUE_AW{1'b0}};
+      queue_count_q      <= {(LPA_QUEUE_AW + 1) {1'b0}};
+      queue_unread_q     <= {(LPA_QUEUE_AW + 1) {1'b0}};
+      queue_high_q       <= {(LPA_QUEUE_AW + 1) {1'b0}};
+      queue_read_pipe_q  <= 2'b00;
+      queue_head_valid_q <= 1'b0;
+      queue_head_q       <= {LPA_DUMP_W{1'b0}};
+    end else begin
+      if (queue_push) begin
+        queue_wr_ptr_q <= queue_wr_ptr_q + 1'b1;
+      end
+      if (queue_read) begin
+        queue_rd_ptr_q <= queue_rd_ptr_q + 1'b1;
+      end
+      queue_read_pipe_q <= {queue_read_pipe_q[0], queue_read};
+
+      if (queue_push && !queue_pop) begin
+        queue_count_q <= queue_count_q + 1'b1;
+      end else if (queue_pop && !queue_push) begin
+        queue_count_q <= queue_count_q - 1'b1;
+      end
+
+      if (queue_push && !queue_read) begin
+        queue_unread_q <= queue_unread_q + 1'b1;
+      end else if (queue_read && !queue_push) begin
+        queue_unread_q <= queue_unread_q - 1'b1;
+      end
+
+      if (queue_count_q > queue_high_q) begin
+        queue_high_q <= queue_count_q;
+      end
+
+      if (queue_read_back) begin
+        queue_head_valid_q <= 1'b1;
+        queue_head_q       <= queue_rd_data;
+      end else if (queue_pop) begin
+        queue_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
