@@ -232,8 +232,8 @@ divider::
 
 CN0 is the ratio of signal power to noise power in one dump as unsigned
 Q8.8, so C/N0 in dB-Hz is 10·log10(CN0 / 256 / T) for dump length T. The
-window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON`` and cleared
-when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
+window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON``, and otherwise
+cleared when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
 channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status.
 
 Bit sync
@@ -357,7 +357,8 @@ it with ``BUSY_CH`` (the channel was running) and error 2 with ``LATE``
 (the seek did not finish before ``T_start``). In every case ``BUSY`` clears,
 ``RESULT`` holds the outcome, and ``HO_DONE`` or ``HO_ERR`` status is set.
 
-The computation takes at most 700 cycles (about 233 ticks), and the start
+The computation takes 492 cycles from the command to ``lpa_ho_valid``
+(164 ticks), and the start
 is at most ``HO_MARGIN`` + 9 ticks after the command. The default
 ``HO_MARGIN`` of 1,000 ticks (49 µs) leaves ``mgn_trk`` over 2,000 cycles to
 seek, and puts the start well within one code period of the command even
@@ -382,19 +383,19 @@ channel bumped twice before it is sent is bumped once.
 Throughput and latency
 ----------------------
 
-The engine handles one dump at a time in a fixed sequence. A dump needs 11
-cycles of queue and state access, up to four CORDIC runs of 15 cycles, up to
-two divisions of 64 cycles and about 20 cycles of products and updates, in
-all at most 400 cycles. An NCO update leaves at most 300 cycles after the
-dump enters an empty queue. These bounds are checked by assertions in the
-unit's checker, and the figures measured by the tests are given in the
-verification document.
+The engine handles one dump at a time in a fixed sequence, so its timing
+does not depend on the data. A dump that arrives at an empty queue is taken
+3 cycles later, its NCO update leaves 142 cycles after its arrival (119
+when the FLL has no previous prompt), and the engine is free again after
+148 cycles, or 228 when the dump closes a C/N0 window. A stale dump takes one cycle. The checker asserts the bounds of 300
+cycles for the NCO update and 400 cycles per dump, which leave room for the
+24 dumps per millisecond many times over.
 
 Per-channel state
 -----------------
 
 The integrators, the FLL history, the epoch count and the C/N0 sums of the
-24 channels (234 bits each, 5,616 bits in all) are held in a single-port
+24 channels (229 bits each, 5,496 bits in all) are held in a single-port
 RAM. They are read when a dump leaves the queue and written back when it is
 done. The lock flags, lock average, CN0 value, bit-sync histogram and the
 generation last seen sit in flops, which the registers read directly.
