@@ -374,6 +374,54 @@
 #define MGN_PK_RPT_LO 0x010u
 #define MGN_PK_RPT_HI 0x014u
 
+/* trk window */
+#define MGN_TRK_CTRL(n) (0x000u + 128u * (uint32_t)(n))
+#define MGN_TRK_STATUS(n) (0x004u + 128u * (uint32_t)(n))
+#define MGN_TRK_CARR_FREQ(n) (0x008u + 128u * (uint32_t)(n))
+#define MGN_TRK_CODE_FREQ(n) (0x00Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_GEN_CTRL(n) (0x010u + 128u * (uint32_t)(n))
+#define MGN_TRK_GEN_LEN(n) (0x014u + 128u * (uint32_t)(n))
+#define MGN_TRK_G1_TAPS(n) (0x018u + 128u * (uint32_t)(n))
+#define MGN_TRK_G1_INIT(n) (0x01Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_G2_TAPS(n) (0x020u + 128u * (uint32_t)(n))
+#define MGN_TRK_G2_INIT(n) (0x024u + 128u * (uint32_t)(n))
+#define MGN_TRK_G1_RESET(n) (0x028u + 128u * (uint32_t)(n))
+#define MGN_TRK_OVERLAY(n) (0x02Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_EPOCH_STEPS(n) (0x030u + 128u * (uint32_t)(n))
+#define MGN_TRK_SPACING(n) (0x034u + 128u * (uint32_t)(n))
+#define MGN_TRK_DATA_BITS(n) (0x038u + 128u * (uint32_t)(n))
+#define MGN_TRK_FREQ_TICK(n) (0x03Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_DUMP_SEQ(n) (0x040u + 128u * (uint32_t)(n))
+#define MGN_TRK_DUMP_TICK_LO(n) (0x044u + 128u * (uint32_t)(n))
+#define MGN_TRK_DUMP_TICK_HI(n) (0x048u + 128u * (uint32_t)(n))
+#define MGN_TRK_VE_I(n) (0x04Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_VE_Q(n) (0x050u + 128u * (uint32_t)(n))
+#define MGN_TRK_E_I(n) (0x054u + 128u * (uint32_t)(n))
+#define MGN_TRK_E_Q(n) (0x058u + 128u * (uint32_t)(n))
+#define MGN_TRK_P_I(n) (0x05Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_P_Q(n) (0x060u + 128u * (uint32_t)(n))
+#define MGN_TRK_L_I(n) (0x064u + 128u * (uint32_t)(n))
+#define MGN_TRK_L_Q(n) (0x068u + 128u * (uint32_t)(n))
+#define MGN_TRK_VL_I(n) (0x06Cu + 128u * (uint32_t)(n))
+#define MGN_TRK_VL_Q(n) (0x070u + 128u * (uint32_t)(n))
+#define MGN_TRK_IRQ_STATUS 0xC00u
+#define MGN_TRK_IRQ_ENABLE 0xC04u
+#define MGN_TRK_CMD 0xC08u
+#define MGN_TRK_CMD_TICK_LO 0xC0Cu
+#define MGN_TRK_CMD_TICK_HI 0xC10u
+#define MGN_TRK_CMD_CHIP 0xC14u
+#define MGN_TRK_CMD_CODE_PHASE 0xC18u
+#define MGN_TRK_CMD_CARR_PHASE 0xC1Cu
+#define MGN_TRK_RUNNING 0xC20u
+#define MGN_TRK_DUMP_READY 0xC24u
+#define MGN_TRK_EPOCH_TICK_LO 0xC28u
+#define MGN_TRK_EPOCH_TICK_HI 0xC2Cu
+#define MGN_TRK_LATCH_VALID 0xC30u
+#define MGN_TRK_LATCH_CHIP(n) (0xC80u + 4u * (uint32_t)(n))
+#define MGN_TRK_LATCH_CODE(n) (0xD00u + 4u * (uint32_t)(n))
+#define MGN_TRK_LATCH_CYCLES(n) (0xD80u + 4u * (uint32_t)(n))
+#define MGN_TRK_LATCH_CARR(n) (0xE00u + 4u * (uint32_t)(n))
+
 /* end of generated unit windows */
 
 #endif
