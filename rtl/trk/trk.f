@@ -1,2 +1,10 @@
 +incdir+rtl/include
+rtl/cgen/mgn_cgen_step.v
+rtl/cgen/mgn_cgen_seek.v
+rtl/cgen/mgn_cgen_lane.v
+rtl/trk/mgn_trk_sin.v
+rtl/trk/mgn_trk_wipe.v
+rtl/trk/mgn_trk_corr.v
+rtl/trk/mgn_trk_lane.v
+rtl/trk/mgn_trk_regs.v
 rtl/trk/mgn_trk.v

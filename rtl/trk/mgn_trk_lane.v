@@ -1,0 +1,607 @@
+// One tracking lane: three channels that take turns on one datapath.
+// In its slot cycle a channel reads its next stream sample, runs its state
+// machine, steps both NCOs and its generator, and writes everything back
+// before its next turn three cycles later. The sample then flows through
+// the carrier wipe and the correlators, four stages behind.
+
+module mgn_trk_lane (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  1:0] lane_slot,
+    input  wire [519:0] buf_a,
+    input  wire [519:0] buf_b,
+    input  wire [  4:0] buf_a_wr,
+    input  wire [  4:0] buf_b_wr,
+    input  wire         epoch_arm,
+    input  wire [ 47:0] epoch_tick,
+    input  wire         epoch_clear,
+    input  wire         start_valid,
+    input  wire [  1:0] start_slot,
+    input  wire [ 47:0] start_tick,
+    input  wire [ 19:0] start_chip,
+    input  wire [ 31:0] start_code_phase,
+    input  wire [ 31:0] start_carr_phase,
+    input  wire         start_ho,
+    input  wire [ 31:0] start_carr_freq,
+    input  wire [ 31:0] start_code_freq,
+    input  wire         stop_valid,
+    input  wire [  1:0] stop_slot,
+    input  wire [ 47:0] stop_tick,
+    input  wire         refused_valid,
+    input  wire [  1:0] refused_slot,
+    input  wire         bump_valid,
+    input  wire [  1:0] bump_slot,
+    input  wire         nco_valid,
+    input  wire [  1:0] nco_slot,
+    input  wire [  3:0] nco_gen,
+    input  wire [ 31:0] nco_carr_freq,
+    input  wire [ 31:0] nco_code_freq,
+    input  wire         sync_valid,
+    input  wire [  1:0] sync_slot,
+    input  wire [  4:0] sync_ms,
+    input  wire         wr_en,
+    input  wire [  1:0] wr_slot,
+    input  wire [  4:0] wr_word,
+    input  wire [ 31:0] wr_data,
+    input  wire [  1:0] rd_slot,
+    input  wire [  5:0] rd_sel,
+    output reg  [ 31:0] rd_data,
+    input  wire         rd_mark,
+    input  wire [  1:0] view_slot,
+    output wire [319:0] view_sums,
+    output wire [ 65:0] view_meta,
+    output wire [ 63:0] view_freq,
+    input  wire         sent,
+    input  wire [  1:0] sent_slot,
+    output wire [  2:0] pend,
+    output wire [  2:0] unread,
+    output wire [  5:0] state,
+    output wire [ 11:0] gen,
+    output wire [  2:0] latched,
+    output wire [  2:0] passed,
+    output wire         ev_dump,
+    output wire         ev_overrun,
+    output wire         ev_missed,
+    output wire         ev_gap,
+    output wire         ev_start,
+    output wire         ev_abandon,
+    output wire [  1:0] ev_slot
+);
+
+  `include "mgn_defs.vh"
+  `include "mgn_trk_defs.vh"
+
+  localparam integer LANE_CH = 3;
+  localparam [4:0] MS_LAST = 5'd19;
+  localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
+
+  // registers and state of three channels
+  reg  [31:0] ctrl_q        [0:LANE_CH-1];
+  reg  [31:0] carr_freq_q   [0:LANE_CH-1];
+  reg  [31:0] code_freq_q   [0:LANE_CH-1];
+  reg  [19:0] epoch_steps_q [0:LANE_CH-1];
+  reg  [31:0] spacing_q     [0:LANE_CH-1];
+  reg  [19:0] data_bits_q   [0:LANE_CH-1];
+  reg  [31:0] freq_tick_q   [0:LANE_CH-1];
+  reg         fresh_q       [0:LANE_CH-1];
+  reg  [ 1:0] state_q       [0:LANE_CH-1];
+  reg  [ 3:0] gen_q         [0:LANE_CH-1];
+  reg         stream_q      [0:LANE_CH-1];
+  reg         pilot_q       [0:LANE_CH-1];
+  reg  [ 4:0] rd_q          [0:LANE_CH-1];
+  reg  [47:0] start_tick_q  [0:LANE_CH-1];
+  reg  [47:0] stop_tick_q   [0:LANE_CH-1];
+  reg         stop_armed_q  [0:LANE_CH-1];
+  reg         seek_done_q   [0:LANE_CH-1];
+  reg  [63:0] carr_q        [0:LANE_CH-1];
+  reg  [31:0] code_q        [0:LANE_CH-1];
+  reg  [ 4:0] num_q         [0:LANE_CH-1];
+  reg         bitsync_q     [0:LANE_CH-1];
+  reg  [ 4:0] edge_q        [0:LANE_CH-1];
+  reg         window_q      [0:LANE_CH-1];
+  reg  [ 4:0] ms_q          [0:LANE_CH-1];
+  reg  [19:0] data_copy_q   [0:LANE_CH-1];
+  reg         data_wipe_q   [0:LANE_CH-1];
+  reg         aligned_q     [0:LANE_CH-1];
+  reg         gap_pend_q    [0:LANE_CH-1];
+  reg  [ 3:0] dump_gen_q    [0:LANE_CH-1];
+  reg  [47:0] last_tick_q   [0:LANE_CH-1];
+  reg  [ 3:0] sticky_q      [0:LANE_CH-1];
+  reg  [25:0] latch_chip_q  [0:LANE_CH-1];
+  reg  [31:0] latch_code_q  [0:LANE_CH-1];
+  reg  [63:0] latch_carr_q  [0:LANE_CH-1];
+  reg  [ 2:0] latch_valid_q;
+  reg  [ 2:0] passed_q;
+
+  wire [ 1:0] s0 = lane_slot;
+
+  // code generator slice
+  wire [31:0] cgen_rd_data;
+  wire        cgen_done;
+  wire [ 1:0] cgen_done_slot;
+  wire [ 9:0] run_hist;
+  wire [19:0] run_index;
+  wire        run_prompt_slot;
+  wire [ 4:0] run_period;
+  wire        run_epoch_begin;
+  reg         run_take;
+  reg         run_step;
+  reg         seek_cancel;
+  wire [31:0] start_ctrl = ctrl_q[start_slot];
+
+  mgn_cgen_lane u_cgen (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_wr_en        (wr_en && wr_word >= TRK_W_GEN_CTRL && wr_word <= TRK_W_OVERLAY),
+      .cfg_wr_slot      (wr_slot),
+      .cfg_wr_word      (wr_word[2:0] - TRK_W_GEN_CTRL[2:0]),
+      .cfg_wr_data      (wr_data),
+      .cfg_rd_slot      (rd_slot),
+      .cfg_rd_word      (rd_sel[2:0] - TRK_W_GEN_CTRL[2:0]),
+      .cfg_rd_data      (cgen_rd_data),
+      .cfg_epoch_steps  ({epoch_steps_q[2], epoch_steps_q[1], epoch_steps_q[0]}),
+      .seek_req         (start_valid),
+      .seek_req_slot    (start_slot),
+      .seek_req_chip    (start_chip),
+      .seek_req_period  (start_ctrl[TRK_CTRL_PERIOD_LSB+:5]),
+      .seek_req_pilot   (start_ctrl[TRK_CTRL_PILOT]),
+      .seek_req_slot_sel(start_ctrl[TRK_CTRL_SLOT_LSB+:2] == 2'd3 ?
+                         2'd0 : start_ctrl[TRK_CTRL_SLOT_LSB+:2]),
+      .seek_cancel      (seek_cancel),
+      .seek_cancel_slot (s0),
+      .seek_done        (cgen_done),
+      .seek_done_slot   (cgen_done_slot),
+      .run_slot         (s0),
+      .run_take         (run_take),
+      .run_step         (run_step),
+      .run_hist         (run_hist),
+      .run_index        (run_index),
+      .run_prompt_slot  (run_prompt_slot),
+      .run_period       (run_period),
+      .run_epoch_begin  (run_epoch_begin)
+  );
+
+  // stream sample of the slot
+  wire        s0_stream = stream_q[s0];
+  wire [ 4:0] s0_wr = s0_stream ? buf_b_wr : buf_a_wr;
+  wire [ 4:0] s0_waiting = s0_wr - rd_q[s0];
+  wire        s0_jump = (s0_waiting > TRK_BUF_DEPTH[4:0]);
+  wire [ 4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : rd_q[s0];
+  wire        s0_avail = (s0_waiting != 5'd0);
+  wire [519:0] s0_buf = s0_stream ? buf_b : buf_a;
+  wire [TRK_ENTRY_W-1:0] s0_entry = s0_buf[s0_rd[2:0]*TRK_ENTRY_W+:TRK_ENTRY_W];
+  wire [ 7:0] s0_i = s0_entry[7:0];
+  wire [ 7:0] s0_q = s0_entry[15:8];
+  wire [47:0] s0_tick = s0_entry[63:16];
+  wire        s0_gap_flag = s0_entry[64];
+
+  // tick comparisons
+  wire        s0_at_start = (s0_tick >= start_tick_q[s0]);
+  wire        s0_at_stop = (s0_tick >= stop_tick_q[s0]);
+  wire        s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
+  wire        s0_past_epoch = epoch_arm && (s0_tick >= epoch_tick);
+
+  // state machine of the slot
+  wire [ 1:0] s0_state = state_q[s0];
+  reg  [ 1:0] s0_state_next;
+  reg         s0_take;
+  reg         s0_missed;
+  reg         s0_abandon;
+  reg         s0_started;
+
+  always @(*) begin
+    s0_state_next = s0_state;
+    s0_take       = 1'b0;
+    s0_missed     = 1'b0;
+    s0_abandon    = 1'b0;
+    s0_started    = 1'b0;
+    seek_cancel   = 1'b0;
+    case (s0_state)
+      TRK_SEEK: begin
+        if (stop_armed_q[s0]) begin
+          s0_state_next = TRK_IDLE;
+          s0_abandon    = 1'b1;
+          seek_cancel   = 1'b1;
+        end else if (s0_avail && s0_at_start && !seek_done_q[s0]) begin
+          s0_state_next = TRK_IDLE;
+          s0_abandon    = 1'b1;
+          s0_missed     = 1'b1;
+          seek_cancel   = 1'b1;
+        end else if (s0_avail && s0_at_start) begin
+          s0_state_next = TRK_RUN;
+          s0_take       = 1'b1;
+          s0_started    = 1'b1;
+        end else if (seek_done_q[s0]) begin
+          s0_state_next = TRK_ARMED;
+        end
+      end
+      TRK_ARMED: begin
+        if (stop_armed_q[s0]) begin
+          s0_state_next = TRK_IDLE;
+          s0_abandon    = 1'b1;
+        end else if (s0_avail && s0_at_start) begin
+          s0_state_next = TRK_RUN;
+          s0_take       = 1'b1;
+          s0_started    = 1'b1;
+        end
+      end
+      TRK_RUN: begin
+        if (s0_avail && stop_armed_q[s0] && s0_at_stop) begin
+          s0_state_next = TRK_IDLE;
+        end else if (s0_avail) begin
+          s0_take = 1'b1;
+        end
+      end
+      default: s0_state_next = TRK_IDLE;
+    endcase
+  end
+
+  // NCO steps
+  wire [63:0] s0_carr = carr_q[s0];
+  wire [31:0] s0_carr_freq = carr_freq_q[s0];
+  wire [31:0] s0_code_freq = code_freq_q[s0];
+  wire [63:0] s0_carr_next = s0_carr + {{32{s0_carr_freq[31]}}, s0_carr_freq};
+  wire [32:0] s0_code_sum = {1'b0, code_q[s0]} + {1'b0, s0_code_freq};
+
+  always @(*) begin
+    run_take = s0_take;
+    run_step = s0_take && s0_code_sum[32];
+  end
+
+  // epochs and dump boundaries
+  wire [31:0] s0_ctrl = ctrl_q[s0];
+  wire [ 4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
+  wire [ 4:0] s0_dump_ms = (s0_ms_field == 5'd0) ? 5'd1 :
+      ((s0_ms_field > TRK_MS_MAX[4:0]) ? TRK_MS_MAX[4:0] : s0_ms_field);
+  wire        s0_first = (s0_state != TRK_RUN);
+  wire        s0_epoch = run_epoch_begin && !s0_first;
+  wire [ 4:0] s0_num_next = !s0_epoch ? num_q[s0] : ((num_q[s0] == MS_LAST) ? 5'd0 : num_q[s0] + 5'd1);
+  wire        s0_edge = bitsync_q[s0] && (s0_num_next == edge_q[s0]);
+  wire [ 4:0] s0_ms_inc = ms_q[s0] + 5'd1;
+  wire        s0_open = s0_epoch && !window_q[s0];
+  wire        s0_close = s0_epoch && window_q[s0] && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
+  wire        s0_new_dump = s0_open || s0_close;
+  wire        s0_window = window_q[s0] || s0_open;
+  wire [ 4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : ms_q[s0]);
+  wire [19:0] s0_bits = s0_new_dump ? data_bits_q[s0] : data_copy_q[s0];
+  wire        s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : data_wipe_q[s0];
+  wire        s0_gap = s0_gap_flag || s0_jump;
+  wire [ 3:0] s0_flags = {pilot_q[s0], data_wipe_q[s0], aligned_q[s0], gap_pend_q[s0]};
+  wire [65:0] s0_meta = {s0_num_next, last_tick_q[s0], s0_ms_inc, s0_flags, dump_gen_q[s0]};
+
+  // pipeline into the wipe and the correlators
+  reg         corr_valid_s1;
+  reg  [ 1:0] corr_slot_s1;
+  reg  [ 7:0] corr_f8_s1;
+  reg  [ 9:0] corr_hist_s1;
+  reg  [ 8:0] corr_el_s1;
+  reg  [ 8:0] corr_v_s1;
+  reg         corr_negate_s1;
+  reg         corr_fresh_s1;
+  reg         corr_close_s1;
+  reg  [65:0] corr_meta_s1;
+  reg  [63:0] corr_freq_s1;
+  reg  [ 7:0] wipe_i_s1;
+  reg  [ 7:0] wipe_q_s1;
+  reg  [ 5:0] wipe_index_s1;
+
+  wire [31:0] s0_spacing = spacing_q[s0];
+  wire unused_spacing = ^{s0_spacing[31:25], s0_spacing[15:9]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s1  <= 1'b0;
+      corr_slot_s1   <= 2'd0;
+      corr_f8_s1     <= 8'd0;
+      corr_hist_s1   <= 10'd0;
+      corr_el_s1     <= 9'd0;
+      corr_v_s1      <= 9'd0;
+      corr_negate_s1 <= 1'b0;
+      corr_fresh_s1  <= 1'b0;
+      corr_close_s1  <= 1'b0;
+      corr_meta_s1   <= 66'd0;
+      corr_freq_s1   <= 64'd0;
+      wipe_i_s1      <= 8'd0;
+      wipe_q_s1      <= 8'd0;
+      wipe_index_s1  <= 6'd0;
+    end else begin
+      corr_valid_s1  <= s0_take && s0_window;
+      corr_slot_s1   <= s0;
+      corr_f8_s1     <= code_q[s0][31:24];
+      corr_hist_s1   <= run_hist;
+      corr_el_s1     <= s0_spacing[TRK_SPACING_EL_LSB+:TRK_SPACING_W];
+      corr_v_s1      <= s0_spacing[TRK_SPACING_V_LSB+:TRK_SPACING_W];
+      corr_negate_s1 <= s0_data_wipe && s0_bits[s0_ms_next];
+      corr_fresh_s1  <= s0_new_dump;
+      corr_close_s1  <= s0_close;
+      corr_meta_s1   <= s0_meta;
+      corr_freq_s1   <= {s0_code_freq, s0_carr_freq};
+      wipe_i_s1      <= s0_i;
+      wipe_q_s1      <= s0_q;
+      wipe_index_s1  <= s0_carr[31:26];
+    end
+  end
+
+  wire [9:0] wipe_i_s4;
+  wire [9:0] wipe_q_s4;
+
+  mgn_trk_wipe u_wipe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wipe_i_s1    (wipe_i_s1),
+      .wipe_q_s1    (wipe_q_s1),
+      .wipe_index_s1(wipe_index_s1),
+      .wipe_i_s4    (wipe_i_s4),
+      .wipe_q_s4    (wipe_q_s4)
+  );
+
+  wire [31:0] corr_rd_data;
+  wire [15:0] corr_ovr_count;
+  wire        corr_ev_close;
+  wire        corr_ev_overrun;
+  wire [ 1:0] corr_ev_slot;
+
+  mgn_trk_corr u_corr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .corr_valid_s1 (corr_valid_s1),
+      .corr_slot_s1  (corr_slot_s1),
+      .corr_f8_s1    (corr_f8_s1),
+      .corr_hist_s1  (corr_hist_s1),
+      .corr_el_s1    (corr_el_s1),
+      .corr_v_s1     (corr_v_s1),
+      .corr_negate_s1(corr_negate_s1),
+      .corr_fresh_s1 (corr_fresh_s1),
+      .corr_close_s1 (corr_close_s1),
+      .corr_meta_s1  (corr_meta_s1),
+      .corr_freq_s1  (corr_freq_s1),
+      .corr_w_i_s4   (wipe_i_s4),
+      .corr_w_q_s4   (wipe_q_s4),
+      .view_slot     (view_slot),
+      .view_sums     (view_sums),
+      .view_meta     (view_meta),
+      .view_freq     (view_freq),
+      .rd_slot       (rd_slot),
+      .rd_word       (rd_sel[4:0]),
+      .rd_data       (corr_rd_data),
+      .rd_ovr_count  (corr_ovr_count),
+      .mark_read     (rd_mark),
+      .mark_slot     (rd_slot),
+      .sent          (sent),
+      .sent_slot     (sent_slot),
+      .pend          (pend),
+      .unread        (unread),
+      .ev_close      (corr_ev_close),
+      .ev_overrun    (corr_ev_overrun),
+      .ev_slot       (corr_ev_slot)
+  );
+
+  // register read
+  wire [31:0] rd_status = {
+    corr_ovr_count,
+    gen_q[rd_slot],
+    sticky_q[rd_slot],
+    edge_q[rd_slot],
+    bitsync_q[rd_slot],
+    state_q[rd_slot]
+  };
+
+  always @(*) begin
+    rd_data = 32'd0;
+    case (rd_sel)
+      {1'b0, TRK_W_CTRL}:        rd_data = ctrl_q[rd_slot];
+      {1'b0, TRK_W_STATUS}:      rd_data = rd_status;
+      {1'b0, TRK_W_CARR_FREQ}:   rd_data = carr_freq_q[rd_slot];
+      {1'b0, TRK_W_CODE_FREQ}:   rd_data = code_freq_q[rd_slot];
+      {1'b0, TRK_W_EPOCH_STEPS}: rd_data = {12'd0, epoch_steps_q[rd_slot]};
+      {1'b0, TRK_W_SPACING}:     rd_data = spacing_q[rd_slot];
+      {1'b0, TRK_W_DATA_BITS}:   rd_data = {12'd0, data_bits_q[rd_slot]};
+      {1'b0, TRK_W_FREQ_TICK}:   rd_data = freq_tick_q[rd_slot];
+      TRK_SEL_LATCH_CHIP:        rd_data = {3'd0, latch_chip_q[rd_slot][25:21], 3'd0,
+                                            latch_chip_q[rd_slot][20:0]};
+      TRK_SEL_LATCH_CODE:        rd_data = latch_code_q[rd_slot];
+      TRK_SEL_LATCH_CYCLES:      rd_data = latch_carr_q[rd_slot][63:32];
+      TRK_SEL_LATCH_CARR:        rd_data = latch_carr_q[rd_slot][31:0];
+      default: begin
+        if (rd_sel >= {1'b0, TRK_W_GEN_CTRL} && rd_sel <= {1'b0, TRK_W_OVERLAY}) begin
+          rd_data = cgen_rd_data;
+        end else if (rd_sel >= {1'b0, TRK_W_DUMP_SEQ} && rd_sel <= {1'b0, TRK_W_SUM_LAST}) begin
+          rd_data = corr_rd_data;
+        end
+      end
+    endcase
+  end
+
+  // channel state update
+  integer ch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ch = 0; ch < LANE_CH; ch = ch + 1) begin
+        ctrl_q[ch]        <= 32'd0;
+        carr_freq_q[ch]   <= 32'd0;
+        code_freq_q[ch]   <= 32'd0;
+        epoch_steps_q[ch] <= 20'd0;
+        spacing_q[ch]     <= 32'd0;
+        data_bits_q[ch]   <= 20'd0;
+        freq_tick_q[ch]   <= 32'd0;
+        fresh_q[ch]       <= 1'b0;
+        state_q[ch]       <= TRK_IDLE;
+        gen_q[ch]         <= 4'd0;
+        stream_q[ch]      <= 1'b0;
+        pilot_q[ch]       <= 1'b0;
+        rd_q[ch]          <= 5'd0;
+        start_tick_q[ch]  <= 48'd0;
+        stop_tick_q[ch]   <= 48'd0;
+        stop_armed_q[ch]  <= 1'b0;
+        seek_done_q[ch]   <= 1'b0;
+        carr_q[ch]        <= 64'd0;
+        code_q[ch]        <= 32'd0;
+        num_q[ch]         <= 5'd0;
+        bitsync_q[ch]     <= 1'b0;
+        edge_q[ch]        <= 5'd0;
+        window_q[ch]      <= 1'b0;
+        ms_q[ch]          <= 5'd0;
+        data_copy_q[ch]   <= 20'd0;
+        data_wipe_q[ch]   <= 1'b0;
+        aligned_q[ch]     <= 1'b0;
+        gap_pend_q[ch]    <= 1'b0;
+        dump_gen_q[ch]    <= 4'd0;
+        last_tick_q[ch]   <= 48'd0;
+        sticky_q[ch]      <= 4'd0;
+        latch_chip_q[ch]  <= 26'd0;
+        latch_code_q[ch]  <= 32'd0;
+        latch_carr_q[ch]  <= 64'd0;
+      end
+      latch_valid_q <= 3'd0;
+      passed_q      <= 3'd0;
+    end else begin
+      // slot cycle: sample, state machine and NCO steps
+      state_q[s0] <= s0_state_next;
+      if (s0_state == TRK_IDLE) begin
+        rd_q[s0] <= s0_wr;
+      end else if (s0_avail) begin
+        rd_q[s0] <= s0_rd + 5'd1;
+      end
+      if (s0_state_next == TRK_IDLE) begin
+        stop_armed_q[s0] <= 1'b0;
+      end
+      if (s0_missed) begin
+        sticky_q[s0][TRK_ST_MISSED-TRK_ST_OVERRUN] <= 1'b1;
+      end
+
+      if (epoch_clear) begin
+        latch_valid_q <= 3'd0;
+        passed_q      <= 3'd0;
+      end
+
+      if (s0_take) begin
+        carr_q[s0]      <= s0_carr_next;
+        code_q[s0]      <= s0_code_sum[31:0];
+        last_tick_q[s0] <= s0_tick;
+        num_q[s0]       <= s0_num_next;
+        window_q[s0]    <= s0_window;
+        ms_q[s0]        <= s0_ms_next;
+        if (s0_new_dump) begin
+          data_copy_q[s0] <= data_bits_q[s0];
+          data_wipe_q[s0] <= s0_ctrl[TRK_CTRL_DATA];
+          aligned_q[s0]   <= s0_edge;
+          dump_gen_q[s0]  <= gen_q[s0];
+        end
+        if (s0_close) begin
+          gap_pend_q[s0] <= s0_gap;
+        end else begin
+          gap_pend_q[s0] <= gap_pend_q[s0] || s0_gap;
+        end
+        if (s0_gap) begin
+          sticky_q[s0][TRK_ST_GAP-TRK_ST_OVERRUN] <= 1'b1;
+        end
+        if (fresh_q[s0]) begin
+          fresh_q[s0]     <= 1'b0;
+          freq_tick_q[s0] <= s0_tick[31:0];
+        end
+        if (s0_at_epoch) begin
+          latch_chip_q[s0]  <= {run_period, run_prompt_slot, run_index};
+          latch_code_q[s0]  <= code_q[s0];
+          latch_carr_q[s0]  <= s0_carr;
+          latch_valid_q[s0] <= 1'b1;
+        end
+        if (s0_past_epoch) begin
+          passed_q[s0] <= 1'b1;
+        end
+      end
+
+      if (cgen_done) begin
+        seek_done_q[cgen_done_slot] <= 1'b1;
+      end
+      if (corr_ev_overrun) begin
+        sticky_q[corr_ev_slot][0] <= 1'b1;
+      end
+      if (refused_valid) begin
+        sticky_q[refused_slot][TRK_ST_REFUSED-TRK_ST_OVERRUN] <= 1'b1;
+      end
+      if (sync_valid) begin
+        bitsync_q[sync_slot] <= 1'b1;
+        edge_q[sync_slot]    <= sync_ms;
+      end
+
+      // frequency words: loop-assist update, then hand-off, then firmware
+      if (nco_valid && nco_gen == gen_q[nco_slot]) begin
+        carr_freq_q[nco_slot] <= nco_carr_freq;
+        code_freq_q[nco_slot] <= nco_code_freq;
+        fresh_q[nco_slot]     <= 1'b1;
+      end
+      if (start_valid && start_ho) begin
+        carr_freq_q[start_slot] <= start_carr_freq;
+        code_freq_q[start_slot] <= start_code_freq;
+        fresh_q[start_slot]     <= 1'b1;
+      end
+
+      // register writes
+      if (wr_en) begin
+        case (wr_word)
+          TRK_W_CTRL: ctrl_q[wr_slot] <= wr_data & TRK_CTRL_MASK;
+          TRK_W_STATUS: begin
+            sticky_q[wr_slot] <= sticky_q[wr_slot] & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
+          end
+          TRK_W_CARR_FREQ: begin
+            carr_freq_q[wr_slot] <= wr_data;
+            fresh_q[wr_slot]     <= 1'b1;
+          end
+          TRK_W_CODE_FREQ: begin
+            code_freq_q[wr_slot] <= wr_data;
+            fresh_q[wr_slot]     <= 1'b1;
+          end
+          TRK_W_EPOCH_STEPS: epoch_steps_q[wr_slot] <= wr_data[19:0];
+          TRK_W_SPACING: spacing_q[wr_slot] <= wr_data & SPACING_MASK;
+          TRK_W_DATA_BITS: data_bits_q[wr_slot] <= wr_data[19:0];
+          default: ;
+        endcase
+      end
+
+      // commands
+      if (stop_valid && state_q[stop_slot] != TRK_IDLE) begin
+        stop_tick_q[stop_slot]  <= stop_tick;
+        stop_armed_q[stop_slot] <= 1'b1;
+      end
+      if (start_valid) begin
+        state_q[start_slot]      <= TRK_SEEK;
+        stream_q[start_slot]     <= start_ctrl[TRK_CTRL_STREAM];
+        pilot_q[start_slot]      <= start_ctrl[TRK_CTRL_PILOT];
+        rd_q[start_slot]         <= start_ctrl[TRK_CTRL_STREAM] ? buf_b_wr : buf_a_wr;
+        start_tick_q[start_slot] <= start_tick;
+        stop_armed_q[start_slot] <= 1'b0;
+        seek_done_q[start_slot]  <= 1'b0;
+        carr_q[start_slot]       <= {32'd0, start_carr_phase};
+        code_q[start_slot]       <= start_code_phase;
+        num_q[start_slot]        <= 5'd0;
+        bitsync_q[start_slot]    <= 1'b0;
+        window_q[start_slot]     <= 1'b0;
+        ms_q[start_slot]         <= 5'd0;
+        gap_pend_q[start_slot]   <= 1'b0;
+      end
+
+      // generations
+      for (ch = 0; ch < LANE_CH; ch = ch + 1) begin
+        if ((start_valid && start_slot == ch[1:0]) ||
+            (stop_valid && stop_slot == ch[1:0] && state_q[ch] != TRK_IDLE) ||
+            (bump_valid && bump_slot == ch[1:0])) begin
+          gen_q[ch] <= gen_q[ch] + 4'd1;
+        end
+      end
+    end
+  end
+
+  assign state      = {state_q[2], state_q[1], state_q[0]};
+  assign gen        = {gen_q[2], gen_q[1], gen_q[0]};
+  assign latched    = latch_valid_q;
+  assign passed     = passed_q;
+  assign ev_dump    = corr_ev_close;
+  assign ev_overrun = corr_ev_overrun;
+  assign ev_missed  = s0_missed;
+  assign ev_gap     = s0_take && s0_gap;
+  assign ev_start   = s0_started;
+  assign ev_abandon = s0_abandon;
+  assign ev_slot    = s0;
+
+endmodule
