@@ -1,0 +1,8 @@
+# Tracking unit bench: mgn_trk with a stream player and an event log
+trk_TOP := mgn_trk_tb
+trk_FILES := dv/tests/trk/trk.f
+trk_DUT := mgn_trk
+trk_MODULES := test_trk
+trk_SEEDS := 1
+trk_TIMEOUT := 1500
+trk_EXTRA := -I rtl/include

@@ -1,0 +1,573 @@
+"""Tracking unit bench: every dump, latch and phase against the bit-accurate model."""
+import numpy as np
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
+
+from mgn_model import cgen, codes, trk, trksig
+from mgn_watchdog import watchdog
+from trk_env import CLOCK_PS, TrkEnv
+from trk_plan import (CMD, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS, LATCH_CARR,
+                      LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_VALID, OP_START, OP_STOP, RATE_HZ, RUNNING,
+                      Plan, code_rate_word, command, compare_dumps, nh_bits, program, read_dump, reg,
+                      short_fields, short_signal, standard_fields, start)
+
+RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
+DRAIN = 200
+
+
+class Scenario:
+    """Streams, plans and the run of one test."""
+
+    def __init__(self, env, first_tick, last_tick):
+        self.env = env
+        self.first_tick = first_tick
+        self.last_tick = last_tick
+        self.streams = {0: None, 1: None}
+        self.rates = {0: None, 1: None}
+        self.plans = []
+        self.base = 0
+        self.placed = None
+        self.epoch_ticks = []
+        self.latches = {}
+
+    def add_stream(self, index, signals, rate, rng, sigma=16.0):
+        self.streams[index] = trksig.stream_samples(signals, rate, self.first_tick, self.last_tick, rng, sigma)
+        self.rates[index] = rate
+
+    def tick_cycle(self, tick):
+        """Approximate core cycle at which the player delivers this tick."""
+        return self.base + 3 * (tick - self.first_tick) + 12
+
+    async def wait_tick(self, tick):
+        delay = self.tick_cycle(tick) - self.env.now()
+        if delay > 0:
+            await self.env.cycles(delay)
+
+    def sample_near(self, stream, low32, cycle):
+        """Full tick of the stream sample whose low 32 bits are low32, nearest to the cycle."""
+        ticks = self.streams[stream].tick
+        hits = ticks[(ticks & 0xFFFFFFFF) == low32]
+        assert len(hits), f"FREQ_TICK {low32} is not a tick of stream {stream}"
+        approx = self.first_tick + (cycle - self.base) / 3
+        return int(hits[np.argmin(np.abs(hits - approx))])
+
+    def delivered_cycle(self, stream, tick):
+        ticks = self.streams[stream].tick
+        return self.base + 1 + int(self.placed[stream][np.searchsorted(ticks, tick)])
+
+    async def program_and_start(self, plans=None):
+        for plan in plans or self.plans:
+            await program(self.env, plan)
+            await start(self.env, plan)
+
+    def play(self):
+        env = self.env
+        self.base = env.now()
+        self.placed = env.play(self.first_tick, self.last_tick, self.streams[0], self.rates[0], self.streams[1],
+                               self.rates[1])
+
+    async def finish(self):
+        limit = 3 * (self.last_tick - self.first_tick) + 4000
+        await self.env.wait_played(limit)
+        await self.env.cycles(DRAIN)
+
+    def check_dumps(self, plans=None, minimum=1):
+        dumps, _, _ = self.env.events()
+        problems = []
+        for plan in plans or self.plans:
+            expected = plan.model().run(self.streams[plan.stream]).dumps
+            assert len(expected) >= minimum, f"channel {plan.channel}: model gives only {len(expected)} dumps"
+            problems += compare_dumps(dumps, expected, plan.channel)
+        for text in problems[:20]:
+            self.env.log.error(text)
+        assert not problems, f"{len(problems)} dump mismatches, first: {problems[0]}"
+        return dumps
+
+    async def epoch(self, tick, channels):
+        """Arm a measurement epoch, wait for its completion and read the latches."""
+        dut = self.env.dut
+        await FallingEdge(self.env.clk)
+        dut.lpa_epoch_tick.value = tick
+        dut.lpa_epoch_arm.value = 1
+        bound = max(self.tick_cycle(tick) - self.env.now(), 0) + 400
+        await with_timeout(RisingEdge(dut.trk_epoch_done), bound * CLOCK_PS, "ps")
+        await FallingEdge(self.env.clk)
+        valid = await self.env.read(LATCH_VALID)
+        seen = {}
+        for channel in channels:
+            if valid >> channel & 1:
+                chip = await self.env.read(LATCH_CHIP + 4 * channel)
+                seen[channel] = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
+                                          code=await self.env.read(LATCH_CODE + 4 * channel),
+                                          cycles=await self.env.read(LATCH_CYCLES + 4 * channel),
+                                          carr=await self.env.read(LATCH_CARR + 4 * channel))
+        low = await self.env.read(EPOCH_TICK_LO)
+        high = await self.env.read(EPOCH_TICK_HI)
+        assert low | high << 32 == tick, f"EPOCH_TICK {low | high << 32}, armed {tick}"
+        self.latches[tick] = (valid, seen)
+        dut.lpa_epoch_arm.value = 0
+        return valid, seen
+
+    def check_latches(self, plans=None):
+        problems = []
+        for plan in plans or self.plans:
+            model = plan.model().run(self.streams[plan.stream], list(self.latches)).latches
+            for tick, (valid, seen) in self.latches.items():
+                if tick in model:
+                    if plan.channel not in seen:
+                        problems.append(f"channel {plan.channel}: no latch at tick {tick}")
+                    elif seen[plan.channel] != model[tick]:
+                        problems.append(f"channel {plan.channel} tick {tick}: latch {seen[plan.channel]}, "
+                                        f"model {model[tick]}")
+                elif valid >> plan.channel & 1:
+                    problems.append(f"channel {plan.channel}: latch valid at tick {tick} without a sample")
+        for text in problems[:20]:
+            self.env.log.error(text)
+        assert not problems, f"{len(problems)} latch mismatches, first: {problems[0]}"
+
+
+def short_plan(channel, stream, rate, rng, start_tick, length=127, steps=None, dump_ms=1, pilot=False,
+               cn0=55.0, epoch_steps=0, spacing=None):
+    """A test-code channel on a signal that it starts aligned to."""
+    rate_hz = RATE_HZ[rate]
+    steps = rng.uniform(0.2, 0.9) if steps is None else steps
+    overlay = tuple(int(b) for b in rng.integers(0, 2, 5)) if pilot else None
+    fields = short_fields(length, overlay=overlay)
+    signal = short_signal(fields, steps * rate_hz, rng, cn0=cn0, overlay=overlay)
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    el, v = spacing if spacing is not None else (int(rng.integers(0, 256)), int(rng.integers(256, 512)))
+    config = trk.ChannelConfig(fields=fields, pilot_wipe=pilot, dump_ms=dump_ms, epoch_steps=epoch_steps,
+                               spacing_el=el, spacing_v=v, start_period=0)
+    if pilot:
+        # the signal's overlay period at the start chip
+        period = int(np.floor(signal.code_chips([start_tick])[0] / length)) % len(overlay)
+        config.start_period = period
+    return Plan(channel=channel, stream=stream, config=config, start=s, gens=[(0, 1)]), signal
+
+
+@cocotb.test()
+@watchdog(4_000)
+async def registers(dut):
+    """Reset values, read-back, refused writes and commands, unmapped offsets."""
+    env = TrkEnv(dut)
+    await env.start("registers")
+    assert await env.read(RUNNING) == 0
+    assert await env.read(DUMP_READY) == 0
+    assert await env.read(IRQ_STATUS) == 0
+    for channel in (0, 13, 23):
+        for name in ("CTRL", "STATUS", "CARR_FREQ", "CODE_FREQ", "GEN_CTRL", "DUMP_SEQ", "P_I", "VL_Q"):
+            assert await env.read(reg(channel, name)) == 0, f"channel {channel} {name} not zero after reset"
+    await env.write(reg(5, "SPACING"), 0xFFFFFFFF)
+    assert await env.read(reg(5, "SPACING")) == 0x01FF01FF
+    await env.write(reg(5, "CARR_FREQ"), 0x80000001)
+    assert await env.read(reg(5, "CARR_FREQ")) == 0x80000001
+    await env.write(IRQ_ENABLE, 0xFF)
+    assert await env.read(IRQ_ENABLE) == 0x3F
+    for offset, write in ((reg(2, "STATUS") & ~0x7F | 0x7C, False), (0xC34, False), (reg(3, "P_I"), True),
+                          (reg(3, "FREQ_TICK"), True), (RUNNING, True)):
+        _, err = await env.access(offset, write, 1)
+        assert err == 1, f"offset {offset:#x} ({'write' if write else 'read'}) was not refused"
+    for value in (24 | OP_START << 8, 3, 3 | 3 << 8):
+        _, err = await env.access(CMD, True, value)
+        assert err == 1, f"CMD {value:#x} was not refused"
+    assert await env.read(RUNNING) == 0
+
+
+@cocotb.test()
+@watchdog(150_000)
+async def all_channels(dut):
+    """24 channels at once on both streams, test codes, every stream rate, dumps bit-exact."""
+    env = TrkEnv(dut)
+    await env.start("all_channels")
+    rng = np.random.default_rng(env.seed * 11 + 1)
+    scenario = Scenario(env, 1000, 1000 + 36_000)
+    rate_b = RATES[1 + env.seed % 2]
+    signals = {0: [], 1: []}
+    for channel in range(24):
+        stream = 0 if channel % 3 != 2 else 1
+        rate = trksig.RATE_20M if stream == 0 else rate_b
+        start_tick = 1200 + int(rng.integers(0, 400))
+        steps = rng.uniform(0.3, 0.9) if stream == 0 else rng.uniform(0.05, 0.2)
+        plan, signal = short_plan(channel, stream, rate, rng, start_tick, length=(127, 255)[channel % 2],
+                                  steps=steps, pilot=channel % 4 == 1)
+        scenario.plans.append(plan)
+        signals[stream].append(signal)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], rate_b, rng)
+    await scenario.program_and_start()
+    running = await env.read(RUNNING)
+    assert running == 0, f"channels running before their start tick: {running:#x}"
+    scenario.play()
+    await scenario.wait_tick(20_000)
+    assert await env.read(RUNNING) == 0xFFFFFF
+    await scenario.finish()
+    scenario.check_dumps(minimum=2)
+
+
+@cocotb.test()
+@watchdog(700_000)
+async def standard_codes(dut):
+    """L1 C/A on stream A, L5 I5 with NH10 and Q5 with NH20 pilot wipe on stream B, 1 ms dumps."""
+    env = TrkEnv(dut)
+    await env.start("standard_codes")
+    rng = np.random.default_rng(env.seed * 11 + 2)
+    first, last = 0, 3 * 20460 + 2000
+    scenario = Scenario(env, first, last)
+    rate_hz = trksig.TICK_HZ
+    ca = [trksig.l1ca(prn, cn0_dbhz=50.0, doppler=rng.uniform(-3000, 3000), code_phase=rng.uniform(0, 1023),
+                      carrier_phase=rng.random(), data=np.array([0, 1])) for prn in (3, 17)]
+    l5 = trksig.l5(9, cn0_dbhz=52.0, doppler=rng.uniform(-3000, 3000), code_phase=rng.uniform(0, 10230),
+                   carrier_phase=rng.random())
+    scenario.add_stream(0, ca, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [l5], trksig.RATE_20M, rng)
+    start_tick = 3000
+    for channel, signal in enumerate(ca):
+        fields, sel = standard_fields("ca", (3, 17)[channel])
+        config = trk.ChannelConfig(fields=fields, l2c_sel=sel, dump_ms=1, epoch_steps=1023, spacing_el=128,
+                                   spacing_v=384)
+        scenario.plans.append(Plan(channel=3 * channel, stream=0, config=config,
+                                   start=trk.start_for(signal, start_tick, rate_hz)))
+    for channel, quadrature in ((10, False), (14, True)):
+        fields, sel = standard_fields("q5" if quadrature else "i5", 9)
+        period_chips = l5.code_chips([start_tick])[0]
+        config = trk.ChannelConfig(fields=fields, pilot_wipe=True, dump_ms=1, epoch_steps=10230, spacing_el=256,
+                                   spacing_v=511, start_period=int(period_chips // codes.L5_LENGTH)
+                                   % len(nh_bits(quadrature)))
+        scenario.plans.append(Plan(channel=channel, stream=1, config=config,
+                                   start=trk.start_for(l5, start_tick, rate_hz)))
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.wait_tick(start_tick + 20460 + 500)
+    await scenario.epoch(start_tick + 20460 + 1009, [p.channel for p in scenario.plans])
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=2)
+    scenario.check_latches()
+    q5 = [d for d in dumps if d.ch == 14]
+    assert abs(q5[-1].p_q) > 4 * abs(q5[-1].e_q - q5[-1].l_q), "Q5 prompt does not dominate with pilot wipe"
+
+
+@cocotb.test()
+@watchdog(2_400_000)
+async def l2c_cm_cl(dut):
+    """L2C with both codes at 2.046 Msps: CM slots, CL slots and both, 1 ms epochs."""
+    env = TrkEnv(dut)
+    await env.start("l2c_cm_cl")
+    rng = np.random.default_rng(env.seed * 11 + 3)
+    rate = trksig.RATE_2M
+    rate_hz = RATE_HZ[rate]
+    first, last = 0, 2 * 20460 + 4000
+    scenario = Scenario(env, first, last)
+    signal = trksig.l2c(7, cl_chips=4 * codes.CM_LENGTH, cn0_dbhz=52.0, doppler=rng.uniform(-2000, 2000),
+                        code_phase=2 * 3000 + 0.4, carrier_phase=rng.random())
+    scenario.add_stream(1, [signal], rate, rng)
+    start_tick = 2009
+    fields, _ = standard_fields("l2c", 7)
+    for channel, slot_sel in ((4, trk.SLOT_BOTH), (5, trk.SLOT_CM), (6, trk.SLOT_CL)):
+        config = trk.ChannelConfig(fields=fields, l2c_sel=cgen.L2C_BOTH, slot_sel=slot_sel, dump_ms=1,
+                                   epoch_steps=1023, spacing_el=256, spacing_v=511)
+        scenario.plans.append(Plan(channel=channel, stream=1, config=config,
+                                   start=trk.start_for(signal, start_tick, rate_hz, both=True)))
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.finish()
+    scenario.check_dumps(minimum=1)
+
+
+@cocotb.test()
+@watchdog(400_000)
+async def dump_lengths_and_bit_sync(dut):
+    """Dumps of 1, 5, 10 and 20 epochs, then bit sync moves every dump onto the bit edge."""
+    env = TrkEnv(dut)
+    await env.start("dump_lengths")
+    rng = np.random.default_rng(env.seed * 11 + 4)
+    first, last = 0, 60_000
+    scenario = Scenario(env, first, last)
+    signals = []
+    for channel, dump_ms in zip((0, 7, 15, 22), (1, 5, 10, 20)):
+        plan, signal = short_plan(channel, 0, trksig.RATE_20M, rng, 900, steps=0.95, dump_ms=dump_ms)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+
+    # bit sync mid-epoch for two channels: 20 ms dumps on edge 7, 5 ms dumps on edge 3
+    sync_tick = 30_000 + 60
+    await scenario.wait_tick(sync_tick)
+    dut.lpa_bitsync_ch.value = 22
+    dut.lpa_bitsync_ms.value = 7
+    dut.lpa_bitsync_valid.value = 1
+    await FallingEdge(env.clk)
+    dut.lpa_bitsync_ch.value = 7
+    dut.lpa_bitsync_ms.value = 3
+    await FallingEdge(env.clk)
+    dut.lpa_bitsync_valid.value = 0
+    await env.cycles(3)
+    status = await env.read(reg(22, "STATUS"))
+    assert status >> 2 & 1 and status >> 3 & 0x1F == 7, f"channel 22 STATUS {status:#x} after bit sync"
+    # the pulse lands a sample or two after the tick, far from an epoch boundary
+    scenario.plans[3].bitsync = [(sync_tick + 30, 7)]
+    scenario.plans[1].bitsync = [(sync_tick + 30, 3)]
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=2)
+    twenty = [d for d in dumps if d.ch == 22]
+    aligned = [d for d in twenty if d.flags & 2]
+    assert aligned and all(d.ms == 20 for d in aligned[1:]), "20-epoch dumps after bit sync are not whole bits"
+
+
+@cocotb.test()
+@watchdog(250_000)
+async def reprogram_frequency(dut):
+    """Frequency words change at random sample boundaries by register and by loop update; the
+    latched phases equal the integral of the words at every epoch."""
+    env = TrkEnv(dut)
+    await env.start("reprogram")
+    rng = np.random.default_rng(env.seed * 11 + 5)
+    first, last = 0, 40_000
+    scenario = Scenario(env, first, last)
+    signals = {0: [], 1: []}
+    rate_b = trksig.RATE_4M
+    for channel, stream in ((1, 0), (2, 1), (9, 0), (20, 1)):
+        rate = trksig.RATE_20M if stream == 0 else rate_b
+        plan, signal = short_plan(channel, stream, rate, rng, 500, steps=rng.uniform(0.1, 0.6))
+        scenario.plans.append(plan)
+        signals[stream].append(signal)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], rate_b, rng)
+    await scenario.program_and_start()
+    scenario.play()
+
+    words = {plan.channel: [plan.start.carr_freq, plan.start.code_freq] for plan in scenario.plans}
+
+    async def boundary(plan, request):
+        """Tick from which the newest word is in force, checked against the write cycle."""
+        await env.cycles(30)
+        low = await env.read(reg(plan.channel, "FREQ_TICK"))
+        tick = scenario.sample_near(plan.stream, low, request)
+        delivered = scenario.delivered_cycle(plan.stream, tick)
+        assert request + 4 <= delivered + 8 and delivered <= request + 40, \
+            f"channel {plan.channel}: new word from tick {tick}, delivered at cycle {delivered}, " \
+            f"written at cycle {request}"
+        return tick
+
+    epoch_tick = 2009
+    while epoch_tick < last - 3000:
+        await scenario.wait_tick(epoch_tick - 1500 + int(rng.integers(0, 600)))
+        # one change per channel, by register or by loop update, at a random cycle
+        for plan in scenario.plans:
+            carr = int(rng.integers(-2**31, 2**31)) >> 6 & 0xFFFFFFFF
+            code = code_rate_word(rng.uniform(0.05, 0.9))
+            current = words[plan.channel]
+            if rng.random() < 0.5:
+                await env.cycles(int(rng.integers(1, 7)))
+                request = env.now()
+                await env.write(reg(plan.channel, "CARR_FREQ"), carr)
+                current[0] = carr
+                plan.freq_changes.append((await boundary(plan, request), current[0], current[1]))
+                request = env.now()
+                await env.write(reg(plan.channel, "CODE_FREQ"), code)
+                current[1] = code
+                plan.freq_changes.append((await boundary(plan, request), current[0], current[1]))
+            else:
+                await env.cycles(int(rng.integers(1, 7)))
+                stale = rng.random() < 0.25
+                dut.lpa_nco_ch.value = plan.channel
+                dut.lpa_nco_gen.value = (plan.gens[-1][1] + (3 if stale else 0)) & 0xF
+                dut.lpa_nco_carr_freq.value = carr
+                dut.lpa_nco_code_freq.value = code
+                dut.lpa_nco_valid.value = 1
+                request = env.now()
+                await FallingEdge(env.clk)
+                dut.lpa_nco_valid.value = 0
+                if stale:
+                    await env.cycles(30)
+                    continue
+                current[0], current[1] = carr, code
+                plan.freq_changes.append((await boundary(plan, request), carr, code))
+        await scenario.epoch(epoch_tick, [p.channel for p in scenario.plans])
+        epoch_tick += 3000
+    await scenario.finish()
+    scenario.check_latches()
+    scenario.check_dumps()
+
+
+@cocotb.test()
+@watchdog(150_000)
+async def overrun_and_dump_page(dut):
+    """Unread dumps are superseded and counted; the dump page matches the model, VE and VL included."""
+    env = TrkEnv(dut)
+    await env.start("overrun")
+    rng = np.random.default_rng(env.seed * 11 + 6)
+    first, last = 0, 30_000
+    scenario = Scenario(env, first, last)
+    plan, signal = short_plan(11, 0, trksig.RATE_20M, rng, 700, steps=0.9)
+    scenario.plans.append(plan)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    await env.write(IRQ_ENABLE, 0x3)
+    await scenario.program_and_start()
+    scenario.play()
+    expected = plan.model().run(scenario.streams[0]).dumps
+
+    # let several dumps close unread
+    await scenario.wait_tick(12_000)
+    status = await env.read(reg(11, "STATUS"))
+    page = await read_dump(env, 11)
+    assert page is not None, "a dump closed between the two DUMP_SEQ reads"
+    seq = page["seq"]
+    assert seq >= 4, f"only {seq} dumps closed by tick 12000"
+    overruns = status >> 16
+    assert overruns in (seq - 1, seq - 2), f"OVR_COUNT {overruns} with dump {seq} the newest"
+    assert status >> 8 & 1, "OVERRUN status not set"
+    assert (await env.read(IRQ_STATUS)) & 3 == 3
+    assert int(dut.trk_irq.value) == 1
+    model = expected[seq - 1]
+    assert page["sums"] == model.sums, f"dump {seq} page sums {page['sums']}, model {model.sums}"
+    assert (page["tick"], page["ms"], page["flags"], page["epoch"], page["gen"]) == \
+        (model.tick, model.ms, model.flags, model.epoch, model.gen)
+
+    # clear and read every dump in time: the count stays
+    await env.write(reg(11, "STATUS"), 1 << 8)
+    await env.write(IRQ_STATUS, 0x3F)
+    assert int(dut.trk_irq.value) == 0 or (await env.read(IRQ_STATUS)) & 1
+    held = (await env.read(reg(11, "STATUS"))) >> 16
+    last_seq = seq
+    for _ in range(8):
+        while True:
+            ready = await env.read(DUMP_READY)
+            if ready >> 11 & 1:
+                break
+            await env.cycles(40)
+        page = await read_dump(env, 11)
+        if page is None:
+            continue
+        assert page["seq"] == last_seq + 1, f"dump {page['seq']} read after {last_seq}"
+        assert page["sums"] == expected[page["seq"] - 1].sums
+        last_seq = page["seq"]
+    status = await env.read(reg(11, "STATUS"))
+    assert status >> 16 == held, f"OVR_COUNT moved from {held} to {status >> 16} with every dump read"
+    assert not status >> 8 & 1
+    await scenario.finish()
+    scenario.check_dumps()
+
+
+@cocotb.test()
+@watchdog(200_000)
+async def restart_while_others_run(dut):
+    """One channel is stopped at a tick and restarted on the other stream while five run on; a gap
+    on stream A is flagged in the next dump."""
+    env = TrkEnv(dut)
+    await env.start("restart")
+    rng = np.random.default_rng(env.seed * 11 + 7)
+    first, last = 0, 45_000
+    scenario = Scenario(env, first, last)
+    signals = {0: [], 1: []}
+    for channel, stream in ((0, 0), (4, 0), (5, 1), (12, 0), (18, 1), (23, 0)):
+        rate = trksig.RATE_20M if stream == 0 else trksig.RATE_4M
+        plan, signal = short_plan(channel, stream, rate, rng, 600, steps=rng.uniform(0.2, 0.5) if stream == 1
+                                  else rng.uniform(0.5, 0.9))
+        scenario.plans.append(plan)
+        signals[stream].append(signal)
+    second, signal_b = short_plan(4, 1, trksig.RATE_4M, rng, 25_004, steps=0.3)
+    signals[1].append(signal_b)
+    second.gens = [(0, 3)]
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], trksig.RATE_4M, rng)
+    gap_tick = 30_001
+    scenario.streams[0].gap[np.searchsorted(scenario.streams[0].tick, gap_tick)] = 1
+    await scenario.program_and_start()
+    scenario.play()
+
+    first_run = scenario.plans[1]
+    stop_tick = 20_000 + int(rng.integers(0, 50))
+    first_run.stop_tick = stop_tick
+    await scenario.wait_tick(stop_tick - 100)
+    await command(env, 4, OP_STOP, stop_tick)
+    await scenario.wait_tick(stop_tick + 200)
+    status = await env.read(reg(4, "STATUS"))
+    assert status & 3 == 0, f"channel 4 state {status & 3} after its stop tick"
+    assert status >> 12 & 0xF == 2, f"channel 4 generation {status >> 12 & 0xF} after start and stop"
+    await program(env, second)
+    await start(env, second)
+    assert (await env.read(reg(4, "STATUS"))) >> 12 & 0xF == 3
+    await scenario.finish()
+
+    dumps, _, _ = env.events()
+    problems = []
+    for plan in scenario.plans:
+        if plan.channel != 4:
+            problems += compare_dumps(dumps, plan.model().run(scenario.streams[plan.stream]).dumps, plan.channel)
+    expected = first_run.model().run(scenario.streams[0]).dumps + second.model().run(scenario.streams[1]).dumps
+    problems += compare_dumps(dumps, expected, 4)
+    for text in problems[:20]:
+        env.log.error(text)
+    assert not problems, f"{len(problems)} dump mismatches, first: {problems[0]}"
+    flagged = [d for d in dumps if d.ch in (0, 12, 23) and d.flags & 1 and d.tick >= gap_tick]
+    assert len(flagged) == 3, f"gap on stream A flagged in {len(flagged)} of 3 channels"
+    assert (await env.read(reg(0, "STATUS"))) >> 11 & 1
+    assert (await env.read(IRQ_STATUS)) >> 4 & 1
+
+
+@cocotb.test()
+@watchdog(120_000)
+async def handoff(dut):
+    """A hand-off starts a channel with its own words; a busy channel and a missed start are refused."""
+    env = TrkEnv(dut)
+    await env.start("handoff")
+    rng = np.random.default_rng(env.seed * 11 + 8)
+    first, last = 0, 25_000
+    scenario = Scenario(env, first, last)
+    plan, signal = short_plan(8, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
+    plan.gens = [(0, 1)]
+    late, late_signal = short_plan(16, 0, trksig.RATE_20M, rng, 9_000, length=255, steps=0.7)
+    scenario.plans.append(plan)
+    scenario.add_stream(0, [signal, late_signal], trksig.RATE_20M, rng)
+    for name, value in plan.config.register_writes(0) + [("CARR_FREQ", 0x1234), ("CODE_FREQ", 0x5678)]:
+        await env.write(reg(8, name), value)
+    for name, value in late.config.register_writes(0):
+        await env.write(reg(16, name), value)
+    scenario.play()
+
+    async def hand_off(channel, s):
+        await FallingEdge(env.clk)
+        values = dict(lpa_ho_ch=channel, lpa_ho_tick=s.tick, lpa_ho_chip=s.chip, lpa_ho_code_phase=s.code_phase,
+                      lpa_ho_code_freq=s.code_freq, lpa_ho_carr_freq=s.carr_freq, lpa_ho_carr_phase=s.carr_phase)
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        dut.lpa_ho_valid.value = 1
+        sent = env.now()
+        await FallingEdge(env.clk)
+        dut.lpa_ho_valid.value = 0
+        return sent
+
+    async def answer(limit):
+        await with_timeout(RisingEdge(dut.trk_ho_ack), limit * CLOCK_PS, "ps")
+        await ReadOnly()
+        err = int(dut.trk_ho_err.value)
+        await FallingEdge(env.clk)
+        return err
+
+    await scenario.wait_tick(4_000)
+    await hand_off(8, plan.start)
+    assert await answer(3 * 2000 + 2000) == 0
+    _, handoffs, _ = env.events()
+    delivered = scenario.delivered_cycle(0, plan.start.tick)
+    assert 0 <= handoffs[-1][0] - delivered <= 12, \
+        f"hand-off answered at cycle {handoffs[-1][0]}, sample 0 delivered at {delivered}"
+    assert await env.read(reg(8, "CARR_FREQ")) == plan.start.carr_freq
+    assert await env.read(reg(8, "CODE_FREQ")) == plan.start.code_freq
+
+    await hand_off(8, plan.start)
+    assert await answer(8) == 1, "hand-off to a running channel not refused as busy"
+    assert (await env.read(reg(8, "STATUS"))) >> 10 & 1
+
+    # start tick already behind the stream and a long seek: missed
+    missed = trk.Start(tick=scenario.first_tick + 100, chip=200, code_phase=0, carr_phase=0, carr_freq=0,
+                       code_freq=code_rate_word(0.5))
+    await hand_off(16, missed)
+    assert await answer(600) == 2, "hand-off with a passed start tick not answered as missed"
+    status = await env.read(reg(16, "STATUS"))
+    assert status & 3 == 0 and status >> 9 & 1, f"channel 16 STATUS {status:#x} after a missed start"
+    await scenario.finish()
+    scenario.check_dumps(minimum=3)

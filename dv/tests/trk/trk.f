@@ -1,0 +1,5 @@
+-f rtl/lib/lib.f
+-f rtl/trk/trk.f
+dv/tests/trk/mgn_trk_player.sv
+dv/tests/trk/mgn_trk_log.sv
+dv/tests/trk/mgn_trk_tb.sv
