@@ -122,6 +122,9 @@ class Channel:
     for the epochs that begin at or after that tick. ``gens`` lists (tick, gen):
     the generation from samples with that tick on. ``data_bits`` lists
     (tick, bits): the DATA_BITS register from that tick on.
+
+    ``run`` processes a whole stream; ``feed`` takes samples in pieces of
+    constant frequency words, which a closed-loop run needs.
     """
 
     def __init__(self, config, start, freq_changes=(), stop_tick=None, bitsync=(), gens=((0, 1),),
@@ -134,13 +137,34 @@ class Channel:
         self.gens = sorted(gens)
         self.data_bits = sorted(data_bits) if data_bits is not None else [(0, config.data_bits)]
         self.generator = config.generator()
-        both = self.generator.both
-        self.both = both
+        self.both = self.generator.both
         self.period_steps = self.generator.chips_per_period
         steps = config.epoch_steps
         self.epoch_len = self.period_steps if steps == 0 else steps
         chip = start.chip if start.chip <= config.fields["gen_len"] else 0
-        self.start_position = 2 * chip if both else chip
+        self.start_position = 2 * chip if self.both else chip
+        offsets = {"VE": config.spacing_v, "E": config.spacing_el, "P": 0, "L": -config.spacing_el,
+                   "VL": -config.spacing_v}
+        self.offsets = [offsets[name] for name in TAPS]
+
+        # running state
+        self.carrier = start.carr_phase & MASK64
+        self.code_total = (self.start_position << 32) + (start.code_phase & MASK32)
+        self.taken_count = 0
+        self.last_prompt = None
+        self.epoch_number = 0
+        self.open = False
+        self.held = 0
+        self.aligned = False
+        self.sums = [0] * 10
+        self.gap_since = False
+        self.first_tick = None
+        self.dump_gen = None
+        self.wipe_copy = False
+        self.bits_copy = 0
+        self.epoch_in_dump = 0
+        self.dumps = []
+        self.latches = {}
 
     # positions
     def replica(self, positions):
@@ -171,7 +195,6 @@ class Channel:
             return wrapped >> 1, wrapped & 1
         return wrapped, np.zeros_like(wrapped)
 
-    # run
     def taken(self, ticks):
         """Mask of the stream samples that are samples of the run."""
         keep = ticks >= self.start.tick
@@ -179,147 +202,141 @@ class Channel:
             keep &= ticks < self.stop_tick
         return keep
 
-    def _piecewise(self, ticks, changes, initial):
-        values = np.full(len(ticks), initial, dtype=np.int64)
-        for tick, value in changes:
-            values[ticks >= tick] = value
-        return values
+    @staticmethod
+    def _at(schedule, tick, default):
+        value = default
+        for at, item in schedule:
+            if at <= tick:
+                value = item
+        return value
+
+    # processing
+    def _close_and_open(self, tick, carr_word, code_word):
+        """An epoch begins at the sample with this tick."""
+        self.epoch_number = (self.epoch_number + 1) % 20
+        sync = self._at(self.bitsync, tick, None)
+        on_edge = sync is not None and self.epoch_number == sync
+        closed = None
+        if self.open:
+            self.held += 1
+            dump_ms = min(max(self.config.dump_ms, 1), 20)
+            if self.held >= dump_ms or on_edge:
+                flags = (int(self.gap_since) | int(self.aligned) << 1 | int(self.wipe_copy) << 2
+                         | int(self.config.pilot_wipe) << 3)
+                closed = DumpOut(sums=tuple(self.sums), tick=self.previous_tick, ms=self.held, flags=flags,
+                                 epoch=self.epoch_number, gen=self.dump_gen, carr_freq=carr_word & MASK32,
+                                 code_freq=code_word & MASK32, first_tick=self.first_tick)
+                self.dumps.append(closed)
+                self.gap_since = False
+                self.open = False
+            else:
+                self.epoch_in_dump += 1
+        if not self.open:
+            self.open = True
+            self.held = 0
+            self.aligned = on_edge
+            self.sums = [0] * 10
+            self.first_tick = tick
+            self.dump_gen = self._at(self.gens, tick, 1) & 0xF
+            self.wipe_copy = self.config.data_wipe
+            self.bits_copy = self._at(self.data_bits, tick, 0)
+            self.epoch_in_dump = 0
+        return closed
+
+    def feed(self, ticks, x_i, x_q, gap, carr_word, code_word, latch_ticks=(), stop_at_dump=False):
+        """Samples taken with constant words. Returns how many were consumed; with stop_at_dump
+        the call ends with the sample that closed a dump."""
+        count = len(ticks)
+        if count == 0:
+            return 0
+        ticks = np.asarray(ticks, dtype=np.int64)
+        x_i = np.asarray(x_i, dtype=np.int64)
+        x_q = np.asarray(x_q, dtype=np.int64)
+        gap = np.asarray(gap, dtype=np.int64)
+        index = np.arange(count, dtype=np.uint64)
+
+        # phases before each sample
+        step = np.uint64(signed32(carr_word) & MASK64)
+        carrier = np.uint64(self.carrier) + step * index
+        theta = (carrier & np.uint64(MASK32)).astype(np.int64)
+        cycles = ((carrier >> np.uint64(32)) & np.uint64(MASK32)).astype(np.int64)
+        total = self.code_total + (code_word & MASK32) * np.arange(count, dtype=np.int64)
+        prompt = total >> 32
+        frac = total & MASK32
+
+        # epoch beginnings
+        previous = np.concatenate([[prompt[0] if self.last_prompt is None else self.last_prompt], prompt[:-1]])
+        begins = (prompt != previous) & (np.mod(np.mod(prompt, self.period_steps), self.epoch_len) == 0)
+        if self.last_prompt is None:
+            begins[0] = False
+
+        # carrier wipe and tap products
+        m = theta >> 26
+        sin, cos = SIN_TABLE[m], COS_TABLE[m]
+        w_i = (x_i * cos + x_q * sin + 64) >> 7
+        w_q = (x_q * cos - x_i * sin + 64) >> 7
+        top = frac >> 24
+        prefix = []
+        for offset in self.offsets:
+            r = self.replica(prompt + np.floor_divide(top + offset, 256))
+            prefix.append(np.concatenate([[0], np.cumsum(r * w_i)]))
+            prefix.append(np.concatenate([[0], np.cumsum(r * w_q)]))
+        gap_prefix = np.concatenate([[0], np.cumsum(gap)])
+
+        def accumulate(first, last):
+            if self.open and last > first:
+                sign = -1 if self.wipe_copy and (self.bits_copy >> self.epoch_in_dump) & 1 else 1
+                for k in range(10):
+                    self.sums[k] += sign * int(prefix[k][last] - prefix[k][first])
+            if gap_prefix[last] > gap_prefix[first]:
+                self.gap_since = True
+
+        consumed = count
+        segment = 0
+        for b in np.flatnonzero(begins).tolist():
+            accumulate(segment, b)
+            if b > 0:
+                self.previous_tick = int(ticks[b - 1])
+            closed = self._close_and_open(int(ticks[b]), carr_word, code_word)
+            segment = b
+            if closed is not None and stop_at_dump:
+                consumed = b + 1
+                break
+        accumulate(segment, consumed)
+        self.previous_tick = int(ticks[consumed - 1])
+
+        for tick in latch_ticks:
+            hit = np.flatnonzero(ticks[:consumed] == tick)
+            if len(hit):
+                n = hit[0]
+                position = np.array([prompt[n]])
+                idx, slot = self.index_slot(position)
+                self.latches[tick] = Latch(index=int(idx[0]), slot=int(slot[0]),
+                                           period=int(self.overlay_period(position)[0]), code=int(frac[n]),
+                                           cycles=int(cycles[n]), carr=int(theta[n]))
+
+        self.carrier = (self.carrier + (signed32(carr_word) & MASK64) * consumed) & MASK64
+        self.code_total += (code_word & MASK32) * consumed
+        self.last_prompt = int(prompt[consumed - 1])
+        self.taken_count += consumed
+        return consumed
 
     def run(self, stream, epoch_ticks=()):
-        """Process the stream samples (trksig.StreamSamples or fe.StreamOut)."""
+        """Process the stream samples (trksig.StreamSamples or fe.StreamOut) of the whole run."""
         ticks_all = np.asarray(stream.tick, dtype=np.int64)
         keep = self.taken(ticks_all)
         ticks = ticks_all[keep]
         x_i = np.asarray(stream.i, dtype=np.int64)[keep]
         x_q = np.asarray(stream.q, dtype=np.int64)[keep]
         gap = np.asarray(stream.gap, dtype=np.int64)[keep]
-        count = len(ticks)
-        start = self.start
-
-        # frequency words in force per sample
-        carr_words = self._piecewise(ticks, [(t, c) for t, c, _ in self.freq_changes], start.carr_freq)
-        code_words = self._piecewise(ticks, [(t, k) for t, _, k in self.freq_changes], start.code_freq)
-        carr_signed = np.array([signed32(int(w)) for w in carr_words], dtype=np.int64) if count else carr_words
-        code_unsigned = code_words & MASK32
-
-        # carrier phase {C, theta} before each sample, modulo 2^64
-        steps = np.concatenate([[0], np.cumsum(carr_signed[:-1])]) if count else carr_signed
-        carrier = (np.uint64(start.carr_phase & MASK32) + steps.astype(np.uint64))
-        theta = (carrier & np.uint64(MASK32)).astype(np.int64)
-        cycles = ((carrier >> np.uint64(32)) & np.uint64(MASK32)).astype(np.int64)
-
-        # code phase before each sample: prompt steps and fraction
-        code_total = start.code_phase + (np.concatenate([[0], np.cumsum(code_unsigned[:-1])]) if count else code_unsigned)
-        prompt = self.start_position + (code_total >> 32)
-        frac = code_total & MASK32
-
-        # carrier wipe
-        m = theta >> 26
-        sin, cos = SIN_TABLE[m], COS_TABLE[m]
-        u_i = x_i * cos + x_q * sin
-        u_q = x_q * cos - x_i * sin
-        w_i = (u_i + 64) >> 7
-        w_q = (u_q + 64) >> 7
-
-        # epoch beginnings
-        stepped = np.zeros(count, dtype=bool)
-        if count > 1:
-            stepped[1:] = prompt[1:] != prompt[:-1]
-        in_period = np.mod(prompt, self.period_steps)
-        begins = stepped & (np.mod(in_period, self.epoch_len) == 0)
-        begin_at = np.flatnonzero(begins)
-        numbers = (np.arange(len(begin_at)) + 1) % 20
-
-        # dumps, epoch by epoch
-        dump_ms = min(max(self.config.dump_ms, 1), 20)
-        edges = []
-        open_at = None
-        held = 0
-        for k, sample in enumerate(begin_at):
-            tick = ticks[sample]
-            sync = None
-            for sync_tick, edge in self.bitsync:
-                if sync_tick <= tick:
-                    sync = edge
-            if open_at is None:
-                open_at, held = sample, 0
-                open_number = numbers[k]
-                open_aligned = sync is not None and numbers[k] == sync
-                continue
-            held += 1
-            if held >= dump_ms or (sync is not None and numbers[k] == sync):
-                edges.append((open_at, sample, held, numbers[k], open_aligned))
-                open_at, held = sample, 0
-                open_aligned = sync is not None and numbers[k] == sync
-
-        # data wipe per sample: bit e of DATA_BITS copied at the dump's first sample
-        sign = np.ones(count, dtype=np.int64)
-        if self.config.data_wipe:
-            epoch_index = np.cumsum(begins)
-            for first, last, held, _, _ in edges:
-                bits = self._data_bits_at(ticks[first])
-                e = epoch_index[first:last] - epoch_index[first]
-                sign[first:last] = 1 - 2 * ((bits >> e) & 1)
-            if open_at is not None:
-                bits = self._data_bits_at(ticks[open_at])
-                e = epoch_index[open_at:] - epoch_index[open_at]
-                sign[open_at:] = 1 - 2 * ((bits >> np.minimum(e, 31)) & 1)
-        w_i = w_i * sign
-        w_q = w_q * sign
-
-        # taps
-        offsets = {"VE": self.config.spacing_v, "E": self.config.spacing_el, "P": 0,
-                   "L": -self.config.spacing_el, "VL": -self.config.spacing_v}
-        top = frac >> 24
-        products = []
-        for name in TAPS:
-            position = prompt + np.floor_divide(top + offsets[name], 256)
-            r = self.replica(position)
-            products.append((r * w_i, r * w_q))
-
-        prefix = [(np.concatenate([[0], np.cumsum(p_i)]), np.concatenate([[0], np.cumsum(p_q)])) for p_i, p_q in products]
-        gap_prefix = np.concatenate([[0], np.cumsum(gap)])
-        dumps = []
-        for first, last, held, number, aligned in edges:
-            sums = []
-            for p_i, p_q in prefix:
-                sums.extend([int(p_i[last] - p_i[first]), int(p_q[last] - p_q[first])])
-            since = 0 if not dumps else dumps[-1][1]
-            gap_flag = int(gap_prefix[last] - gap_prefix[since] > 0)
-            flags = (gap_flag | int(aligned) << 1 | int(self.config.data_wipe) << 2
-                     | int(self.config.pilot_wipe) << 3)
-            dumps.append((first, last, DumpOut(sums=tuple(sums), tick=int(ticks[last - 1]), ms=held, flags=flags,
-                                               epoch=int(number), gen=self._gen_at(ticks[first]),
-                                               carr_freq=int(carr_words[last]) & MASK32,
-                                               code_freq=int(code_words[last]) & MASK32,
-                                               first_tick=int(ticks[first]))))
-
-        latches = {}
-        index, slot = self.index_slot(prompt)
-        period = self.overlay_period(prompt)
-        for tick in epoch_ticks:
-            hit = np.flatnonzero(ticks == tick)
-            if len(hit):
-                n = hit[0]
-                latches[tick] = Latch(index=int(index[n]), slot=int(slot[n]), period=int(period[n]),
-                                      code=int(frac[n]), cycles=int(cycles[n]), carr=int(theta[n]))
-        result = RunResult(dumps=[d for _, _, d in dumps], latches=latches, sample_ticks=ticks)
-        result.phases = dict(prompt=prompt, frac=frac, theta=theta, cycles=cycles)
-        return result
-
-    def _data_bits_at(self, tick):
-        bits = self.data_bits[0][1]
-        for at, value in self.data_bits:
-            if at <= tick:
-                bits = value
-        return bits
-
-    def _gen_at(self, tick):
-        gen = self.gens[0][1]
-        for at, value in self.gens:
-            if at <= tick:
-                gen = value
-        return gen & 0xF
+        words = [(self.start.tick, self.start.carr_freq, self.start.code_freq)] + self.freq_changes
+        cuts = [0] + [int(np.searchsorted(ticks, tick)) for tick, _, _ in words[1:]] + [len(ticks)]
+        for k, (_, carr, code) in enumerate(words):
+            first, last = cuts[k], cuts[k + 1]
+            if last > first:
+                self.feed(ticks[first:last], x_i[first:last], x_q[first:last], gap[first:last], carr, code,
+                          epoch_ticks)
+        return RunResult(dumps=list(self.dumps), latches=dict(self.latches), sample_ticks=ticks)
 
 
 def _chips_at(gen, positions):

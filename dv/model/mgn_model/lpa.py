@@ -1,0 +1,289 @@
+"""Bit-accurate loop assist: discriminators, loop filters, lock detectors, bit sync, time base, hand-off."""
+from dataclasses import dataclass, field
+
+MASK32 = 0xFFFFFFFF
+MOD56 = 1 << 56
+ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
+LOW15, HIGH15 = -16384, 16383
+RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE = range(7)
+TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def norm_shift(values):
+    """Smallest s in 0..17 with every value >> s inside 15 bits."""
+    for s in range(18):
+        if all(LOW15 <= (v >> s) <= HIGH15 for v in values):
+            return s
+    return 17
+
+
+def cordic(x0, y0):
+    """Vectoring CORDIC on 15-bit inputs: (angle in 2^-16 cycle folded to a half turn, magnitude)."""
+    if x0 == 0 and y0 == 0:
+        return 0, 0
+    x, y = (-x0, -y0) if x0 < 0 else (x0, y0)
+    z = 0
+    for i, angle in enumerate(ANGLES):
+        if y >= 0:
+            x, y, z = signed(x + (y >> i), 18), signed(y - (x >> i), 18), z + angle
+        else:
+            x, y, z = signed(x - (y >> i), 18), signed(y + (x >> i), 18), z - angle
+    return signed(z, 16), x & 0x1FFFF
+
+
+def dll_error(m_early, m_late):
+    total = m_early + m_late
+    if total == 0:
+        return 0
+    q = min(abs(m_early - m_late) * 2**15 // total, 32767)
+    return q if m_early >= m_late else -q
+
+
+@dataclass
+class Coefficients:
+    ck1: int = 0
+    ck2: int = 0
+    ckf: int = 0
+    cg: int = 0
+    dk1: int = 0
+    dk2: int = 0
+    dg: int = 0
+
+    def words(self):
+        """CARR_K, CARR_F and CODE_K register values."""
+        return ((self.ck1 & 0xFFFF) | (self.ck2 & 0xFFFF) << 16,
+                (self.ckf & 0xFFFF) | self.cg << 16 | self.dg << 24,
+                (self.dk1 & 0xFFFF) | (self.dk2 & 0xFFFF) << 16)
+
+
+@dataclass
+class Settings:
+    pl_on: int = 0x800
+    pl_off: int = 0x1000
+    pl_shift: int = 3
+    cn_log2w: int = 5
+    bs_min: int = 8
+    cn_on: int = 0x200
+    cn_off: int = 0x100
+
+    @property
+    def window(self):
+        return 1 << min(max(self.cn_log2w, 2), 8)
+
+    @property
+    def bitsync_min(self):
+        return self.bs_min or 1
+
+
+@dataclass
+class ChannelState:
+    gen: int = None
+    w_carr: int = 0
+    w_code: int = 0
+    prev: tuple = None
+    prev_sign: int = 0
+    epoch: int = 0
+    lock_avg: int = 16384
+    plock: bool = False
+    clock: bool = False
+    cn_count: int = 0
+    cn_shift: int = 0
+    s1: int = 0
+    s2: int = 0
+    cn0: int = 0
+    bins: list = field(default_factory=lambda: [0] * 20)
+    total: int = 0
+    bitsync: int = None
+
+
+@dataclass
+class Outcome:
+    """What one dump did: the NCO update, the discriminator values and the events."""
+
+    stale: bool = False
+    gap: bool = False
+    update: tuple = None
+    e_p: int = 0
+    e_f: int = 0
+    e_d: int = 0
+    events: list = field(default_factory=list)
+    bitsync: int = None
+
+
+class LoopAssist:
+    def __init__(self, settings=None):
+        self.settings = settings or Settings()
+        self.coefficients = [Coefficients() for _ in range(24)]
+        self.override = 0
+        self.state = [ChannelState() for _ in range(24)]
+        self.counts = dict(stale=0, gap=0, dumps=0)
+
+    def handle(self, dump, trk_gen):
+        """One dump from the queue; trk_gen is the channel's generation as it leaves the queue.
+
+        ``dump`` has ch, gen, ms, flags, e_i, e_q, p_i, p_q, l_i, l_q, carr_freq, code_freq.
+        """
+        out = Outcome()
+        self.counts["dumps"] += 1
+        if dump.gen != trk_gen:
+            self.counts["stale"] += 1
+            out.stale = True
+            return out
+        st = self.state[dump.ch]
+        settings = self.settings
+        if st.gen is None or st.gen != dump.gen:
+            st = self.state[dump.ch] = ChannelState(gen=dump.gen, w_carr=(dump.carr_freq << 24) % MOD56,
+                                                    w_code=(dump.code_freq << 24) % MOD56)
+        ms = dump.ms
+        if dump.flags & 1:
+            self.counts["gap"] += 1
+            out.gap = True
+            st.prev = None
+            st.epoch = (st.epoch + ms) % 20
+            return out
+
+        # discriminators
+        s_p = norm_shift((dump.p_i, dump.p_q))
+        i_n, q_n = dump.p_i >> s_p, dump.p_q >> s_p
+        e_p, _ = cordic(i_n, q_n)
+        e_f = 0
+        if st.prev is not None and st.prev[2] == ms:
+            i_p, q_p = st.prev[0], st.prev[1]
+            cross = i_p * q_n - q_p * i_n
+            dot = i_p * i_n + q_p * q_n
+            s_f = norm_shift((dot, cross))
+            e_f, _ = cordic(dot >> s_f, cross >> s_f)
+        s_el = norm_shift((dump.e_i, dump.e_q, dump.l_i, dump.l_q))
+        _, m_e = cordic(dump.e_i >> s_el, dump.e_q >> s_el)
+        _, m_l = cordic(dump.l_i >> s_el, dump.l_q >> s_el)
+        e_d = dll_error(m_e, m_l)
+        out.e_p, out.e_f, out.e_d = e_p, e_f, e_d
+
+        # filters
+        if not self.override >> dump.ch & 1:
+            k = self.coefficients[dump.ch]
+            st.w_carr = (st.w_carr + ((e_p * k.ck2) << k.cg) + ((e_f * k.ckf) << k.cg)) % MOD56
+            carr = ((st.w_carr + ((e_p * k.ck1) << k.cg) + 2**23) >> 24) & MASK32
+            st.w_code = (st.w_code + ((e_d * k.dk2) << k.dg)) % MOD56
+            code = ((st.w_code + ((e_d * k.dk1) << k.dg) + 2**23) >> 24) & MASK32
+            out.update = (carr, code)
+
+        # phase lock
+        st.lock_avg = (st.lock_avg + ((abs(e_p) - st.lock_avg) >> settings.pl_shift)) & 0x7FFF
+        if not st.plock and st.lock_avg < settings.pl_on:
+            st.plock = True
+            out.events.append("lock")
+        elif st.plock and st.lock_avg > settings.pl_off:
+            st.plock = False
+            out.events.append("loss")
+
+        # C/N0
+        if st.cn_count == 0:
+            st.cn_shift = s_p
+        i_w = min(max(dump.p_i >> st.cn_shift, LOW15), HIGH15)
+        q_w = min(max(dump.p_q >> st.cn_shift, LOW15), HIGH15)
+        st.s1 += abs(i_w)
+        st.s2 += i_w * i_w + q_w * q_w
+        st.cn_count += 1
+        window = settings.window
+        if st.cn_count >= window:
+            num = st.s1 * st.s1
+            den = st.s2 * window - num
+            st.cn0 = 65535 if den <= 0 else min(num * 256 // den, 65535)
+            st.cn_count, st.s1, st.s2 = 0, 0, 0
+            if st.cn0 >= settings.cn_on:
+                st.clock = True
+            elif st.cn0 < settings.cn_off and st.clock:
+                st.clock = False
+                out.events.append("cn_loss")
+
+        # bit sync
+        sign = 1 if dump.p_i < 0 else 0
+        counts = (ms == 1 and not dump.flags & 3 and st.prev is not None and st.prev[2] == 1
+                  and st.bitsync is None)
+        if counts and sign != st.prev_sign:
+            edge = st.epoch
+            st.bins[edge] += 1
+            st.total += 1
+            if st.bins[edge] >= settings.bitsync_min and 2 * st.bins[edge] > st.total:
+                st.bitsync = edge
+                out.bitsync = edge
+                out.events.append("bitsync")
+            elif st.total >= 255:
+                st.bins, st.total = [0] * 20, 0
+
+        # history
+        st.prev = (i_n, q_n, ms)
+        st.prev_sign = sign
+        st.epoch = (st.epoch + ms) % 20
+        return out
+
+
+# time base
+
+def first_epoch(start):
+    """EPOCH_START rounded up to a tick that is 9 modulo 10."""
+    return start + (9 - start % 10) % 10
+
+
+def epoch_ticks(start, period, count):
+    period = period or 1
+    first = first_epoch(start)
+    return [first + 10 * period * k for k in range(count)]
+
+
+# hand-off
+
+@dataclass
+class JobFields:
+    start_tick: int
+    rate: int
+    carr_freq: int
+    carr_rate: int
+    point_rate: int
+    chip_rate: int
+    gen_len: int
+
+
+@dataclass
+class HandOff:
+    result: int
+    tick: int = 0
+    chip: int = 0
+    code_phase: int = 0
+    code_freq: int = 0
+    carr_freq: int = 0
+    carr_phase: int = 0
+
+
+def start_tick(t_cmd, margin):
+    return first_epoch(t_cmd + margin)
+
+
+def handoff(job, ref_tick, point, carrier, t_start, ratio):
+    """Start words for a peak of a report, as the loop assist computes them."""
+    r = TICKS_PER_SAMPLE[job.rate]
+    length = job.gen_len + 1
+    modulus = length << 32
+    s_ref = ((ref_tick - job.start_tick) % 2**48) // r
+    s_fwd = ((t_start - ref_tick) % 2**48) // r
+    if s_ref >= 2**32 or s_fwd >= 2**32:
+        return HandOff(result=RANGE)
+    f_pk = signed(carrier, 32)
+    rate = signed(job.carr_rate, 32)
+    f_ref = (f_pk + ((rate * s_ref) >> 16)) & MASK32
+    f_start = (f_ref + ((rate * s_fwd) >> 16)) & MASK32
+    c_job = ((job.point_rate * job.chip_rate) >> 24) & MASK32
+    job_carr = signed(job.carr_freq, 32)
+    c_ref = (c_job + ((ratio * signed(f_ref - job_carr, 32)) >> 32)) & MASK32
+    c_start = (c_job + ((ratio * signed(f_start - job_carr, 32)) >> 32)) & MASK32
+    c_mid = (c_ref + c_start) // 2
+    x = (2 * point + 1) * job.chip_rate * 8
+    phase = ((c_mid * s_fwd) % modulus - x % modulus) % modulus
+    return HandOff(result=TAKEN, tick=t_start, chip=phase >> 32, code_phase=phase & MASK32, code_freq=c_start,
+                   carr_freq=f_start, carr_phase=0)

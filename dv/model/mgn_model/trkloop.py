@@ -1,0 +1,99 @@
+"""Closed tracking loops on the bit-accurate layer: a channel and the loop assist together."""
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import lpa, trk
+
+
+@dataclass
+class BusDump:
+    """A dump as the loop assist receives it."""
+
+    ch: int
+    gen: int
+    ms: int
+    flags: int
+    e_i: int
+    e_q: int
+    p_i: int
+    p_q: int
+    l_i: int
+    l_q: int
+    carr_freq: int
+    code_freq: int
+    tick: int = 0
+
+    @classmethod
+    def from_model(cls, channel, dump):
+        s = dump.sums
+        return cls(ch=channel, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=s[2], e_q=s[3], p_i=s[4],
+                   p_q=s[5], l_i=s[6], l_q=s[7], carr_freq=dump.carr_freq, code_freq=dump.code_freq,
+                   tick=dump.tick)
+
+
+def carrier_coefficients(rate_hz, dump_s, pll_bn=15.0, fll_bn=0.0, shift=10):
+    """CK1, CK2, CKF and CG for an FLL-aided second-order PLL (damping 0.707) at this stream rate.
+
+    A phase error unit is 2^-16 cycle and an integrator unit 2^-24 NCO word, so
+    one Hz is 2^32 / rate × 2^24 integrator units.
+    """
+    unit = 2**32 / rate_hz * 2**24 / 2**16 / 2**shift
+    omega = pll_bn / 0.53
+    ck1 = round(2 * 0.707 * omega * unit)
+    ck2 = round(omega * omega * dump_s * unit)
+    ckf = round(4 * fll_bn * unit)
+    return ck1, ck2, ckf, shift
+
+
+def code_coefficients(rate_hz, dump_s, dll_bn=1.0, spacing_chips=0.5, shift=8):
+    """DK1 (and a small DK2) for the normalized early-minus-late envelope at this spacing."""
+    unit = 2**32 / rate_hz * 2**24
+    chips_per_count = (1.0 - spacing_chips) / 32768.0
+    dk1 = round(4 * dll_bn * chips_per_count * unit / 2**shift)
+    return dk1, 0, shift
+
+
+def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=1, max_dumps=None):
+    """Run a channel with the loop assist writing its words back after each dump.
+
+    Returns the dumps and, per dump, the loop assist's outcome. An update is in
+    force from the first sample at or after the dump's last tick plus the latency.
+    """
+    ticks_all = np.asarray(stream.tick, dtype=np.int64)
+    keep = channel.taken(ticks_all)
+    ticks = ticks_all[keep]
+    x_i = np.asarray(stream.i, dtype=np.int64)[keep]
+    x_q = np.asarray(stream.q, dtype=np.int64)[keep]
+    gap = np.asarray(stream.gap, dtype=np.int64)[keep]
+    words = (channel.start.carr_freq, channel.start.code_freq)
+    pending = []
+    outcomes = []
+    position = 0
+    count = len(ticks)
+    while position < count:
+        end = count
+        if pending:
+            end = max(int(np.searchsorted(ticks, pending[0][0])), position)
+            if end == position:
+                words = pending.pop(0)[1:]
+                channel.freq_changes.append((int(ticks[position]), words[0], words[1]))
+                continue
+        # compute no further than one dump ahead
+        dump_ms = min(max(channel.config.dump_ms, 1), 20) + 1
+        ahead = int(dump_ms * channel.epoch_len * 2**32 / max(words[1] & 0xFFFFFFFF, 1)) + 16
+        end = min(end, position + ahead)
+        before = len(channel.dumps)
+        used = channel.feed(ticks[position:end], x_i[position:end], x_q[position:end], gap[position:end],
+                            words[0], words[1], stop_at_dump=True)
+        position += used
+        for dump in channel.dumps[before:]:
+            outcome = assist.handle(BusDump.from_model(channel_index, dump), gen)
+            outcomes.append(outcome)
+            if outcome.update is not None:
+                pending.append((dump.tick + latency_ticks, outcome.update[0], outcome.update[1]))
+            if outcome.bitsync is not None:
+                channel.bitsync.append((dump.tick + latency_ticks, outcome.bitsync))
+        if max_dumps is not None and len(channel.dumps) >= max_dumps:
+            break
+    return channel.dumps, outcomes
