@@ -1,0 +1,3 @@
+-f rtl/lib/lib.f
+-f rtl/lpa/lpa.f
+dv/checkers/mgn_lpa_chk.sv

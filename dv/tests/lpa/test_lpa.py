@@ -1,0 +1,551 @@
+"""Loop-assist unit bench: every NCO update, bit-sync decision, status and hand-off against the model."""
+import random
+from types import SimpleNamespace
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from mgn_model import lpa as model
+from mgn_watchdog import start_watchdog
+
+MASK32 = 0xFFFFFFFF
+CHANNELS = 24
+QUEUE_DEPTH = 32
+
+# register offsets (doc/regs/lpa.rst)
+IRQ_STATUS = 0x000
+IRQ_ENABLE = 0x004
+OVERRIDE = 0x008
+PL_CFG = 0x00C
+LOCK_CFG = 0x010
+CN_CFG = 0x014
+LOCK_EVT = 0x018
+BITSYNC_EVT = 0x024
+DROP_COUNT = 0x028
+STALE_COUNT = 0x02C
+GAP_COUNT = 0x030
+DUMP_COUNT = 0x034
+QUEUE = 0x038
+EPOCH_CTRL = 0x040
+EPOCH_PERIOD = 0x044
+EPOCH_START_LO = 0x048
+EPOCH_START_HI = 0x04C
+EPOCH_NEXT_LO = 0x050
+EPOCH_NEXT_HI = 0x054
+EPOCH_LAST_LO = 0x058
+EPOCH_COUNT = 0x060
+EPOCH_STATUS = 0x064
+HO_CTRL = 0x080
+HO_SEQ = 0x084
+HO_MARGIN = 0x088
+HO_RATIO = 0x08C
+HO_STATUS = 0x090
+HO_TICK_LO = 0x094
+HO_TICK_HI = 0x098
+HO_CHIP = 0x09C
+HO_CODE_PHASE = 0x0A0
+HO_CODE_FREQ = 0x0A4
+HO_CARR_FREQ = 0x0A8
+RPT_KEPT = 0x0AC
+CARR_K = 0x100
+CARR_F = 0x180
+CODE_K = 0x200
+CH_STATUS = 0x280
+CH_LOCK = 0x300
+
+IRQ_BITSYNC = 3
+IRQ_HO_DONE = 4
+IRQ_HO_ERR = 5
+IRQ_EPOCH = 6
+IRQ_BROKEN = 7
+IRQ_DROP = 8
+
+INPUTS = ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "fe_tick", "fe_evt_gap_a", "fe_evt_gap_b",
+          "ctl_job_start", "ctl_job_desc", "ctl_job_seq", "ctl_rpt_tap_valid", "ctl_rpt_tap_idx",
+          "ctl_rpt_tap_word", "trk_dump_valid", "trk_dump_ch", "trk_dump_gen", "trk_dump_tick", "trk_dump_ms",
+          "trk_dump_flags", "trk_dump_e_i", "trk_dump_e_q", "trk_dump_p_i", "trk_dump_p_q", "trk_dump_l_i",
+          "trk_dump_l_q", "trk_dump_carr_freq", "trk_dump_code_freq", "trk_gen", "trk_ho_ack", "trk_ho_err",
+          "trk_epoch_done")
+
+
+class Env:
+    """Drives mgn_lpa, keeps the generations that mgn_trk would hold and logs every output pulse."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.gens = [0] * CHANNELS
+        self.updates = []
+        self.bitsyncs = []
+        self.bumps = []
+        self.loads = []
+
+    async def start(self, cycles=400000):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_core, 16, unit="ns").start())
+        start_watchdog(dut.clk_core, cycles, "loop-assist test")
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        dut.core_rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_core)
+        dut.core_rst_n.value = 1
+        await RisingEdge(dut.clk_core)
+        cocotb.start_soon(self.monitor())
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_core)
+            await ReadOnly()
+            if not int(dut.core_rst_n.value):
+                continue
+            if int(dut.lpa_nco_valid.value):
+                self.updates.append((int(dut.lpa_nco_ch.value), int(dut.lpa_nco_gen.value),
+                                     int(dut.lpa_nco_carr_freq.value), int(dut.lpa_nco_code_freq.value)))
+            if int(dut.lpa_bitsync_valid.value):
+                self.bitsyncs.append((int(dut.lpa_bitsync_ch.value), int(dut.lpa_bitsync_ms.value)))
+            if int(dut.lpa_gen_bump.value):
+                ch = int(dut.lpa_gen_bump_ch.value)
+                self.bumps.append(ch)
+                self.gens[ch] = (self.gens[ch] + 1) % 16
+                await RisingEdge(dut.clk_core)
+                self.drive_gens()
+                continue
+            if int(dut.lpa_ho_valid.value):
+                self.loads.append(dict(ch=int(dut.lpa_ho_ch.value), tick=int(dut.lpa_ho_tick.value),
+                                       chip=int(dut.lpa_ho_chip.value),
+                                       code_phase=int(dut.lpa_ho_code_phase.value),
+                                       code_freq=int(dut.lpa_ho_code_freq.value),
+                                       carr_freq=int(dut.lpa_ho_carr_freq.value),
+                                       carr_phase=int(dut.lpa_ho_carr_phase.value)))
+
+    def drive_gens(self):
+        self.dut.trk_gen.value = sum(g << (4 * c) for c, g in enumerate(self.gens))
+
+    async def access(self, addr, data=None):
+        dut = self.dut
+        dut.ctl_rb_req.value = 1
+        dut.ctl_rb_addr.value = addr
+        dut.ctl_rb_write.value = 0 if data is None else 1
+        dut.ctl_rb_wdata.value = 0 if data is None else data & MASK32
+        await RisingEdge(dut.clk_core)
+        dut.ctl_rb_req.value = 0
+        await ReadOnly()
+        assert int(dut.lpa_rb_ack.value) == 1, f"no answer at 0x{addr:03x}"
+        value, err = int(dut.lpa_rb_rdata.value), int(dut.lpa_rb_err.value)
+        await RisingEdge(dut.clk_core)
+        return value, err
+
+    async def write(self, addr, data):
+        _, err = await self.access(addr, data)
+        assert not err, f"write to 0x{addr:03x} refused"
+
+    async def read(self, addr):
+        value, err = await self.access(addr)
+        assert not err, f"read of 0x{addr:03x} refused"
+        return value
+
+    async def dump(self, d):
+        dut = self.dut
+        dut.trk_dump_valid.value = 1
+        dut.trk_dump_ch.value = d.ch
+        dut.trk_dump_gen.value = d.gen
+        dut.trk_dump_ms.value = d.ms
+        dut.trk_dump_flags.value = d.flags
+        for name in ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q"):
+            getattr(dut, "trk_dump_" + name).value = getattr(d, name) & MASK32
+        dut.trk_dump_carr_freq.value = d.carr_freq
+        dut.trk_dump_code_freq.value = d.code_freq
+        await RisingEdge(dut.clk_core)
+        dut.trk_dump_valid.value = 0
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_core)
+
+
+def clamp32(value):
+    return max(-2**31, min(2**31 - 1, int(value)))
+
+
+def make_dump(rng, ch, gen, amplitude, sign, ms=1, flags=0):
+    a = amplitude
+    values = [rng.gauss(0.5 * a, a / 4), rng.gauss(0, a / 4), sign * a + rng.gauss(0, a / 5),
+              rng.gauss(a / 3, a / 5), rng.gauss(0.4 * a, a / 4), rng.gauss(0, a / 4)]
+    values = [clamp32(v) for v in values]
+    if rng.random() < 0.02:
+        values = [0] * 6
+    names = ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q")
+    return SimpleNamespace(ch=ch, gen=gen, ms=ms, flags=flags, carr_freq=rng.getrandbits(32),
+                           code_freq=rng.getrandbits(32), **dict(zip(names, values)))
+
+
+async def program_coefficients(env, la, rng, channels):
+    for ch in channels:
+        k = model.Coefficients(ck1=rng.randrange(-30000, 30000), ck2=rng.randrange(-3000, 3000),
+                               ckf=rng.randrange(-30000, 30000), cg=rng.randrange(12),
+                               dk1=rng.randrange(-30000, 30000), dk2=rng.randrange(-3000, 3000),
+                               dg=rng.randrange(12))
+        la.coefficients[ch] = k
+        carr_k, carr_f, code_k = k.words()
+        await env.write(CARR_K + 4 * ch, carr_k)
+        await env.write(CARR_F + 4 * ch, carr_f)
+        await env.write(CODE_K + 4 * ch, code_k)
+
+
+def expected_updates(outcomes):
+    updates, bitsyncs = [], []
+    for dump, out in outcomes:
+        if out.update is not None:
+            updates.append((dump.ch, dump.gen) + tuple(out.update))
+        if out.bitsync is not None:
+            bitsyncs.append((dump.ch, out.bitsync))
+    return updates, bitsyncs
+
+
+async def check_status(env, la, channels):
+    for ch in channels:
+        st = la.state[ch]
+        status = await env.read(CH_STATUS + 4 * ch)
+        assert status & 1 == int(st.plock), f"channel {ch} phase lock {status & 1} against {st.plock}"
+        assert status >> 1 & 1 == int(st.clock), f"channel {ch} C/N0 lock"
+        assert status >> 16 == st.cn0, f"channel {ch} CN0 {status >> 16} against {st.cn0}"
+        lock = await env.read(CH_LOCK + 4 * ch)
+        assert lock == st.lock_avg, f"channel {ch} lock average {lock} against {st.lock_avg}"
+
+
+@cocotb.test()
+async def random_dumps(dut):
+    """Random dumps on six channels, with stale, gap and long dumps and one channel under override."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(5)
+    la = model.LoopAssist()
+    channels = range(6)
+    await program_coefficients(env, la, rng, channels)
+    await env.write(LOCK_CFG, 0x00030202)
+    la.settings.cn_log2w, la.settings.bs_min, la.settings.pl_shift = 2, 3, 2
+    await env.write(OVERRIDE, 1 << 4)
+    la.override = 1 << 4
+    await env.idle(40)
+    amplitude = [rng.choice([50, 3000, 200000, 5e7]) for _ in channels]
+    outcomes = []
+    for n in range(500):
+        ch = rng.choice(channels)
+        sign = -1 if (n // (7 + ch)) % 2 else 1
+        ms = 1 if rng.random() < 0.9 else rng.choice([2, 5, 20])
+        flags = 1 if rng.random() < 0.03 else 0
+        gen = env.gens[ch] if rng.random() < 0.97 else (env.gens[ch] + 1) % 16
+        d = make_dump(rng, ch, gen, amplitude[ch], sign, ms, flags)
+        outcomes.append((d, la.handle(d, env.gens[ch])))
+        await env.dump(d)
+        await env.idle(rng.choice([1, 5, 300, 400]))
+    await env.idle(2000)
+    updates, bitsyncs = expected_updates(outcomes)
+    assert len(env.updates) == len(updates), f"{len(env.updates)} NCO updates against {len(updates)}"
+    for index, (got, want) in enumerate(zip(env.updates, updates)):
+        assert got == want, f"update {index}: {got} against {want}"
+    assert env.bitsyncs == bitsyncs
+    assert not any(u[0] == 4 for u in env.updates), "NCO update under override"
+    await check_status(env, la, channels)
+    assert await env.read(STALE_COUNT) == la.counts["stale"]
+    assert await env.read(GAP_COUNT) == la.counts["gap"]
+    assert await env.read(DUMP_COUNT) == la.counts["dumps"]
+    dut._log.info("%d dumps, %d updates, %d stale, %d gaps", len(outcomes), len(updates),
+                  la.counts["stale"], la.counts["gap"])
+
+
+@cocotb.test()
+async def bit_sync(dut):
+    """Data bits every 20 ms on one channel, random signs on another: one decision at the bit edge."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(9)
+    la = model.LoopAssist()
+    await env.write(LOCK_CFG, 0x00050503)
+    la.settings.bs_min = 5
+    await env.write(IRQ_ENABLE, 1 << IRQ_BITSYNC)
+    outcomes = []
+    bit = 1
+    for n in range(400):
+        if (n + 7) % 20 == 0 and rng.random() < 0.7:
+            bit = -bit
+        for ch, sign in ((10, bit), (11, rng.choice((-1, 1)))):
+            d = make_dump(rng, ch, 0, 5000, sign)
+            d.p_i = sign * 5000 + rng.randrange(-300, 300)
+            outcomes.append((d, la.handle(d, 0)))
+            await env.dump(d)
+            await env.idle(200)
+    await env.idle(500)
+    _, bitsyncs = expected_updates(outcomes)
+    assert bitsyncs == [(10, 13)], f"model decisions {bitsyncs}"
+    assert env.bitsyncs == bitsyncs
+    status = await env.read(CH_STATUS + 4 * 10)
+    assert status >> 2 & 1 and (status >> 4) & 0x1F == 13
+    assert await env.read(BITSYNC_EVT) == 1 << 10
+    assert await env.read(IRQ_STATUS) >> IRQ_BITSYNC & 1
+    assert int(dut.lpa_irq.value) == 1
+    await env.write(IRQ_STATUS, 1 << IRQ_BITSYNC)
+    await env.idle(2)
+    assert int(dut.lpa_irq.value) == 0
+
+
+@cocotb.test()
+async def override_release(dut):
+    """Override for 200 dumps, then release: no update under override, no step on release."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(3)
+    la = model.LoopAssist()
+    ch = 7
+    await program_coefficients(env, la, rng, [ch])
+    outcomes = []
+
+    async def run(count):
+        for _ in range(count):
+            d = make_dump(rng, ch, env.gens[ch], 20000, 1)
+            outcomes.append((d, la.handle(d, env.gens[ch])))
+            await env.dump(d)
+            await env.idle(250)
+
+    await run(20)
+    await env.write(OVERRIDE, 1 << ch)
+    la.override = 1 << ch
+    await env.idle(10)
+    assert env.bumps == [ch]
+    await run(200)
+    await env.write(OVERRIDE, 0)
+    la.override = 0
+    await env.idle(10)
+    assert env.bumps == [ch, ch]
+    first = len(env.updates)
+    await run(20)
+    await env.idle(500)
+    updates, _ = expected_updates(outcomes)
+    assert env.updates == updates
+    assert all(u[1] == env.gens[ch] for u in env.updates[first:])
+    assert len(env.updates) == 40, f"{len(env.updates)} updates"
+
+
+@cocotb.test()
+async def queue_full(dut):
+    """40 dumps in 40 cycles: the queue fills, the rest are dropped and counted, the kept ones handled in order."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(11)
+    await env.write(IRQ_ENABLE, 1 << IRQ_DROP)
+    la = model.LoopAssist()
+    dumps = [make_dump(rng, n % CHANNELS, 0, 4000, 1) for n in range(40)]
+    for d in dumps:
+        await env.dump(d)
+    level = await env.read(QUEUE)
+    assert await env.read(DROP_COUNT) >= 7
+    await env.idle(40 * 400)
+    drops = await env.read(DROP_COUNT)
+    handled = await env.read(DUMP_COUNT)
+    assert drops + handled == 40 and handled >= QUEUE_DEPTH, f"{drops} dropped, {handled} handled"
+    assert (await env.read(QUEUE)) >> 8 & 0x3F == QUEUE_DEPTH
+    assert await env.read(IRQ_STATUS) >> IRQ_DROP & 1
+    kept = dumps[:handled]
+    outcomes = [(d, la.handle(d, 0)) for d in kept]
+    updates, _ = expected_updates(outcomes)
+    assert env.updates == updates
+    dut._log.info("queue level after the burst %d, %d dropped", level & 0x3F, drops)
+
+
+async def send_job_and_report(env, rng, seq):
+    dut = env.dut
+    desc = [0] * 32
+    rate = rng.choice([0, 1, 2])
+    desc[0] = rate << 3
+    start = rng.getrandbits(40)
+    desc[5], desc[6] = start & MASK32, start >> 32
+    desc[9] = rng.getrandbits(29)
+    desc[10] = rng.getrandbits(32)
+    desc[11] = rng.getrandbits(32)
+    desc[17] = rng.choice([1022, 126, 10229, 2**20 - 1])
+    desc[24] = rng.getrandbits(29)
+    dut.ctl_job_desc.value = sum(w << (32 * i) for i, w in enumerate(desc))
+    dut.ctl_job_seq.value = seq
+    dut.ctl_job_start.value = 1
+    await RisingEdge(dut.clk_core)
+    dut.ctl_job_start.value = 0
+    ref_tick = start + rng.randrange(10**7)
+    words = [0] * 32
+    words[0] = seq
+    words[1] = ref_tick
+    points = [rng.randrange(8192) for _ in range(8)]
+    carriers = [rng.getrandbits(32) for _ in range(8)]
+    valid = [1] * 7 + [0]
+    for i in range(8):
+        words[8 + i] = (valid[i] << 63) | (points[i] << 32)
+        words[16 + i] = carriers[i]
+    for _ in range(rng.randrange(3)):
+        await RisingEdge(dut.clk_core)
+    for i in range(32):
+        dut.ctl_rpt_tap_valid.value = 1
+        dut.ctl_rpt_tap_idx.value = i
+        dut.ctl_rpt_tap_word.value = words[i]
+        await RisingEdge(dut.clk_core)
+    dut.ctl_rpt_tap_valid.value = 0
+    job = model.JobFields(start_tick=start, rate=rate, carr_freq=desc[10], carr_rate=desc[11],
+                          point_rate=desc[9], chip_rate=desc[24], gen_len=desc[17])
+    return job, ref_tick, points, carriers
+
+
+async def command(env, seq, ch, peak):
+    await env.write(HO_SEQ, seq)
+    await env.write(HO_CTRL, (1 << 31) | (peak << 8) | ch)
+
+
+async def wait_load(env, count, limit=2000):
+    for _ in range(limit):
+        if len(env.loads) >= count:
+            return env.loads[count - 1]
+        await RisingEdge(env.dut.clk_core)
+    raise AssertionError("no hand-off load")
+
+
+async def answer(env, err):
+    dut = env.dut
+    dut.trk_ho_ack.value = 1
+    dut.trk_ho_err.value = err
+    await RisingEdge(dut.clk_core)
+    dut.trk_ho_ack.value = 0
+    await env.idle(4)
+
+
+@cocotb.test()
+async def handoff(dut):
+    """Start words for random reports and peaks, the tick from the command, and every result code."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(7)
+    await env.write(IRQ_ENABLE, (1 << IRQ_HO_DONE) | (1 << IRQ_HO_ERR))
+    loads = 0
+    for trial in range(8):
+        seq = 100 + trial
+        job, ref_tick, points, carriers = await send_job_and_report(env, rng, seq)
+        now = ref_tick + rng.randrange(10**6)
+        dut.fe_tick.value = now
+        margin = rng.choice([1000, 1000, 20000])
+        ratio = rng.choice([2788940, 3579139, 37347542])
+        await env.write(HO_MARGIN, margin)
+        await env.write(HO_RATIO, ratio)
+        peak = rng.randrange(7)
+        ch = rng.randrange(CHANNELS)
+        await command(env, seq, ch, peak)
+        loads += 1
+        load = await wait_load(env, loads)
+        want = model.handoff(job, ref_tick, points[peak], carriers[peak], model.start_tick(now, margin), ratio)
+        assert want.result == model.TAKEN
+        got = dict(load)
+        assert got.pop("ch") == ch
+        assert got == dict(tick=want.tick, chip=want.chip, code_phase=want.code_phase, code_freq=want.code_freq,
+                           carr_freq=want.carr_freq, carr_phase=0), f"trial {trial}: {got} against {want}"
+        assert await env.read(HO_TICK_LO) == want.tick & MASK32
+        assert await env.read(HO_TICK_HI) == want.tick >> 32
+        assert await env.read(HO_CHIP) == want.chip
+        assert await env.read(HO_CODE_PHASE) == want.code_phase
+        assert await env.read(HO_CODE_FREQ) == want.code_freq
+        assert await env.read(HO_CARR_FREQ) == want.carr_freq
+        assert (await env.read(HO_STATUS)) & 1 == 1
+        bumps = len(env.bumps)
+        err = [0, 0, 1, 2][trial % 4]
+        await answer(env, err)
+        status = await env.read(HO_STATUS)
+        assert status & 1 == 0
+        assert status >> 4 & 7 == [model.TAKEN, model.TAKEN, model.BUSY_CH, model.LATE][trial % 4]
+        assert status >> 8 & 0x1F == ch
+        assert len(env.bumps) == bumps + (1 if err == 0 else 0)
+        assert want.tick - now <= margin + 9
+    # unknown report and invalid peak
+    await command(env, 9999, 3, 0)
+    await env.idle(10)
+    assert (await env.read(HO_STATUS)) >> 4 & 7 == model.NO_REPORT
+    await command(env, 107, 3, 7)
+    await env.idle(10)
+    assert (await env.read(HO_STATUS)) >> 4 & 7 == model.NO_PEAK
+    assert await env.read(IRQ_STATUS) >> IRQ_HO_ERR & 1
+    assert await env.read(IRQ_STATUS) >> IRQ_HO_DONE & 1
+    assert (await env.read(RPT_KEPT)) & 0xFF == 0xFF
+    assert len(env.loads) == loads
+
+
+@cocotb.test()
+async def time_base(dut):
+    """Epoch rounding and stepping, the count, the broken flag and register errors."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(13)
+    start = rng.getrandbits(47)
+    period = rng.randrange(1, 5000)
+    await env.write(EPOCH_START_LO, start & MASK32)
+    await env.write(EPOCH_START_HI, start >> 32)
+    await env.write(EPOCH_PERIOD, period)
+    await env.write(IRQ_ENABLE, (1 << IRQ_EPOCH) | (1 << IRQ_BROKEN))
+    await env.write(EPOCH_CTRL, 1)
+    await env.idle(60)
+    ticks = model.epoch_ticks(start, period, 4)
+    assert int(dut.lpa_epoch_arm.value) == 1
+    for k in range(3):
+        next_tick = (await env.read(EPOCH_NEXT_HI)) << 32 | await env.read(EPOCH_NEXT_LO)
+        assert next_tick == ticks[k], f"epoch {k}: {next_tick} against {ticks[k]}"
+        assert int(dut.lpa_epoch_tick.value) == ticks[k]
+        dut.trk_epoch_done.value = 1
+        await RisingEdge(dut.clk_core)
+        dut.trk_epoch_done.value = 0
+        await env.idle(2)
+    assert await env.read(EPOCH_COUNT) == 3
+    assert await env.read(EPOCH_LAST_LO) == ticks[2] & MASK32
+    assert await env.read(EPOCH_STATUS) == 0b10
+    dut.fe_evt_gap_a.value = 1
+    await RisingEdge(dut.clk_core)
+    dut.fe_evt_gap_a.value = 0
+    await env.idle(2)
+    assert await env.read(EPOCH_STATUS) == 0b11
+    assert await env.read(IRQ_STATUS) >> IRQ_BROKEN & 1
+    await env.write(EPOCH_STATUS, 1)
+    assert await env.read(EPOCH_STATUS) == 0b10
+    await env.write(EPOCH_CTRL, 0)
+    await env.idle(2)
+    assert int(dut.lpa_epoch_arm.value) == 0
+    # holes and read-only registers
+    for addr in (0x03C, 0x070, 0x0C0, 0x380, 0x160, 0xFFC):
+        _, err = await env.access(addr)
+        assert err, f"read of hole 0x{addr:03x} accepted"
+    for addr in (DROP_COUNT, DUMP_COUNT, HO_STATUS, CH_STATUS, CH_LOCK + 4):
+        _, err = await env.access(addr, 1)
+        assert err, f"write to read-only 0x{addr:03x} accepted"
+    assert await env.read(PL_CFG) == 0x10000800
+    assert await env.read(CN_CFG) == 0x01000200
+    assert await env.read(HO_RATIO) == 2788940
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Core reset with dumps queued and a hand-off running; the first access after reset is answered."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(17)
+    for n in range(10):
+        await env.dump(make_dump(rng, n, 0, 3000, 1))
+    await env.idle(30)
+    dut.core_rst_n.value = 0
+    await env.idle(3)
+    dut.core_rst_n.value = 1
+    await RisingEdge(dut.clk_core)
+    value, err = await env.access(QUEUE)
+    assert not err and value == 0
+    assert await env.read(DUMP_COUNT) == 0
+    assert await env.read(PL_CFG) == 0x10000800
+    for ch in range(10):
+        assert (await env.read(CH_STATUS + 4 * ch)) >> 3 & 1 == 0
+    la = model.LoopAssist()
+    updates_before = len(env.updates)
+    d = make_dump(rng, 2, 0, 3000, 1)
+    out = la.handle(d, 0)
+    await env.dump(d)
+    await env.idle(400)
+    assert env.updates[updates_before:] == [(2, 0) + tuple(out.update)]
