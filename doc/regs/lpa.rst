@@ -161,7 +161,7 @@ their largest value and are cleared only by a core reset.
      - RW
      - 0
      - [4:0] ``CH``, channel. [10:8] ``PEAK``, peak index in the report.
-       [31] ``GO``, write 1 to start the command (reads 0).
+       [31] reads zero. Writing 1 there (``GO``) starts the command.
    * - ``0x084``
      - ``HO_SEQ``
      - RW
@@ -249,7 +249,8 @@ Each channel c (0 to 23) has its own coefficients and status.
      - RW
      - 0
      - [15:0] ``CKF``, FLL integral, signed. [19:16] ``CG``, carrier
-       filter shift. [27:24] ``DG``, code filter shift.
+       filter shift. [27:24] ``DG``, code filter shift. Other bits read
+       zero.
    * - ``0x200`` + 4c
      - ``CODE_K0`` to ``CODE_K23``
      - RW

@@ -439,7 +439,7 @@ module mgn_lpa_regs (
         if (ctl_rb_addr >= LPA_REG_CARR_K) begin
           case (reg_array)
             5'd2: reg_carr_k_q[reg_ch] <= ctl_rb_wdata;
-            5'd3: reg_carr_f_q[reg_ch] <= ctl_rb_wdata;
+            5'd3: reg_carr_f_q[reg_ch] <= ctl_rb_wdata & 32'h0F0F_FFFF;
             5'd4: reg_code_k_q[reg_ch] <= ctl_rb_wdata;
             default: begin
             end
