@@ -12,6 +12,7 @@ Mindelo-GNSS baseband
    snap
    cgen
    trk
+   lpa
    wipe
    fft
    det

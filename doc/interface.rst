@@ -640,3 +640,4 @@ Unit registers
 .. include:: regs/det.rst
 .. include:: regs/pk.rst
 .. include:: regs/trk.rst
+.. include:: regs/lpa.rst

@@ -438,6 +438,57 @@
 #define MGN_TRK_LATCH_CYCLES(n) (0xD80u + 4u * (uint32_t)(n))
 #define MGN_TRK_LATCH_CARR(n) (0xE00u + 4u * (uint32_t)(n))
 
+/* lpa window */
+#define MGN_LPA_IRQ_STATUS 0x000u
+#define MGN_LPA_IRQ_ENABLE 0x004u
+#define MGN_LPA_OVERRIDE 0x008u
+#define MGN_LPA_PL_CFG 0x00Cu
+#define MGN_LPA_PL_CFG_RESET 0x10000800u
+#define MGN_LPA_LOCK_CFG 0x010u
+#define MGN_LPA_LOCK_CFG_RESET 0x00080503u
+#define MGN_LPA_CN_CFG 0x014u
+#define MGN_LPA_CN_CFG_RESET 0x01000200u
+#define MGN_LPA_LOCK_EVT 0x018u
+#define MGN_LPA_LOSS_EVT 0x01Cu
+#define MGN_LPA_CNLOSS_EVT 0x020u
+#define MGN_LPA_BITSYNC_EVT 0x024u
+#define MGN_LPA_DROP_COUNT 0x028u
+#define MGN_LPA_STALE_COUNT 0x02Cu
+#define MGN_LPA_GAP_COUNT 0x030u
+#define MGN_LPA_DUMP_COUNT 0x034u
+#define MGN_LPA_QUEUE 0x038u
+#define MGN_LPA_EPOCH_CTRL 0x040u
+#define MGN_LPA_EPOCH_PERIOD 0x044u
+#define MGN_LPA_EPOCH_PERIOD_RESET 0x000007FEu
+#define MGN_LPA_EPOCH_START_LO 0x048u
+#define MGN_LPA_EPOCH_START_HI 0x04Cu
+#define MGN_LPA_EPOCH_NEXT_LO 0x050u
+#define MGN_LPA_EPOCH_NEXT_HI 0x054u
+#define MGN_LPA_EPOCH_LAST_LO 0x058u
+#define MGN_LPA_EPOCH_LAST_HI 0x05Cu
+#define MGN_LPA_EPOCH_COUNT 0x060u
+#define MGN_LPA_EPOCH_STATUS 0x064u
+#define MGN_LPA_HO_CTRL 0x080u
+#define MGN_LPA_HO_SEQ 0x084u
+#define MGN_LPA_HO_MARGIN 0x088u
+#define MGN_LPA_HO_MARGIN_RESET 0x000003E8u
+#define MGN_LPA_HO_RATIO 0x08Cu
+#define MGN_LPA_HO_RATIO_RESET 0x002A8E4Cu
+#define MGN_LPA_HO_STATUS 0x090u
+#define MGN_LPA_HO_TICK_LO 0x094u
+#define MGN_LPA_HO_TICK_HI 0x098u
+#define MGN_LPA_HO_CHIP 0x09Cu
+#define MGN_LPA_HO_CODE_PHASE 0x0A0u
+#define MGN_LPA_HO_CODE_FREQ 0x0A4u
+#define MGN_LPA_HO_CARR_FREQ 0x0A8u
+#define MGN_LPA_RPT_KEPT 0x0ACu
+#define MGN_LPA_RPT_SEQ(n) (0x0B0u + 4u * (uint32_t)(n))
+#define MGN_LPA_CARR_K(n) (0x100u + 4u * (uint32_t)(n))
+#define MGN_LPA_CARR_F(n) (0x180u + 4u * (uint32_t)(n))
+#define MGN_LPA_CODE_K(n) (0x200u + 4u * (uint32_t)(n))
+#define MGN_LPA_CH_STATUS(n) (0x280u + 4u * (uint32_t)(n))
+#define MGN_LPA_CH_LOCK(n) (0x300u + 4u * (uint32_t)(n))
+
 /* end of generated unit windows */
 
 #endif
