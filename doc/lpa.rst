@@ -36,15 +36,20 @@ channel's generation held by ``mgn_trk`` is ``trk_gen`` for that channel,
 read when the dump leaves the queue.
 
 1. **Stale check.** A dump whose generation differs from ``trk_gen`` is
-   dropped and counted in ``STALE_COUNT``. Nothing else changes.
+   dropped and counted in ``STALE_COUNT``. If its generation is the one the
+   channel was last seen with, its length is still added to the channel's
+   epoch count (see Bit sync), because its epochs did pass in ``mgn_trk``.
+   Nothing else changes.
 2. **Reseed.** If the channel has not been seen since reset, or its last
    generation differs from the dump's, its state restarts from the dump:
    the carrier integrator becomes ``trk_dump_carr_freq`` × 2^24 and the code
    integrator ``trk_dump_code_freq`` × 2^24 (both modulo 2^56), the FLL has
-   no previous prompt, the epoch count is 0, the lock average is 16,384, both
-   lock flags are clear, the C/N0 window is empty and the C/N0 value is 0,
-   and the bit-sync histogram is cleared with its decision. No event is
-   raised by this clearing. The dump's generation becomes the channel's.
+   no previous prompt, the lock average is 16,384, both lock flags are
+   clear, the C/N0 window is empty and the C/N0 value is 0. The epoch count
+   becomes 1 and the bit-sync histogram is cleared with its decision, except
+   in a generation that an ``OVERRIDE`` change began (see Bit sync), which
+   keeps both. No event is raised by this clearing. The dump's generation
+   becomes the channel's.
 3. **Gap.** A dump with flag [0] (stream gap inside the dump) is counted in
    ``GAP_COUNT`` and used for nothing else. The FLL loses its previous
    prompt and the epoch count advances by the dump's length (step 9).
@@ -254,12 +259,28 @@ bit and the ``BITSYNC`` status, and stops counting. If the total reaches
 255 without a decision, all bins and the total are cleared and counting goes
 on.
 
-The epoch count E is the number of code epochs since the start of the
-first dump of the channel's generation, modulo 20, kept as the running sum
-of the dump lengths. ``mgn_trk`` counts its epochs from the same point, so
-``lpa_bitsync_ms`` means the same to both. A dump lost to a full queue
-breaks this count, and the firmware should restart the channel if
-``DROP_COUNT`` moves.
+The epoch count E follows the numbering of ``mgn_trk``, which numbers the
+first epoch after a start 1, opens the channel's first dump there and counts
+modulo 20. So E is 1 at the start of the first dump of a generation, and
+every dump of the channel adds its length to E, stale dumps of the
+channel's last generation included. ``lpa_bitsync_ms`` then means the same
+epoch to both units.
+
+An ``OVERRIDE`` change starts a new generation, but ``mgn_trk`` does not
+restart its numbering then, so such a generation keeps E, the histogram and
+the decision. To know which generations these are, the unit notes, for
+each ``OVERRIDE`` bump of a channel, the generation it leads to: the noted
+generation plus one if one is already noted, otherwise ``trk_gen`` plus one
+(modulo 16), in the cycle of the bump. A hand-off bump of the channel
+clears the note, and so does the channel's next reseed. A reseed keeps E
+and bit sync exactly when the channel has been seen before and its noted
+generation equals the dump's.
+
+A dump lost to a full queue breaks the count, so firmware should restart
+the channel if ``DROP_COUNT`` moves before bit sync. A start that
+``mgn_trk`` takes between an ``OVERRIDE`` bump and the channel's next dump
+is not seen as a start, which firmware avoids by not changing ``OVERRIDE``
+and restarting a channel at the same time.
 
 Time base
 ---------
@@ -394,11 +415,11 @@ cycles for the NCO update and 400 cycles per dump, which leave room for the
 Per-channel state
 -----------------
 
-The integrators, the FLL history, the epoch count and the C/N0 sums of the
-24 channels (229 bits each, 5,496 bits in all) are held in a single-port
-RAM. They are read when a dump leaves the queue and written back when it is
-done. The lock flags, lock average, CN0 value, bit-sync histogram and the
-generation last seen sit in flops, which the registers read directly.
+The integrators, the FLL history and the C/N0 sums of the 24 channels
+(224 bits each, 5,376 bits in all) are held in a single-port RAM. They are read when a dump leaves the queue and written back when it is
+done. The epoch counts, the lock flags, lock average, CN0 value, bit-sync
+histogram, the generation last seen and the noted ``OVERRIDE`` generations
+sit in flops, which the registers read directly.
 
 Reset
 -----

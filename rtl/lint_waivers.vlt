@@ -34,14 +34,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
 
-// Loop assist: the filter sums keep only their integer part, the lock step and
-// epoch sum only their low bits after range reduction, the normalization
+// Loop assist: the filter sums keep only their integer part, the lock step
+// only its low bits after range reduction, the normalization
 // helpers only the 15-bit result, the time base only the remainder of its
 // modulo-10 division, and CARR_F has reserved bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'carr_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'code_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'lock_step'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'epoch_wrap'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'eng_carr_f'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_time.v" -match "*'time_mod_quot'*"

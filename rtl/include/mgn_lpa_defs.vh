@@ -62,12 +62,12 @@ localparam integer LPA_ST_PREV_Q_LSB = 127;
 localparam integer LPA_ST_PREV_VALID = 142;
 localparam integer LPA_ST_PREV_MS_LSB = 143;
 localparam integer LPA_ST_PREV_SIGN = 148;
-localparam integer LPA_ST_EPOCH_LSB = 149;
-localparam integer LPA_ST_CN_N_LSB = 154;
-localparam integer LPA_ST_CN_SHIFT_LSB = 163;
-localparam integer LPA_ST_CN_S1_LSB = 168;
-localparam integer LPA_ST_CN_S2_LSB = 191;
-localparam integer LPA_ST_W = 229;
+localparam integer LPA_ST_CN_N_LSB = 149;
+localparam integer LPA_ST_CN_SHIFT_LSB = 158;
+localparam integer LPA_ST_CN_S1_LSB = 163;
+localparam integer LPA_ST_CN_S2_LSB = 186;
+localparam integer LPA_ST_W = 224;
+localparam integer LPA_EPOCH_FIRST = 1;
 
 // hand-off
 localparam integer LPA_KEPT_REPORTS = 4;

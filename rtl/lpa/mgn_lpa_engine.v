@@ -12,6 +12,9 @@ module mgn_lpa_engine (
     input  wire [273:0] head_data,
     output wire         head_pop,
     input  wire [ 95:0] trk_gen,
+    input  wire         bump_valid,
+    input  wire [  4:0] bump_ch,
+    input  wire         bump_override,
     // configuration
     input  wire [ 23:0] cfg_override,
     input  wire [767:0] cfg_carr_k,
@@ -88,137 +91,155 @@ module mgn_lpa_engine (
   localparam [LPA_LOCK_W-1:0] LOCK_START = LPA_LOCK_START[LPA_LOCK_W-1:0];
 
   // sequence
-  reg        [                        4:0] eng_state_q;
-  reg        [                 STEP_W-1:0] eng_step_q;
+  reg        [                         4:0] eng_state_q;
+  reg        [                  STEP_W-1:0] eng_step_q;
 
   // dump fields
-  reg        [               MGN_CH_W-1:0] eng_ch_q;
-  reg        [              MGN_GEN_W-1:0] eng_gen_q;
-  reg        [               LPA_MS_W-1:0] eng_ms_q;
-  reg        [            LPA_FLAGS_W-1:0] eng_flags_q;
-  reg        [             MGN_CORR_W-1:0] eng_ei_q;
-  reg        [             MGN_CORR_W-1:0] eng_eq_q;
-  reg        [             MGN_CORR_W-1:0] eng_pi_q;
-  reg        [             MGN_CORR_W-1:0] eng_pq_q;
-  reg        [             MGN_CORR_W-1:0] eng_li_q;
-  reg        [             MGN_CORR_W-1:0] eng_lq_q;
-  reg        [              MGN_NCO_W-1:0] eng_carr_q;
-  reg        [              MGN_NCO_W-1:0] eng_code_q;
+  reg        [                MGN_CH_W-1:0] eng_ch_q;
+  reg        [               MGN_GEN_W-1:0] eng_gen_q;
+  reg        [                LPA_MS_W-1:0] eng_ms_q;
+  reg        [             LPA_FLAGS_W-1:0] eng_flags_q;
+  reg        [              MGN_CORR_W-1:0] eng_ei_q;
+  reg        [              MGN_CORR_W-1:0] eng_eq_q;
+  reg        [              MGN_CORR_W-1:0] eng_pi_q;
+  reg        [              MGN_CORR_W-1:0] eng_pq_q;
+  reg        [              MGN_CORR_W-1:0] eng_li_q;
+  reg        [              MGN_CORR_W-1:0] eng_lq_q;
+  reg        [               MGN_NCO_W-1:0] eng_carr_q;
+  reg        [               MGN_NCO_W-1:0] eng_code_q;
 
   // channel state word
-  reg        [              LPA_INT_W-1:0] eng_wc_q;
-  reg        [              LPA_INT_W-1:0] eng_wd_q;
-  reg        [             LPA_NORM_W-1:0] eng_prev_i_q;
-  reg        [             LPA_NORM_W-1:0] eng_prev_q_q;
-  reg                                      eng_prev_valid_q;
-  reg        [               LPA_MS_W-1:0] eng_prev_ms_q;
-  reg                                      eng_prev_sign_q;
-  reg        [            LPA_EPOCH_W-1:0] eng_epoch_q;
-  reg        [             LPA_CN_N_W-1:0] eng_cn_n_q;
-  reg        [            LPA_SHIFT_W-1:0] eng_cn_shift_q;
-  reg        [            LPA_CN_S1_W-1:0] eng_cn_s1_q;
-  reg        [            LPA_CN_S2_W-1:0] eng_cn_s2_q;
+  reg        [               LPA_INT_W-1:0] eng_wc_q;
+  reg        [               LPA_INT_W-1:0] eng_wd_q;
+  reg        [              LPA_NORM_W-1:0] eng_prev_i_q;
+  reg        [              LPA_NORM_W-1:0] eng_prev_q_q;
+  reg                                       eng_prev_valid_q;
+  reg        [                LPA_MS_W-1:0] eng_prev_ms_q;
+  reg                                       eng_prev_sign_q;
+  reg        [             LPA_EPOCH_W-1:0] eng_epoch_q;
+  reg        [MGN_CHANNELS*LPA_EPOCH_W-1:0] eng_chan_epoch_q;
+  reg        [  MGN_CHANNELS*MGN_GEN_W-1:0] eng_ovr_gen_q;
+  reg        [            MGN_CHANNELS-1:0] eng_ovr_valid_q;
+  reg        [              LPA_CN_N_W-1:0] eng_cn_n_q;
+  reg        [             LPA_SHIFT_W-1:0] eng_cn_shift_q;
+  reg        [             LPA_CN_S1_W-1:0] eng_cn_s1_q;
+  reg        [             LPA_CN_S2_W-1:0] eng_cn_s2_q;
 
   // discriminator values
-  reg        [            LPA_SHIFT_W-1:0] eng_shift_p_q;
-  reg        [            LPA_SHIFT_W-1:0] eng_shift_el_q;
-  reg        [             LPA_NORM_W-1:0] eng_in_q;
-  reg        [             LPA_NORM_W-1:0] eng_qn_q;
-  reg        [             LPA_NORM_W-1:0] eng_ein_q;
-  reg        [             LPA_NORM_W-1:0] eng_eqn_q;
-  reg        [             LPA_NORM_W-1:0] eng_lin_q;
-  reg        [             LPA_NORM_W-1:0] eng_lqn_q;
-  reg        [                       31:0] eng_cross_q;
-  reg        [                       31:0] eng_dot_q;
-  reg        [             LPA_NORM_W-1:0] eng_cross_n_q;
-  reg        [             LPA_NORM_W-1:0] eng_dot_n_q;
-  reg        [            LPA_ANGLE_W-1:0] eng_ep_q;
-  reg        [            LPA_ANGLE_W-1:0] eng_ef_q;
-  reg        [              LPA_MAG_W-1:0] eng_me_q;
-  reg        [              LPA_MAG_W-1:0] eng_ml_q;
-  reg        [            LPA_ANGLE_W-1:0] eng_ed_q;
-  reg                                      eng_fll_ok_q;
-  reg        [               LPA_CN_W-1:0] eng_cn0_next_q;
+  reg        [             LPA_SHIFT_W-1:0] eng_shift_p_q;
+  reg        [             LPA_SHIFT_W-1:0] eng_shift_el_q;
+  reg        [              LPA_NORM_W-1:0] eng_in_q;
+  reg        [              LPA_NORM_W-1:0] eng_qn_q;
+  reg        [              LPA_NORM_W-1:0] eng_ein_q;
+  reg        [              LPA_NORM_W-1:0] eng_eqn_q;
+  reg        [              LPA_NORM_W-1:0] eng_lin_q;
+  reg        [              LPA_NORM_W-1:0] eng_lqn_q;
+  reg        [                        31:0] eng_cross_q;
+  reg        [                        31:0] eng_dot_q;
+  reg        [              LPA_NORM_W-1:0] eng_cross_n_q;
+  reg        [              LPA_NORM_W-1:0] eng_dot_n_q;
+  reg        [             LPA_ANGLE_W-1:0] eng_ep_q;
+  reg        [             LPA_ANGLE_W-1:0] eng_ef_q;
+  reg        [               LPA_MAG_W-1:0] eng_me_q;
+  reg        [               LPA_MAG_W-1:0] eng_ml_q;
+  reg        [             LPA_ANGLE_W-1:0] eng_ed_q;
+  reg                                       eng_fll_ok_q;
+  reg        [                LPA_CN_W-1:0] eng_cn0_next_q;
 
   // shared multiplier
-  reg signed [             LPA_COEF_W-1:0] eng_mul_a_q;
-  reg signed [             LPA_COEF_W-1:0] eng_mul_b_q;
-  reg signed [           2*LPA_COEF_W-1:0] eng_mul_p_q;
+  reg signed [              LPA_COEF_W-1:0] eng_mul_a_q;
+  reg signed [              LPA_COEF_W-1:0] eng_mul_b_q;
+  reg signed [            2*LPA_COEF_W-1:0] eng_mul_p_q;
 
   // channel flops
-  reg        [           MGN_CHANNELS-1:0] eng_seen_q;
-  reg        [ MGN_CHANNELS*MGN_GEN_W-1:0] eng_chan_gen_q;
-  reg        [           MGN_CHANNELS-1:0] eng_plock_q;
-  reg        [           MGN_CHANNELS-1:0] eng_clock_q;
-  reg        [  MGN_CHANNELS*LPA_CN_W-1:0] eng_cn0_q;
-  reg        [MGN_CHANNELS*LPA_LOCK_W-1:0] eng_lock_avg_q;
+  reg        [            MGN_CHANNELS-1:0] eng_seen_q;
+  reg        [  MGN_CHANNELS*MGN_GEN_W-1:0] eng_chan_gen_q;
+  reg        [            MGN_CHANNELS-1:0] eng_plock_q;
+  reg        [            MGN_CHANNELS-1:0] eng_clock_q;
+  reg        [   MGN_CHANNELS*LPA_CN_W-1:0] eng_cn0_q;
+  reg        [ MGN_CHANNELS*LPA_LOCK_W-1:0] eng_lock_avg_q;
 
-  reg                                      eng_bs_clear_q;
-  reg                                      eng_bs_update_q;
+  reg                                       eng_bs_clear_q;
+  reg                                       eng_bs_update_q;
 
-  wire       [               MGN_CH_W-1:0] head_ch;
-  wire       [              MGN_GEN_W-1:0] head_gen;
-  wire                                     head_stale;
-  wire                                     eng_pop;
+  wire       [                MGN_CH_W-1:0] head_ch;
+  wire       [               MGN_GEN_W-1:0] head_gen;
+  wire                                      head_stale;
+  wire                                      eng_pop;
 
-  wire       [               LPA_ST_W-1:0] eng_ram_rdata;
-  wire       [               LPA_ST_W-1:0] eng_ram_wdata;
-  wire                                     eng_ram_en;
-  wire                                     eng_ram_we;
-  wire       [               MGN_CH_W-1:0] eng_ram_addr;
-  wire                                     eng_reseed;
+  wire       [                LPA_ST_W-1:0] eng_ram_rdata;
+  wire       [                LPA_ST_W-1:0] eng_ram_wdata;
+  wire                                      eng_ram_en;
+  wire                                      eng_ram_we;
+  wire       [                MGN_CH_W-1:0] eng_ram_addr;
+  wire                                      eng_reseed;
 
-  wire       [                       31:0] eng_carr_k;
-  wire       [                       31:0] eng_carr_f;
-  wire       [                       31:0] eng_code_k;
-  wire                                     eng_override;
-  wire       [             LPA_GAIN_W-1:0] eng_cg;
-  wire       [             LPA_GAIN_W-1:0] eng_dg;
-  wire       [              LPA_INT_W-1:0] eng_term_c;
-  wire       [              LPA_INT_W-1:0] eng_term_d;
-  wire       [              LPA_INT_W-1:0] eng_round;
-  wire       [              LPA_INT_W-1:0] carr_word;
-  wire       [              LPA_INT_W-1:0] code_word;
+  wire       [                        31:0] eng_carr_k;
+  wire       [                        31:0] eng_carr_f;
+  wire       [                        31:0] eng_code_k;
+  wire                                      eng_override;
+  wire       [              LPA_GAIN_W-1:0] eng_cg;
+  wire       [              LPA_GAIN_W-1:0] eng_dg;
+  wire       [               LPA_INT_W-1:0] eng_term_c;
+  wire       [               LPA_INT_W-1:0] eng_term_d;
+  wire       [               LPA_INT_W-1:0] eng_round;
+  wire       [               LPA_INT_W-1:0] carr_word;
+  wire       [               LPA_INT_W-1:0] code_word;
 
-  wire                                     cordic_start;
-  wire       [             LPA_NORM_W-1:0] cordic_x;
-  wire       [             LPA_NORM_W-1:0] cordic_y;
-  wire                                     cordic_done;
-  wire       [            LPA_ANGLE_W-1:0] cordic_angle;
-  wire       [              LPA_MAG_W-1:0] cordic_mag;
+  wire                                      cordic_start;
+  wire       [              LPA_NORM_W-1:0] cordic_x;
+  wire       [              LPA_NORM_W-1:0] cordic_y;
+  wire                                      cordic_done;
+  wire       [             LPA_ANGLE_W-1:0] cordic_angle;
+  wire       [               LPA_MAG_W-1:0] cordic_mag;
 
-  wire                                     div_start;
-  wire       [              DIV_NUM_W-1:0] div_num;
-  wire       [              DIV_DEN_W-1:0] div_den;
-  wire                                     div_done;
-  wire       [              DIV_NUM_W-1:0] div_quot;
-  wire       [              DIV_DEN_W-1:0] div_rem_unused;
+  wire                                      div_start;
+  wire       [               DIV_NUM_W-1:0] div_num;
+  wire       [               DIV_DEN_W-1:0] div_den;
+  wire                                      div_done;
+  wire       [               DIV_NUM_W-1:0] div_quot;
+  wire       [               DIV_DEN_W-1:0] div_rem_unused;
 
-  wire                                     cn_mul_start;
-  wire                                     cn_mul_done;
-  wire       [              CN_PROD_W-1:0] cn_mul_prod;
-  wire       [              DIV_DEN_W+1:0] cn_den;
-  wire                                     cn_den_nonpositive;
+  wire                                      cn_mul_start;
+  wire                                      cn_mul_done;
+  wire       [               CN_PROD_W-1:0] cn_mul_prod;
+  wire       [               DIV_DEN_W+1:0] cn_den;
+  wire                                      cn_den_nonpositive;
 
-  wire       [                LPA_MAG_W:0] dll_sum;
-  wire       [              LPA_MAG_W-1:0] dll_diff;
-  wire       [            LPA_SHIFT_W-1:0] fll_shift;
-  wire       [            LPA_SHIFT_W-1:0] cn_shift;
-  wire       [             LPA_NORM_W-1:0] cn_iw;
-  wire       [             LPA_NORM_W-1:0] cn_qw;
-  wire       [             LPA_NORM_W-1:0] cn_iw_abs;
-  wire       [                        3:0] cn_log2w;
-  wire       [             LPA_CN_N_W-1:0] cn_window;
-  wire       [             LPA_CN_N_W-1:0] cn_n_next;
-  wire       [            LPA_ANGLE_W-1:0] lock_err_abs;
-  wire       [             LPA_LOCK_W-1:0] lock_avg;
-  wire       [             LPA_LOCK_W+1:0] lock_diff;
-  wire       [             LPA_LOCK_W+1:0] lock_step;
-  wire       [             LPA_LOCK_W-1:0] lock_avg_next;
-  wire       [            LPA_EPOCH_W+1:0] epoch_sum;
-  wire       [            LPA_EPOCH_W+1:0] epoch_wrap;
-  wire       [            LPA_EPOCH_W-1:0] epoch_next;
-  wire                                     bs_counts;
+  wire       [                 LPA_MAG_W:0] dll_sum;
+  wire       [               LPA_MAG_W-1:0] dll_diff;
+  wire       [             LPA_SHIFT_W-1:0] fll_shift;
+  wire       [             LPA_SHIFT_W-1:0] cn_shift;
+  wire       [              LPA_NORM_W-1:0] cn_iw;
+  wire       [              LPA_NORM_W-1:0] cn_qw;
+  wire       [              LPA_NORM_W-1:0] cn_iw_abs;
+  wire       [                         3:0] cn_log2w;
+  wire       [              LPA_CN_N_W-1:0] cn_window;
+  wire       [              LPA_CN_N_W-1:0] cn_n_next;
+  wire       [             LPA_ANGLE_W-1:0] lock_err_abs;
+  wire       [              LPA_LOCK_W-1:0] lock_avg;
+  wire       [              LPA_LOCK_W+1:0] lock_diff;
+  wire       [              LPA_LOCK_W+1:0] lock_step;
+  wire       [              LPA_LOCK_W-1:0] lock_avg_next;
+  wire       [             LPA_EPOCH_W-1:0] epoch_next;
+  wire       [             LPA_EPOCH_W-1:0] epoch_stale_next;
+  wire                                      head_same_gen;
+  wire                                      eng_carry;
+  wire       [               MGN_GEN_W-1:0] bump_gen_next;
+  wire                                      bs_counts;
+
+  // epoch count after a dump of the given length, modulo 20
+  function [LPA_EPOCH_W-1:0] epoch_add;
+    input [LPA_EPOCH_W-1:0] epoch;
+    input [LPA_MS_W-1:0] length;
+    reg [LPA_EPOCH_W+1:0] sum;
+    begin
+      sum = {2'b00, epoch} + {2'b00, length};
+      if (sum >= 7'd40) sum = sum - 7'd40;
+      else if (sum >= 7'd20) sum = sum - 7'd20;
+      epoch_add = sum[LPA_EPOCH_W-1:0];
+    end
+  endfunction
 
   // normalization shift: smallest s with v >>> s inside the 15-bit range
   function [LPA_SHIFT_W-1:0] norm_shift;
@@ -308,7 +329,6 @@ module mgn_lpa_engine (
     eng_cn_s1_q,
     eng_cn_shift_q,
     eng_cn_n_q,
-    epoch_next,
     eng_prev_sign_q,
     eng_prev_ms_q,
     eng_prev_valid_q,
@@ -427,10 +447,19 @@ module mgn_lpa_engine (
   assign fll_shift = max_shift(norm_shift(eng_dot_q), norm_shift(eng_cross_q));
 
   // epoch count after this dump
-  assign epoch_sum = {2'b00, eng_epoch_q} + {2'b00, eng_ms_q};
-  assign epoch_wrap = (epoch_sum >= 7'd40) ? (epoch_sum - 7'd40)
-      : (epoch_sum >= 7'd20) ? (epoch_sum - 7'd20) : epoch_sum;
-  assign epoch_next = epoch_wrap[LPA_EPOCH_W-1:0];
+  assign epoch_next = epoch_add(eng_epoch_q, eng_ms_q);
+  assign epoch_stale_next = epoch_add(
+      eng_chan_epoch_q[head_ch*LPA_EPOCH_W+:LPA_EPOCH_W], head_data[LPA_DUMP_MS_LSB+:LPA_MS_W]
+  );
+  assign head_same_gen = eng_seen_q[head_ch]
+      & (eng_chan_gen_q[head_ch*MGN_GEN_W+:MGN_GEN_W] == head_gen);
+
+  // a generation that only an OVERRIDE change started keeps its epoch count and bit sync
+  assign eng_carry = eng_ovr_valid_q[eng_ch_q] & eng_seen_q[eng_ch_q]
+      & (eng_ovr_gen_q[eng_ch_q*MGN_GEN_W+:MGN_GEN_W] == eng_gen_q);
+  assign bump_gen_next = (eng_ovr_valid_q[bump_ch]
+      ? eng_ovr_gen_q[bump_ch*MGN_GEN_W+:MGN_GEN_W]
+      : trk_gen[bump_ch*MGN_GEN_W+:MGN_GEN_W]) + 1'b1;
 
   // bit sync applies to unaligned 1 ms dumps that follow a 1 ms dump
   assign bs_counts = (eng_ms_q == 5'd1) & ~eng_flags_q[LPA_FLAG_ALIGNED] & eng_prev_valid_q
@@ -493,6 +522,9 @@ module mgn_lpa_engine (
       eng_prev_ms_q     <= {LPA_MS_W{1'b0}};
       eng_prev_sign_q   <= 1'b0;
       eng_epoch_q       <= {LPA_EPOCH_W{1'b0}};
+      eng_chan_epoch_q  <= {(MGN_CHANNELS * LPA_EPOCH_W) {1'b0}};
+      eng_ovr_gen_q     <= {(MGN_CHANNELS * MGN_GEN_W) {1'b0}};
+      eng_ovr_valid_q   <= {MGN_CHANNELS{1'b0}};
       eng_cn_n_q        <= {LPA_CN_N_W{1'b0}};
       eng_cn_shift_q    <= {LPA_SHIFT_W{1'b0}};
       eng_cn_s1_q       <= {LPA_CN_S1_W{1'b0}};
@@ -566,6 +598,9 @@ module mgn_lpa_engine (
             eng_code_q  <= head_data[LPA_DUMP_CODE_LSB+:MGN_NCO_W];
             if (head_stale) begin
               event_stale <= 1'b1;
+              if (head_same_gen) begin
+                eng_chan_epoch_q[head_ch*LPA_EPOCH_W+:LPA_EPOCH_W] <= epoch_stale_next;
+              end
             end else begin
               eng_state_q <= ST_READ;
             end
@@ -586,25 +621,27 @@ module mgn_lpa_engine (
 
         ST_LOAD: begin
           if (eng_reseed) begin
-            eng_wc_q                                        <= {eng_carr_q, {LPA_INT_FRAC{1'b0}}};
-            eng_wd_q                                        <= {eng_code_q, {LPA_INT_FRAC{1'b0}}};
-            eng_prev_i_q                                    <= {LPA_NORM_W{1'b0}};
-            eng_prev_q_q                                    <= {LPA_NORM_W{1'b0}};
-            eng_prev_valid_q                                <= 1'b0;
-            eng_prev_ms_q                                   <= {LPA_MS_W{1'b0}};
-            eng_prev_sign_q                                 <= 1'b0;
-            eng_epoch_q                                     <= {LPA_EPOCH_W{1'b0}};
-            eng_cn_n_q                                      <= {LPA_CN_N_W{1'b0}};
-            eng_cn_shift_q                                  <= {LPA_SHIFT_W{1'b0}};
-            eng_cn_s1_q                                     <= {LPA_CN_S1_W{1'b0}};
-            eng_cn_s2_q                                     <= {LPA_CN_S2_W{1'b0}};
-            eng_seen_q[eng_ch_q]                            <= 1'b1;
-            eng_chan_gen_q[eng_ch_q*MGN_GEN_W+:MGN_GEN_W]   <= eng_gen_q;
-            eng_plock_q[eng_ch_q]                           <= 1'b0;
-            eng_clock_q[eng_ch_q]                           <= 1'b0;
-            eng_cn0_q[eng_ch_q*LPA_CN_W+:LPA_CN_W]          <= {LPA_CN_W{1'b0}};
+            eng_wc_q <= {eng_carr_q, {LPA_INT_FRAC{1'b0}}};
+            eng_wd_q <= {eng_code_q, {LPA_INT_FRAC{1'b0}}};
+            eng_prev_i_q <= {LPA_NORM_W{1'b0}};
+            eng_prev_q_q <= {LPA_NORM_W{1'b0}};
+            eng_prev_valid_q <= 1'b0;
+            eng_prev_ms_q <= {LPA_MS_W{1'b0}};
+            eng_prev_sign_q <= 1'b0;
+            eng_epoch_q <= eng_carry ? eng_chan_epoch_q[eng_ch_q*LPA_EPOCH_W+:LPA_EPOCH_W]
+                                     : LPA_EPOCH_FIRST[LPA_EPOCH_W-1:0];
+            eng_ovr_valid_q[eng_ch_q] <= 1'b0;
+            eng_cn_n_q <= {LPA_CN_N_W{1'b0}};
+            eng_cn_shift_q <= {LPA_SHIFT_W{1'b0}};
+            eng_cn_s1_q <= {LPA_CN_S1_W{1'b0}};
+            eng_cn_s2_q <= {LPA_CN_S2_W{1'b0}};
+            eng_seen_q[eng_ch_q] <= 1'b1;
+            eng_chan_gen_q[eng_ch_q*MGN_GEN_W+:MGN_GEN_W] <= eng_gen_q;
+            eng_plock_q[eng_ch_q] <= 1'b0;
+            eng_clock_q[eng_ch_q] <= 1'b0;
+            eng_cn0_q[eng_ch_q*LPA_CN_W+:LPA_CN_W] <= {LPA_CN_W{1'b0}};
             eng_lock_avg_q[eng_ch_q*LPA_LOCK_W+:LPA_LOCK_W] <= LOCK_START;
-            eng_bs_clear_q                                  <= 1'b1;
+            eng_bs_clear_q <= ~eng_carry;
           end else begin
             eng_wc_q         <= eng_ram_rdata[LPA_ST_WC_LSB+:LPA_INT_W];
             eng_wd_q         <= eng_ram_rdata[LPA_ST_WD_LSB+:LPA_INT_W];
@@ -613,7 +650,7 @@ module mgn_lpa_engine (
             eng_prev_valid_q <= eng_ram_rdata[LPA_ST_PREV_VALID];
             eng_prev_ms_q    <= eng_ram_rdata[LPA_ST_PREV_MS_LSB+:LPA_MS_W];
             eng_prev_sign_q  <= eng_ram_rdata[LPA_ST_PREV_SIGN];
-            eng_epoch_q      <= eng_ram_rdata[LPA_ST_EPOCH_LSB+:LPA_EPOCH_W];
+            eng_epoch_q      <= eng_chan_epoch_q[eng_ch_q*LPA_EPOCH_W+:LPA_EPOCH_W];
             eng_cn_n_q       <= eng_ram_rdata[LPA_ST_CN_N_LSB+:LPA_CN_N_W];
             eng_cn_shift_q   <= eng_ram_rdata[LPA_ST_CN_SHIFT_LSB+:LPA_SHIFT_W];
             eng_cn_s1_q      <= eng_ram_rdata[LPA_ST_CN_S1_LSB+:LPA_CN_S1_W];
@@ -886,6 +923,7 @@ module mgn_lpa_engine (
 
         ST_WRITE: begin
           eng_epoch_q <= epoch_next;
+          eng_chan_epoch_q[eng_ch_q*LPA_EPOCH_W+:LPA_EPOCH_W] <= epoch_next;
           eng_state_q <= ST_IDLE;
         end
 
@@ -893,6 +931,16 @@ module mgn_lpa_engine (
           eng_state_q <= ST_IDLE;
         end
       endcase
+
+      // generations started by OVERRIDE changes
+      if (bump_valid) begin
+        if (bump_override) begin
+          eng_ovr_gen_q[bump_ch*MGN_GEN_W+:MGN_GEN_W] <= bump_gen_next;
+          eng_ovr_valid_q[bump_ch] <= 1'b1;
+        end else begin
+          eng_ovr_valid_q[bump_ch] <= 1'b0;
+        end
+      end
     end
   end
 

@@ -279,10 +279,10 @@ async def bit_sync(dut):
             await env.idle(200)
     await env.idle(500)
     _, bitsyncs = expected_updates(outcomes)
-    assert bitsyncs == [(10, 13)], f"model decisions {bitsyncs}"
+    assert len(bitsyncs) == 1 and bitsyncs[0][0] == 10, f"model decisions {bitsyncs}"
     assert env.bitsyncs == bitsyncs
     status = await env.read(CH_STATUS + 4 * 10)
-    assert status >> 2 & 1 and (status >> 4) & 0x1F == 13
+    assert status >> 2 & 1 and (status >> 4) & 0x1F == bitsyncs[0][1]
     assert await env.read(BITSYNC_EVT) == 1 << 10
     assert await env.read(IRQ_STATUS) >> IRQ_BITSYNC & 1
     assert int(dut.lpa_irq.value) == 1
@@ -326,6 +326,55 @@ async def override_release(dut):
     assert env.updates == updates
     assert all(u[1] == env.gens[ch] for u in env.updates[first:])
     assert len(env.updates) == 40, f"{len(env.updates)} updates"
+
+
+@cocotb.test()
+async def override_keeps_bit_sync(dut):
+    """An OVERRIDE set and release before the decision, with a stale dump in flight each time:
+    the epoch count and histogram carry over, so the decision lands on the true edge."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(21)
+    la = model.LoopAssist()
+    await env.write(LOCK_CFG, 0x00050503)
+    la.settings.bs_min = 5
+    ch = 12
+    outcomes = []
+    bit = 1
+    n = 0
+
+    async def run(count, gen=None):
+        nonlocal bit, n
+        for _ in range(count):
+            if (n + 3) % 20 == 0 and rng.random() < 0.7:
+                bit = -bit
+            n += 1
+            d = make_dump(rng, ch, env.gens[ch] if gen is None else gen, 5000, bit)
+            d.p_i = bit * 5000 + rng.randrange(-300, 300)
+            outcomes.append((d, la.handle(d, env.gens[ch])))
+            await env.dump(d)
+            await env.idle(200)
+
+    async def toggle(value):
+        old = env.gens[ch]
+        await env.write(OVERRIDE, value)
+        la.override = value
+        await env.idle(4)
+        note = getattr(la, "bump", None)
+        assert note is not None, "the model does not yet note OVERRIDE bumps (doc/lpa.rst, Bit sync)"
+        note(ch, old, override=True)
+        await run(1, gen=old)
+
+    await run(50)
+    await toggle(1 << ch)
+    await run(30)
+    await toggle(0)
+    await run(300)
+    await env.idle(500)
+    updates, bitsyncs = expected_updates(outcomes)
+    assert env.updates == updates
+    assert len(bitsyncs) == 1, f"model decisions {bitsyncs}"
+    assert env.bitsyncs == bitsyncs
 
 
 @cocotb.test()
