@@ -12,6 +12,7 @@ WINDOW_BASES = {
     "fft": 0x5000,
     "det": 0x6000,
     "pk": 0x7000,
+    "lpa": 0xB000,
 }
 
 ACCESS_TYPES = ("RW", "RO", "WO", "W1C", "W1P")
