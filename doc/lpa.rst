@@ -271,7 +271,7 @@ restart its numbering then, so such a generation keeps E, the histogram and
 the decision. To know which generations these are, the unit notes, for
 each ``OVERRIDE`` bump of a channel, the generation it leads to: the noted
 generation plus one if one is already noted, otherwise ``trk_gen`` plus one
-(modulo 16), in the cycle of the bump. A hand-off bump of the channel
+(modulo 16), in the cycle of the bump. A taken hand-off of the channel
 clears the note, and so does the channel's next reseed. A reseed keeps E
 and bit sync exactly when the channel has been seen before and its noted
 generation equals the dump's.
@@ -371,9 +371,12 @@ The unit then pulses ``lpa_ho_valid`` with::
   lpa_ho_carr_phase = 0
 
 and copies them into ``HO_TICK``, ``HO_CHIP``, ``HO_CODE_PHASE``,
-``HO_CODE_FREQ`` and ``HO_CARR_FREQ``. When ``trk_ho_ack`` returns, error 0
-ends the command with ``TAKEN`` and increments the channel's generation, so
-its loops start from the hand-off words with its first dump. Error 1 ends
+``HO_CODE_FREQ`` and ``HO_CARR_FREQ``. ``mgn_trk`` answers on
+``trk_ho_ack`` when the channel starts at ``T_start``, or at once if it
+refuses the load. Error 0 ends the command with ``TAKEN``. The start itself
+increments the channel's generation in ``mgn_trk``, so the loops start from
+the hand-off words with the channel's first dump, and the unit sends no
+bump of its own for a hand-off. Error 1 ends
 it with ``BUSY_CH`` (the channel was running) and error 2 with ``LATE``
 (the seek did not finish before ``T_start``). In every case ``BUSY`` clears,
 ``RESULT`` holds the outcome, and ``HO_DONE`` or ``HO_ERR`` status is set.
@@ -395,8 +398,8 @@ reference tick and at the start, not from the job's code rate.
 Generation bumps
 ----------------
 
-``OVERRIDE`` changes and taken hand-offs put the channel into a 24-bit
-pending vector. Each cycle the lowest pending channel is sent on
+Every change of an ``OVERRIDE`` bit puts the channel into a 24-bit pending
+vector. Each cycle the lowest pending channel is sent on
 ``lpa_gen_bump`` and ``lpa_gen_bump_ch`` and leaves the vector, so a write
 that changes many ``OVERRIDE`` bits bumps them over as many cycles. A
 channel bumped twice before it is sent is bumped once.

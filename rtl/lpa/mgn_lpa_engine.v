@@ -14,7 +14,8 @@ module mgn_lpa_engine (
     input  wire [ 95:0] trk_gen,
     input  wire         bump_valid,
     input  wire [  4:0] bump_ch,
-    input  wire         bump_override,
+    input  wire         taken_valid,
+    input  wire [  4:0] taken_ch,
     // configuration
     input  wire [ 23:0] cfg_override,
     input  wire [767:0] cfg_carr_k,
@@ -933,13 +934,12 @@ module mgn_lpa_engine (
       endcase
 
       // generations started by OVERRIDE changes
+      if (taken_valid) begin
+        eng_ovr_valid_q[taken_ch] <= 1'b0;
+      end
       if (bump_valid) begin
-        if (bump_override) begin
-          eng_ovr_gen_q[bump_ch*MGN_GEN_W+:MGN_GEN_W] <= bump_gen_next;
-          eng_ovr_valid_q[bump_ch] <= 1'b1;
-        end else begin
-          eng_ovr_valid_q[bump_ch] <= 1'b0;
-        end
+        eng_ovr_gen_q[bump_ch*MGN_GEN_W+:MGN_GEN_W] <= bump_gen_next;
+        eng_ovr_valid_q[bump_ch] <= 1'b1;
       end
     end
   end

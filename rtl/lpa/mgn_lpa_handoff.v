@@ -37,8 +37,8 @@ module mgn_lpa_handoff (
     output reg  [   2:0] result,
     output reg           event_done,
     output reg           event_err,
-    output reg           bump,
-    output wire [   4:0] bump_ch,
+    output reg           taken,
+    output wire [   4:0] taken_ch,
     output wire [   3:0] kept_complete,
     output wire [   3:0] kept_job,
     output wire [ 127:0] kept_seq
@@ -128,7 +128,7 @@ module mgn_lpa_handoff (
   reg     [        DIV_DEN_W-1:0] ho_aint_q;
   reg                             ho_op_q;
   reg     [                 31:0] ho_ahi_q;
-  reg     [         MGN_CH_W-1:0] ho_bump_ch_q;
+  reg     [         MGN_CH_W-1:0] ho_taken_ch_q;
 
   wire                            div_start;
   reg     [        DIV_NUM_W-1:0] div_num;
@@ -179,7 +179,7 @@ module mgn_lpa_handoff (
   endfunction
 
   assign busy = (ho_state_q != HO_IDLE);
-  assign bump_ch = ho_bump_ch_q;
+  assign taken_ch = ho_taken_ch_q;
   assign lpa_ho_carr_phase = {MGN_NCO_W{1'b0}};
   assign kept_complete = rpt_complete_q;
   assign kept_job = rpt_job_q;
@@ -422,11 +422,11 @@ module mgn_lpa_handoff (
       ho_aint_q         <= {DIV_DEN_W{1'b0}};
       ho_op_q           <= 1'b0;
       ho_ahi_q          <= 32'd0;
-      ho_bump_ch_q      <= {MGN_CH_W{1'b0}};
+      ho_taken_ch_q     <= {MGN_CH_W{1'b0}};
       result            <= LPA_HO_NONE;
       event_done        <= 1'b0;
       event_err         <= 1'b0;
-      bump              <= 1'b0;
+      taken             <= 1'b0;
       lpa_ho_valid      <= 1'b0;
       lpa_ho_ch         <= {MGN_CH_W{1'b0}};
       lpa_ho_tick       <= {MGN_TICK_W{1'b0}};
@@ -437,7 +437,7 @@ module mgn_lpa_handoff (
     end else begin
       event_done   <= 1'b0;
       event_err    <= 1'b0;
-      bump         <= 1'b0;
+      taken        <= 1'b0;
       lpa_ho_valid <= 1'b0;
       ho_op_q      <= 1'b0;
 
@@ -607,10 +607,10 @@ module mgn_lpa_handoff (
           if (trk_ho_ack) begin
             ho_state_q <= HO_IDLE;
             if (trk_ho_err == LPA_HO_ERR_OK) begin
-              result       <= LPA_HO_TAKEN;
-              event_done   <= 1'b1;
-              bump         <= 1'b1;
-              ho_bump_ch_q <= ho_ch_q;
+              result        <= LPA_HO_TAKEN;
+              event_done    <= 1'b1;
+              taken         <= 1'b1;
+              ho_taken_ch_q <= ho_ch_q;
             end else begin
               result    <= (trk_ho_err == LPA_HO_ERR_BUSY) ? LPA_HO_BUSY_CH : LPA_HO_LATE;
               event_err <= 1'b1;

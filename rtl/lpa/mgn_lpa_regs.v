@@ -1,6 +1,6 @@
 // Loop-assist register window: configuration, per-channel coefficients and
 // status, event registers, counters, the interrupt and the generation bumps
-// that OVERRIDE changes and taken hand-offs request. Every access is
+// that OVERRIDE changes request. Every access is
 // answered in the next cycle.
 module mgn_lpa_regs (
     input  wire         clk,
@@ -40,7 +40,6 @@ module mgn_lpa_regs (
     // generation bumps
     output reg          lpa_gen_bump,
     output reg  [  4:0] lpa_gen_bump_ch,
-    output reg          lpa_gen_bump_override,
     // events
     input  wire         event_pop,
     input  wire         event_stale,
@@ -56,8 +55,6 @@ module mgn_lpa_regs (
     input  wire         event_broken,
     input  wire         event_ho_done,
     input  wire         event_ho_err,
-    input  wire         ho_bump,
-    input  wire [  4:0] ho_bump_ch,
     // status
     input  wire [  5:0] queue_level,
     input  wire [  5:0] queue_high,
@@ -95,7 +92,6 @@ module mgn_lpa_regs (
   reg     [LPA_IRQ_BITS-1:0] reg_irq_enable_q;
   reg     [MGN_CHANNELS-1:0] reg_override_q;
   reg     [MGN_CHANNELS-1:0] reg_bump_pending_q;
-  reg     [MGN_CHANNELS-1:0] reg_bump_handoff_q;
   reg     [  LPA_LOCK_W-1:0] reg_pl_on_q;
   reg     [  LPA_LOCK_W-1:0] reg_pl_off_q;
   reg     [             2:0] reg_pl_shift_q;
@@ -119,9 +115,9 @@ module mgn_lpa_regs (
   reg     [LPA_MARGIN_W-1:0] reg_ho_margin_q;
   reg     [            31:0] reg_ho_ratio_q;
   reg     [    MGN_CH_W-1:0] reg_ho_last_ch_q;
-  reg     [            31:0] reg_carr_k_q          [0:MGN_CHANNELS-1];
-  reg     [            31:0] reg_carr_f_q          [0:MGN_CHANNELS-1];
-  reg     [            31:0] reg_code_k_q          [0:MGN_CHANNELS-1];
+  reg     [            31:0] reg_carr_k_q       [0:MGN_CHANNELS-1];
+  reg     [            31:0] reg_carr_f_q       [0:MGN_CHANNELS-1];
+  reg     [            31:0] reg_code_k_q       [0:MGN_CHANNELS-1];
 
   reg     [            31:0] reg_rdata;
   reg                        reg_err;
@@ -133,7 +129,6 @@ module mgn_lpa_regs (
   wire    [             4:0] reg_array;
   wire    [MGN_CHANNELS-1:0] reg_bump_sent;
   wire    [MGN_CHANNELS-1:0] reg_bump_request;
-  wire    [MGN_CHANNELS-1:0] reg_bump_from_handoff;
   wire    [MGN_CHANNELS-1:0] reg_override_next;
   wire    [LPA_IRQ_BITS-1:0] reg_irq_set;
 
@@ -192,9 +187,7 @@ module mgn_lpa_regs (
   // generation bumps, lowest pending channel first
   assign reg_override_next = (reg_write && ctl_rb_addr == LPA_REG_OVERRIDE)
       ? ctl_rb_wdata[MGN_CHANNELS-1:0] : reg_override_q;
-  assign reg_bump_from_handoff = {{(MGN_CHANNELS - 1) {1'b0}}, ho_bump} << ho_bump_ch;
-  assign reg_bump_request = (reg_override_next ^ reg_override_q)
-      | ({{(MGN_CHANNELS - 1) {1'b0}}, ho_bump} << ho_bump_ch);
+  assign reg_bump_request = reg_override_next ^ reg_override_q;
   assign reg_bump_sent = {{(MGN_CHANNELS - 1) {1'b0}}, reg_bump_any} << reg_bump_pick;
 
   always @(*) begin
@@ -365,7 +358,6 @@ module mgn_lpa_regs (
       reg_irq_enable_q   <= {LPA_IRQ_BITS{1'b0}};
       reg_override_q     <= {MGN_CHANNELS{1'b0}};
       reg_bump_pending_q <= {MGN_CHANNELS{1'b0}};
-      reg_bump_handoff_q <= {MGN_CHANNELS{1'b0}};
       reg_pl_on_q        <= LPA_PL_CFG_RESET[14:0];
       reg_pl_off_q       <= LPA_PL_CFG_RESET[30:16];
       reg_pl_shift_q     <= LPA_LOCK_CFG_RESET[2:0];
@@ -394,12 +386,11 @@ module mgn_lpa_regs (
         reg_carr_f_q[index] <= 32'd0;
         reg_code_k_q[index] <= 32'd0;
       end
-      epoch_arm             <= 1'b0;
-      broken_clear          <= 1'b0;
-      ho_go                 <= 1'b0;
-      lpa_gen_bump          <= 1'b0;
-      lpa_gen_bump_ch       <= {MGN_CH_W{1'b0}};
-      lpa_gen_bump_override <= 1'b0;
+      epoch_arm       <= 1'b0;
+      broken_clear    <= 1'b0;
+      ho_go           <= 1'b0;
+      lpa_gen_bump    <= 1'b0;
+      lpa_gen_bump_ch <= {MGN_CH_W{1'b0}};
     end else begin
       epoch_arm    <= 1'b0;
       broken_clear <= 1'b0;
@@ -490,11 +481,9 @@ module mgn_lpa_regs (
       end
 
       // generation bumps
-      reg_bump_pending_q    <= (reg_bump_pending_q & ~reg_bump_sent) | reg_bump_request;
-      reg_bump_handoff_q    <= (reg_bump_handoff_q & ~reg_bump_sent) | reg_bump_from_handoff;
-      lpa_gen_bump          <= reg_bump_any;
-      lpa_gen_bump_ch       <= reg_bump_pick;
-      lpa_gen_bump_override <= ~reg_bump_handoff_q[reg_bump_pick];
+      reg_bump_pending_q <= (reg_bump_pending_q & ~reg_bump_sent) | reg_bump_request;
+      lpa_gen_bump       <= reg_bump_any;
+      lpa_gen_bump_ch    <= reg_bump_pick;
     end
   end
 

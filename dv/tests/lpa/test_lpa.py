@@ -507,7 +507,7 @@ async def handoff(dut):
         assert status & 1 == 0
         assert status >> 4 & 7 == [model.TAKEN, model.TAKEN, model.BUSY_CH, model.LATE][trial % 4]
         assert status >> 8 & 0x1F == ch
-        assert len(env.bumps) == bumps + (1 if err == 0 else 0)
+        assert len(env.bumps) == bumps, "a hand-off sends no generation bump of its own"
         assert want.tick - now <= margin + 9
     # unknown report and invalid peak
     await command(env, 9999, 3, 0)
