@@ -33,6 +33,7 @@ module mgn_trk_log (
   logic [           31:0] epochs;
   logic [           63:0] cycle;
 
+  logic [8*PathChars-1:0] opened;
   int                     fd;
 
   function automatic string path_string();
@@ -50,13 +51,19 @@ module mgn_trk_log (
     handoffs = '0;
     epochs   = '0;
     cycle    = '0;
+    opened   = '0;
     fd       = 0;
   end
 
   always @(posedge clk_core) begin
     cycle <= cycle + 1;
     if (core_rst_n && (trk_dump_valid || trk_ho_ack || trk_epoch_done)) begin
-      if (fd == 0) fd = $fopen(path_string(), "w");
+      // every test names its own log
+      if (fd == 0 || path != opened) begin
+        if (fd != 0) $fclose(fd);
+        fd     = $fopen(path_string(), "w");
+        opened = path;
+      end
       if (trk_dump_valid) begin
         $fwrite(fd, "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                 trk_dump_ch, trk_dump_gen, trk_dump_tick, trk_dump_ms, trk_dump_flags,

@@ -56,10 +56,17 @@ class Scenario:
         ticks = self.streams[stream].tick
         return self.base + 1 + int(self.placed[stream][np.searchsorted(ticks, tick)])
 
-    async def program_and_start(self, plans=None):
+    async def program_and_start(self, plans=None, limit=40_000):
+        """Program and start the channels, then wait until every seek has finished."""
         for plan in plans or self.plans:
             await program(self.env, plan)
             await start(self.env, plan)
+        waited = 0
+        for plan in plans or self.plans:
+            while (await self.env.read(reg(plan.channel, "STATUS"))) & 3 != 2:
+                assert waited < limit, f"channel {plan.channel} not armed {limit} cycles after its start"
+                await self.env.cycles(100)
+                waited += 100
 
     def play(self):
         env = self.env
@@ -82,6 +89,7 @@ class Scenario:
         for text in problems[:20]:
             self.env.log.error(text)
         assert not problems, f"{len(problems)} dump mismatches, first: {problems[0]}"
+        self.env.log.info(f"{len(dumps)} dumps of {len(plans or self.plans)} channels equal the model")
         return dumps
 
     async def epoch(self, tick, channels):
@@ -189,7 +197,7 @@ async def all_channels(dut):
         stream = 0 if channel % 3 != 2 else 1
         rate = trksig.RATE_20M if stream == 0 else rate_b
         start_tick = 1200 + int(rng.integers(0, 400))
-        steps = rng.uniform(0.3, 0.9) if stream == 0 else rng.uniform(0.05, 0.2)
+        steps = rng.uniform(0.3, 0.9) if stream == 0 else rng.uniform(0.6, 0.95)
         plan, signal = short_plan(channel, stream, rate, rng, start_tick, length=(127, 255)[channel % 2],
                                   steps=steps, pilot=channel % 4 == 1)
         scenario.plans.append(plan)
@@ -213,7 +221,7 @@ async def standard_codes(dut):
     env = TrkEnv(dut)
     await env.start("standard_codes")
     rng = np.random.default_rng(env.seed * 11 + 2)
-    first, last = 0, 3 * 20460 + 2000
+    first, last = 0, 3 * 20460 + 8000
     scenario = Scenario(env, first, last)
     rate_hz = trksig.TICK_HZ
     ca = [trksig.l1ca(prn, cn0_dbhz=50.0, doppler=rng.uniform(-3000, 3000), code_phase=rng.uniform(0, 1023),
@@ -222,7 +230,7 @@ async def standard_codes(dut):
                    carrier_phase=rng.random())
     scenario.add_stream(0, ca, trksig.RATE_20M, rng)
     scenario.add_stream(1, [l5], trksig.RATE_20M, rng)
-    start_tick = 3000
+    start_tick = 1500
     for channel, signal in enumerate(ca):
         fields, sel = standard_fields("ca", (3, 17)[channel])
         config = trk.ChannelConfig(fields=fields, l2c_sel=sel, dump_ms=1, epoch_steps=1023, spacing_el=128,
@@ -249,7 +257,7 @@ async def standard_codes(dut):
 
 
 @cocotb.test()
-@watchdog(2_400_000)
+@watchdog(600_000)
 async def l2c_cm_cl(dut):
     """L2C with both codes at 2.046 Msps: CM slots, CL slots and both, 1 ms epochs."""
     env = TrkEnv(dut)
@@ -260,7 +268,7 @@ async def l2c_cm_cl(dut):
     first, last = 0, 2 * 20460 + 4000
     scenario = Scenario(env, first, last)
     signal = trksig.l2c(7, cl_chips=4 * codes.CM_LENGTH, cn0_dbhz=52.0, doppler=rng.uniform(-2000, 2000),
-                        code_phase=2 * 3000 + 0.4, carrier_phase=rng.random())
+                        code_phase=2 * 200 + 0.4, carrier_phase=rng.random())
     scenario.add_stream(1, [signal], rate, rng)
     start_tick = 2009
     fields, _ = standard_fields("l2c", 7)
@@ -272,6 +280,8 @@ async def l2c_cm_cl(dut):
     await scenario.program_and_start()
     scenario.play()
     await scenario.finish()
+    for plan in scenario.plans:
+        env.log.info(f"channel {plan.channel} STATUS {await env.read(reg(plan.channel, 'STATUS')):#x}")
     scenario.check_dumps(minimum=1)
 
 
@@ -549,8 +559,10 @@ async def handoff(dut):
         return err
 
     await scenario.wait_tick(4_000)
+    watch = cocotb.start_soon(answer(3 * 2000 + 2000))
     await hand_off(8, plan.start)
-    assert await answer(3 * 2000 + 2000) == 0
+    assert await watch == 0
+    await env.cycles(2)
     _, handoffs, _ = env.events()
     delivered = scenario.delivered_cycle(0, plan.start.tick)
     assert 0 <= handoffs[-1][0] - delivered <= 12, \
@@ -558,15 +570,20 @@ async def handoff(dut):
     assert await env.read(reg(8, "CARR_FREQ")) == plan.start.carr_freq
     assert await env.read(reg(8, "CODE_FREQ")) == plan.start.code_freq
 
-    await hand_off(8, plan.start)
-    assert await answer(8) == 1, "hand-off to a running channel not refused as busy"
+    watch = cocotb.start_soon(answer(8))
+    sent = await hand_off(8, plan.start)
+    assert await watch == 1, "hand-off to a running channel not refused as busy"
+    await env.cycles(2)
+    _, handoffs, _ = env.events()
+    assert handoffs[-1][0] - sent in (1, 2), f"busy answer {handoffs[-1][0] - sent} cycles after the hand-off"
     assert (await env.read(reg(8, "STATUS"))) >> 10 & 1
 
     # start tick already behind the stream and a long seek: missed
     missed = trk.Start(tick=scenario.first_tick + 100, chip=200, code_phase=0, carr_phase=0, carr_freq=0,
                        code_freq=code_rate_word(0.5))
+    watch = cocotb.start_soon(answer(600))
     await hand_off(16, missed)
-    assert await answer(600) == 2, "hand-off with a passed start tick not answered as missed"
+    assert await watch == 2, "hand-off with a passed start tick not answered as missed"
     status = await env.read(reg(16, "STATUS"))
     assert status & 3 == 0 and status >> 9 & 1, f"channel 16 STATUS {status:#x} after a missed start"
     await scenario.finish()
