@@ -1,5 +1,5 @@
 // Seek engine of one tracking lane. It runs its own copy of a channel's
-// generator from the initial states, one chip per clock, keeping the last
+// generator from the initial states, four chips per clock, keeping the last
 // five replica values and the epoch step count, until the generator stands
 // three chips past the prompt's start position. Near index 0 it starts one
 // code period early so that the late taps see the end of the previous period.
@@ -70,54 +70,105 @@ module mgn_cgen_seek (
   reg seek_pilot_q;
   reg [1:0] seek_slot_sel_q;
 
-  // shared step
-  wire step_chip;
-  wire step_ovl;
-  wire step_pair;
-  wire [26:0] step_g1;
-  wire [26:0] step_g2;
-  wire [19:0] step_index;
-  wire [19:0] step_g1_count;
-  wire step_slot;
-  wire [4:0] step_period;
-  wire step_wrap;
+  // four chained steps per cycle
+  localparam integer RATE = 4;
 
-  mgn_cgen_step u_step (
-      .cfg_mode      (cfg_mode),
-      .cfg_l2c_sel   (cfg_l2c_sel),
-      .cfg_g1_len    (cfg_g1_len),
-      .cfg_g2_len    (cfg_g2_len),
-      .cfg_g1_taps   (cfg_g1_taps),
-      .cfg_g1_init   (cfg_g1_init),
-      .cfg_g2_taps   (cfg_g2_taps),
-      .cfg_g2_init   (cfg_g2_init),
-      .cfg_code_last (cfg_code_last),
-      .cfg_g1_reset  (cfg_g1_reset),
-      .cfg_ovl_en    (cfg_ovl_en),
-      .cfg_ovl_len   (cfg_ovl_len),
-      .cfg_overlay   (cfg_overlay),
-      .state_g1      (seek_g1_q),
-      .state_g2      (seek_g2_q),
-      .state_index   (seek_index_q),
-      .state_g1_count(seek_g1_count_q),
-      .state_slot    (seek_slot_q),
-      .state_period  (seek_period_q),
-      .chip          (step_chip),
-      .ovl           (step_ovl),
-      .pair_mode     (step_pair),
-      .next_g1       (step_g1),
-      .next_g2       (step_g2),
-      .next_index    (step_index),
-      .next_g1_count (step_g1_count),
-      .next_slot     (step_slot),
-      .next_period   (step_period),
-      .wrap          (step_wrap)
-  );
+  wire [27*(RATE+1)-1:0] chain_g1;
+  wire [27*(RATE+1)-1:0] chain_g2;
+  wire [20*(RATE+1)-1:0] chain_index;
+  wire [20*(RATE+1)-1:0] chain_g1_count;
+  wire [RATE:0] chain_slot;
+  wire [5*(RATE+1)-1:0] chain_period;
+  wire [10*(RATE+1)-1:0] chain_hist;
+  wire [TRK_EPOCH_W*(RATE+1)-1:0] chain_epoch;
+  wire [RATE:0] chain_wrapped;
+  wire [RATE-1:0] chain_arrive;
+  wire [RATE-1:0] chain_pair;
 
-  // replica value of the current chip: {zero, value}
-  wire seek_zero = step_pair && ((seek_slot_sel_q == SLOT_CM && seek_slot_q) ||
-      (seek_slot_sel_q == SLOT_CL && !seek_slot_q));
-  wire [1:0] seek_replica = {seek_zero, step_chip ^ (seek_pilot_q && step_ovl)};
+  assign chain_g1[0+:27]             = seek_g1_q;
+  assign chain_g2[0+:27]             = seek_g2_q;
+  assign chain_index[0+:20]          = seek_index_q;
+  assign chain_g1_count[0+:20]       = seek_g1_count_q;
+  assign chain_slot[0]               = seek_slot_q;
+  assign chain_period[0+:5]          = seek_period_q;
+  assign chain_hist[0+:10]           = seek_hist_q;
+  assign chain_epoch[0+:TRK_EPOCH_W] = seek_epoch_q;
+  assign chain_wrapped[0]            = seek_wrapped_q;
+
+  genvar link;
+  generate
+    for (link = 0; link < RATE; link = link + 1) begin : g_link
+      wire                   step_chip;
+      wire                   step_ovl;
+      wire                   step_wrap;
+      wire [TRK_EPOCH_W-1:0] epoch_now = chain_epoch[link*TRK_EPOCH_W+:TRK_EPOCH_W];
+      wire [TRK_EPOCH_W-1:0] epoch_inc = epoch_now + 1'b1;
+
+      mgn_cgen_step u_step (
+          .cfg_mode      (cfg_mode),
+          .cfg_l2c_sel   (cfg_l2c_sel),
+          .cfg_g1_len    (cfg_g1_len),
+          .cfg_g2_len    (cfg_g2_len),
+          .cfg_g1_taps   (cfg_g1_taps),
+          .cfg_g1_init   (cfg_g1_init),
+          .cfg_g2_taps   (cfg_g2_taps),
+          .cfg_g2_init   (cfg_g2_init),
+          .cfg_code_last (cfg_code_last),
+          .cfg_g1_reset  (cfg_g1_reset),
+          .cfg_ovl_en    (cfg_ovl_en),
+          .cfg_ovl_len   (cfg_ovl_len),
+          .cfg_overlay   (cfg_overlay),
+          .state_g1      (chain_g1[link*27+:27]),
+          .state_g2      (chain_g2[link*27+:27]),
+          .state_index   (chain_index[link*20+:20]),
+          .state_g1_count(chain_g1_count[link*20+:20]),
+          .state_slot    (chain_slot[link]),
+          .state_period  (chain_period[link*5+:5]),
+          .chip          (step_chip),
+          .ovl           (step_ovl),
+          .pair_mode     (chain_pair[link]),
+          .next_g1       (chain_g1[(link+1)*27+:27]),
+          .next_g2       (chain_g2[(link+1)*27+:27]),
+          .next_index    (chain_index[(link+1)*20+:20]),
+          .next_g1_count (chain_g1_count[(link+1)*20+:20]),
+          .next_slot     (chain_slot[link+1]),
+          .next_period   (chain_period[(link+1)*5+:5]),
+          .wrap          (step_wrap)
+      );
+
+      // replica value of this link's chip: {zero, value}
+      wire step_masked = chain_pair[link] && ((seek_slot_sel_q == SLOT_CM && chain_slot[link]) ||
+          (seek_slot_sel_q == SLOT_CL && !chain_slot[link]));
+      wire [1:0] step_replica = {step_masked, step_chip ^ (seek_pilot_q && step_ovl)};
+      wire step_zero = step_wrap || (epoch_inc == {1'b0, cfg_epoch_steps});
+
+      assign chain_hist[(link+1)*10+:10] = {chain_hist[link*10+:8], step_replica};
+      assign chain_epoch[(link+1)*TRK_EPOCH_W+:TRK_EPOCH_W] = step_zero ? {TRK_EPOCH_W{1'b0}} :
+          epoch_inc;
+      assign chain_wrapped[link+1] = chain_wrapped[link] || step_wrap;
+      assign chain_arrive[link] = (chain_index[link*20+:20] == seek_target_q) && !chain_slot[link] &&
+          (chain_wrapped[link] || !seek_wrap_needed_q);
+    end
+  endgenerate
+
+  // first arrival this cycle: take the state one step past it
+  reg     [2:0] walk_take;
+  reg           walk_arrive;
+  integer       arrive_link;
+
+  always @(*) begin
+    walk_take   = RATE[2:0];
+    walk_arrive = 1'b0;
+    for (arrive_link = RATE - 1; arrive_link >= 0; arrive_link = arrive_link - 1) begin
+      if (chain_arrive[arrive_link]) begin
+        walk_take   = arrive_link[2:0] + 3'd1;
+        walk_arrive = 1'b1;
+      end
+    end
+  end
+
+  wire [2:0] walk_link = (seek_state_q == SEEK_WALK) ? walk_take : 3'd1;
+  wire [2:0] walk_arrive_link = walk_take - 3'd1;
 
   // start values
   wire start_pair = (cfg_mode == MGN_GEN_CMCL) && (cfg_l2c_sel == 2'd0);
@@ -126,11 +177,6 @@ module mgn_cgen_seek (
   wire [4:0] start_period_back = (seek_period == 5'd0) ?
       ((cfg_ovl_len == 5'd0) ? 5'd0 : cfg_ovl_len - 5'd1) : seek_period - 5'd1;
 
-  // walk
-  wire [TRK_EPOCH_W-1:0] epoch_inc = seek_epoch_q + 1'b1;
-  wire epoch_zero = step_wrap || (epoch_inc == {1'b0, cfg_epoch_steps});
-  wire walk_arrive = (seek_index_q == seek_target_q) && !seek_slot_q &&
-      (seek_wrapped_q || !seek_wrap_needed_q);
   wire walk_step = (seek_state_q == SEEK_WALK) ||
       (seek_state_q == SEEK_TAIL && seek_tail_q != 2'd0);
 
@@ -174,15 +220,15 @@ module mgn_cgen_seek (
       seek_slot_sel_q      <= seek_slot_sel;
     end else begin
       if (walk_step) begin
-        seek_hist_q     <= {seek_hist_q[7:0], seek_replica};
-        seek_g1_q       <= step_g1;
-        seek_g2_q       <= step_g2;
-        seek_index_q    <= step_index;
-        seek_g1_count_q <= step_g1_count;
-        seek_slot_q     <= step_slot;
-        seek_period_q   <= step_period;
-        seek_epoch_q    <= epoch_zero ? {TRK_EPOCH_W{1'b0}} : epoch_inc;
-        seek_wrapped_q  <= seek_wrapped_q || step_wrap;
+        seek_hist_q     <= chain_hist[walk_link*10+:10];
+        seek_g1_q       <= chain_g1[walk_link*27+:27];
+        seek_g2_q       <= chain_g2[walk_link*27+:27];
+        seek_index_q    <= chain_index[walk_link*20+:20];
+        seek_g1_count_q <= chain_g1_count[walk_link*20+:20];
+        seek_slot_q     <= chain_slot[walk_link];
+        seek_period_q   <= chain_period[walk_link*5+:5];
+        seek_epoch_q    <= chain_epoch[walk_link*TRK_EPOCH_W+:TRK_EPOCH_W];
+        seek_wrapped_q  <= chain_wrapped[walk_link];
       end
 
       case (seek_state_q)
@@ -190,7 +236,7 @@ module mgn_cgen_seek (
           if (walk_arrive) begin
             seek_state_q    <= SEEK_TAIL;
             seek_tail_q     <= TAIL_STEPS;
-            seek_epoch_at_q <= seek_epoch_q;
+            seek_epoch_at_q <= chain_epoch[walk_arrive_link*TRK_EPOCH_W+:TRK_EPOCH_W];
           end
         end
         SEEK_TAIL: begin

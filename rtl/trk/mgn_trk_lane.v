@@ -312,8 +312,8 @@ module mgn_trk_lane (
       corr_el_s1     <= s0_spacing[TRK_SPACING_EL_LSB+:TRK_SPACING_W];
       corr_v_s1      <= s0_spacing[TRK_SPACING_V_LSB+:TRK_SPACING_W];
       corr_negate_s1 <= s0_data_wipe && s0_bits[s0_ms_next];
-      corr_fresh_s1  <= s0_new_dump;
-      corr_close_s1  <= s0_close;
+      corr_fresh_s1  <= s0_take && s0_new_dump;
+      corr_close_s1  <= s0_take && s0_close;
       corr_meta_s1   <= s0_meta;
       corr_freq_s1   <= {s0_code_freq, s0_carr_freq};
       wipe_i_s1      <= s0_i;

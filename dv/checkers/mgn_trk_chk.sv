@@ -1,0 +1,182 @@
+// Tracking invariants: register bus timing, dump hand-over, hand-off answers,
+// and per-lane rules on channel state, NCO steps and the dump banks
+
+module mgn_trk_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic        ctl_rb_req,
+    input logic        trk_rb_ack,
+    input logic [31:0] trk_rb_rdata,
+    input logic        trk_rb_err,
+    input logic        trk_dump_valid,
+    input logic [ 4:0] trk_dump_ch,
+    input logic [ 4:0] trk_dump_ms,
+    input logic        lpa_ho_valid,
+    input logic        trk_ho_ack,
+    input logic        ho_pend_q,
+    input logic        ho_accept,
+    input logic        trk_epoch_done,
+    input logic [23:0] chan_pend,
+    input logic        scan_valid,
+    input logic [ 4:0] scan_ch
+);
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // register bus
+  ack_two_after_req :
+  assert property (ctl_rb_req |-> ##2 trk_rb_ack)
+  else $error("mgn_trk: register request not answered in the second cycle");
+
+  ack_only_after_req :
+  assert property (trk_rb_ack |-> $past(ctl_rb_req, 2))
+  else $error("mgn_trk: ack without a request");
+
+  quiet_without_ack :
+  assert property (!trk_rb_ack |-> trk_rb_rdata == 32'd0 && !trk_rb_err)
+  else $error("mgn_trk: read data or error outside an ack");
+
+  // dumps to the loop assist
+  dump_channel_range :
+  assert property (trk_dump_valid |-> trk_dump_ch <= 5'd23 && trk_dump_ms >= 5'd1 && trk_dump_ms <= 5'd20)
+  else $error("mgn_trk: dump of channel %0d with %0d epochs", trk_dump_ch, trk_dump_ms);
+
+  dump_sent_once :
+  assert property (scan_valid |=> !chan_pend[$past(scan_ch)])
+  else $error("mgn_trk: channel %0d still pending after its dump was sent", $past(scan_ch));
+
+  dump_follows_scan :
+  assert property (scan_valid |=> trk_dump_valid && trk_dump_ch == $past(scan_ch))
+  else $error("mgn_trk: scanned dump did not leave on the port");
+
+  // hand-off answers
+  one_handoff_outstanding :
+  assert property (ho_pend_q |-> !ho_accept)
+  else $error("mgn_trk: a second hand-off accepted while one is outstanding");
+
+  refusal_answered :
+  assert property (lpa_ho_valid && !ho_accept |-> ##[1:2] trk_ho_ack)
+  else $error("mgn_trk: refused hand-off not answered");
+
+  ack_has_cause :
+  assert property (trk_ho_ack |-> $past(lpa_ho_valid) || $past(ho_pend_q) || $past(lpa_ho_valid, 2))
+  else $error("mgn_trk: hand-off answer without a hand-off");
+
+  epoch_done_pulse :
+  assert property (trk_epoch_done |=> !trk_epoch_done)
+  else $error("mgn_trk: epoch completion longer than one cycle");
+
+endmodule
+
+module mgn_trk_lane_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] lane_slot,
+    input logic [ 5:0] state,
+    input logic        s0_take,
+    input logic        start_valid,
+    input logic [ 1:0] start_slot,
+    input logic [63:0] carr_0,
+    input logic [63:0] carr_1,
+    input logic [63:0] carr_2,
+    input logic [31:0] code_0,
+    input logic [31:0] code_1,
+    input logic [31:0] code_2,
+    input logic        corr_valid_s1,
+    input logic        corr_close_s1,
+    input logic        ev_dump,
+    input logic [ 2:0] pend,
+    input logic [ 1:0] ev_slot_corr
+);
+
+  localparam logic [1:0] RUN = 2'd3;
+  localparam logic [1:0] IDLE = 2'd0;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // slot rotation
+  slot_rotates :
+  assert property (lane_slot != 2'd3 && lane_slot == $past(lane_slot) + 2'd1 ||
+                   lane_slot == 2'd0 && $past(lane_slot) == 2'd2 || $past(!rst_n))
+  else $error("mgn_trk_lane: slot %0d out of turn", lane_slot);
+
+  // only a running or starting channel takes samples
+  take_needs_channel :
+  assert property (s0_take |-> state[lane_slot*2+:2] != IDLE)
+  else $error("mgn_trk_lane: an idle channel took a sample");
+
+  close_in_window :
+  assert property (corr_close_s1 |-> corr_valid_s1)
+  else $error("mgn_trk_lane: dump closed outside the dump window");
+
+  // no dump lost: a channel's previous dump has left before the next closes
+  close_after_send :
+  assert property (ev_dump |-> !pend[ev_slot_corr])
+  else $error("mgn_trk_lane: dump closed while the previous one was still pending");
+
+  // NCO phases move only with a sample of their own channel or a start
+  genvar ch;
+  generate
+    for (ch = 0; ch < 3; ch = ch + 1) begin : g_ch
+      logic [63:0] carr;
+      logic [31:0] code;
+      assign carr = (ch == 0) ? carr_0 : ((ch == 1) ? carr_1 : carr_2);
+      assign code = (ch == 0) ? code_0 : ((ch == 1) ? code_1 : code_2);
+
+      phase_held :
+      assert property (!(s0_take && lane_slot == ch) && !(start_valid && start_slot == ch)
+                       |=> $stable(carr) && $stable(code))
+      else $error("mgn_trk_lane: channel slot %0d phase moved without a sample", ch);
+
+      run_left_in_turn :
+      assert property (state[ch*2+:2] == RUN && lane_slot != ch |=> state[ch*2+:2] == RUN)
+      else $error("mgn_trk_lane: channel slot %0d left RUN outside its turn", ch);
+    end
+  endgenerate
+
+endmodule
+
+bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
+    .clk_core      (clk_core),
+    .core_rst_n    (core_rst_n),
+    .ctl_rb_req    (ctl_rb_req),
+    .trk_rb_ack    (trk_rb_ack),
+    .trk_rb_rdata  (trk_rb_rdata),
+    .trk_rb_err    (trk_rb_err),
+    .trk_dump_valid(trk_dump_valid),
+    .trk_dump_ch   (trk_dump_ch),
+    .trk_dump_ms   (trk_dump_ms),
+    .lpa_ho_valid  (lpa_ho_valid),
+    .trk_ho_ack    (trk_ho_ack),
+    .ho_pend_q     (ho_pend_q),
+    .ho_accept     (ho_accept),
+    .trk_epoch_done(trk_epoch_done),
+    .chan_pend     (chan_pend),
+    .scan_valid    (scan_valid),
+    .scan_ch       (scan_ch)
+);
+
+bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lane_slot    (lane_slot),
+    .state        (state),
+    .s0_take      (s0_take),
+    .start_valid  (start_valid),
+    .start_slot   (start_slot),
+    .carr_0       (carr_q[0]),
+    .carr_1       (carr_q[1]),
+    .carr_2       (carr_q[2]),
+    .code_0       (code_q[0]),
+    .code_1       (code_q[1]),
+    .code_2       (code_q[2]),
+    .corr_valid_s1(corr_valid_s1),
+    .corr_close_s1(corr_close_s1),
+    .ev_dump      (ev_dump),
+    .pend         (pend),
+    .ev_slot_corr (u_corr.corr_slot_s4)
+);
