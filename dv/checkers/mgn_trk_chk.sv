@@ -100,8 +100,13 @@ module mgn_trk_lane_chk (
 
   // slot rotation
   slot_rotates :
-  assert property (lane_slot != 2'd3 && lane_slot == $past(lane_slot) + 2'd1 ||
-                   lane_slot == 2'd0 && $past(lane_slot) == 2'd2 || $past(!rst_n))
+  assert property (lane_slot != 2'd3 && lane_slot == $past(
+      lane_slot
+  ) + 2'd1 || lane_slot == 2'd0 && $past(
+      lane_slot
+  ) == 2'd2 || $past(
+      !rst_n
+  ))
   else $error("mgn_trk_lane: slot %0d out of turn", lane_slot);
 
   // only a running or starting channel takes samples
@@ -129,7 +134,11 @@ module mgn_trk_lane_chk (
 
       phase_held :
       assert property (!(s0_take && lane_slot == ch) && !(start_valid && start_slot == ch)
-                       |=> $stable(carr) && $stable(code))
+                       |=> $stable(
+          carr
+      ) && $stable(
+          code
+      ))
       else $error("mgn_trk_lane: channel slot %0d phase moved without a sample", ch);
 
       run_left_in_turn :

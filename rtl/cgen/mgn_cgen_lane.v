@@ -44,36 +44,36 @@ module mgn_cgen_lane (
   localparam [31:0] GEN_CTRL_MASK = 32'h003F_FFF3;
 
   // generator registers
-  reg  [31:0] cfg_ctrl_q      [0:LANE_CH-1];
-  reg  [19:0] cfg_len_q       [0:LANE_CH-1];
-  reg  [26:0] cfg_g1_taps_q   [0:LANE_CH-1];
-  reg  [26:0] cfg_g1_init_q   [0:LANE_CH-1];
-  reg  [26:0] cfg_g2_taps_q   [0:LANE_CH-1];
-  reg  [26:0] cfg_g2_init_q   [0:LANE_CH-1];
-  reg  [19:0] cfg_g1_reset_q  [0:LANE_CH-1];
-  reg  [19:0] cfg_overlay_q   [0:LANE_CH-1];
+  reg [31:0] cfg_ctrl_q     [0:LANE_CH-1];
+  reg [19:0] cfg_len_q      [0:LANE_CH-1];
+  reg [26:0] cfg_g1_taps_q  [0:LANE_CH-1];
+  reg [26:0] cfg_g1_init_q  [0:LANE_CH-1];
+  reg [26:0] cfg_g2_taps_q  [0:LANE_CH-1];
+  reg [26:0] cfg_g2_init_q  [0:LANE_CH-1];
+  reg [19:0] cfg_g1_reset_q [0:LANE_CH-1];
+  reg [19:0] cfg_overlay_q  [0:LANE_CH-1];
 
   // channel state
-  reg  [26:0] gen_g1_q        [0:LANE_CH-1];
-  reg  [26:0] gen_g2_q        [0:LANE_CH-1];
-  reg  [19:0] gen_index_q     [0:LANE_CH-1];
-  reg  [19:0] gen_g1_count_q  [0:LANE_CH-1];
-  reg         gen_slot_q      [0:LANE_CH-1];
-  reg  [ 4:0] gen_period_q    [0:LANE_CH-1];
-  reg  [19:0] prompt_index_q  [0:LANE_CH-1];
-  reg         prompt_slot_q   [0:LANE_CH-1];
-  reg  [ 4:0] prompt_period_q [0:LANE_CH-1];
-  reg  [ 9:0] hist_q          [0:LANE_CH-1];
-  reg  [20:0] epoch_q         [0:LANE_CH-1];
-  reg         epoch_flag_q    [0:LANE_CH-1];
-  reg         pilot_q         [0:LANE_CH-1];
-  reg  [ 1:0] slot_sel_q      [0:LANE_CH-1];
+  reg [26:0] gen_g1_q       [0:LANE_CH-1];
+  reg [26:0] gen_g2_q       [0:LANE_CH-1];
+  reg [19:0] gen_index_q    [0:LANE_CH-1];
+  reg [19:0] gen_g1_count_q [0:LANE_CH-1];
+  reg        gen_slot_q     [0:LANE_CH-1];
+  reg [ 4:0] gen_period_q   [0:LANE_CH-1];
+  reg [19:0] prompt_index_q [0:LANE_CH-1];
+  reg        prompt_slot_q  [0:LANE_CH-1];
+  reg [ 4:0] prompt_period_q[0:LANE_CH-1];
+  reg [ 9:0] hist_q         [0:LANE_CH-1];
+  reg [20:0] epoch_q        [0:LANE_CH-1];
+  reg        epoch_flag_q   [0:LANE_CH-1];
+  reg        pilot_q        [0:LANE_CH-1];
+  reg [ 1:0] slot_sel_q     [0:LANE_CH-1];
 
   // seek requests
-  reg  [ 2:0] req_pend_q;
-  reg  [19:0] req_chip_q      [0:LANE_CH-1];
-  reg  [ 4:0] req_period_q    [0:LANE_CH-1];
-  reg  [ 1:0] seek_slot_q;
+  reg [ 2:0] req_pend_q;
+  reg [19:0] req_chip_q     [0:LANE_CH-1];
+  reg [ 4:0] req_period_q   [0:LANE_CH-1];
+  reg [ 1:0] seek_slot_q;
 
   // register read
   always @(*) begin

@@ -118,12 +118,12 @@ module mgn_trk (
   end
 
   // stream buffers
-  reg [TRK_ENTRY_W-1:0] buf_a_q [0:TRK_BUF_DEPTH-1];
-  reg [TRK_ENTRY_W-1:0] buf_b_q [0:TRK_BUF_DEPTH-1];
-  reg [  TRK_PTR_W-1:0] buf_a_wr_q;
-  reg [  TRK_PTR_W-1:0] buf_b_wr_q;
-  reg [  BUF_BUS_W-1:0] buf_a_bus;
-  reg [  BUF_BUS_W-1:0] buf_b_bus;
+  reg [TRK_ENTRY_W-1:0] buf_a_q[0:TRK_BUF_DEPTH-1];
+  reg [TRK_ENTRY_W-1:0] buf_b_q[0:TRK_BUF_DEPTH-1];
+  reg [TRK_PTR_W-1:0] buf_a_wr_q;
+  reg [TRK_PTR_W-1:0] buf_b_wr_q;
+  reg [BUF_BUS_W-1:0] buf_a_bus;
+  reg [BUF_BUS_W-1:0] buf_b_bus;
   integer entry;
 
   always @(posedge clk_core or negedge core_rst_n) begin
@@ -136,11 +136,15 @@ module mgn_trk (
       buf_b_wr_q <= {TRK_PTR_W{1'b0}};
     end else begin
       if (fe_a_out_valid) begin
-        buf_a_q[buf_a_wr_q[TRK_BUF_AW-1:0]] <= {fe_a_out_gap, fe_a_out_tick, fe_a_out_q, fe_a_out_i};
+        buf_a_q[buf_a_wr_q[TRK_BUF_AW-1:0]] <= {
+          fe_a_out_gap, fe_a_out_tick, fe_a_out_q, fe_a_out_i
+        };
         buf_a_wr_q <= buf_a_wr_q + 1'b1;
       end
       if (fe_b_out_valid) begin
-        buf_b_q[buf_b_wr_q[TRK_BUF_AW-1:0]] <= {fe_b_out_gap, fe_b_out_tick, fe_b_out_q, fe_b_out_i};
+        buf_b_q[buf_b_wr_q[TRK_BUF_AW-1:0]] <= {
+          fe_b_out_gap, fe_b_out_tick, fe_b_out_q, fe_b_out_i
+        };
         buf_b_wr_q <= buf_b_wr_q + 1'b1;
       end
     end
@@ -217,19 +221,19 @@ module mgn_trk (
   );
 
   // firmware commands wait one cycle, and longer while a hand-off arrives
-  reg        fw_valid_q;
-  reg [ 4:0] fw_ch_q;
-  reg [ 1:0] fw_op_q;
-  reg [47:0] fw_tick_q;
-  reg [19:0] fw_chip_q;
-  reg [31:0] fw_code_q;
-  reg [31:0] fw_carr_q;
+  reg         fw_valid_q;
+  reg  [ 4:0] fw_ch_q;
+  reg  [ 1:0] fw_op_q;
+  reg  [47:0] fw_tick_q;
+  reg  [19:0] fw_chip_q;
+  reg  [31:0] fw_code_q;
+  reg  [31:0] fw_carr_q;
 
-  wire fw_apply = fw_valid_q && !lpa_ho_valid;
-  wire fw_idle = (chan_state[fw_ch_q*2+:2] == TRK_IDLE);
-  wire fw_start = fw_apply && fw_op_q == TRK_OP_START && fw_idle;
-  wire fw_refuse = fw_apply && fw_op_q == TRK_OP_START && !fw_idle;
-  wire fw_stop = fw_apply && fw_op_q == TRK_OP_STOP;
+  wire        fw_apply = fw_valid_q && !lpa_ho_valid;
+  wire        fw_idle = (chan_state[fw_ch_q*2+:2] == TRK_IDLE);
+  wire        fw_start = fw_apply && fw_op_q == TRK_OP_START && fw_idle;
+  wire        fw_refuse = fw_apply && fw_op_q == TRK_OP_START && !fw_idle;
+  wire        fw_stop = fw_apply && fw_op_q == TRK_OP_STOP;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -257,11 +261,11 @@ module mgn_trk (
   end
 
   // hand-off
-  reg        ho_pend_q;
-  reg [ 4:0] ho_ch_q;
-  reg        ho_refuse_late_q;
-  reg        ho_ack_q;
-  reg [ 1:0] ho_err_q;
+  reg ho_pend_q;
+  reg [4:0] ho_ch_q;
+  reg ho_refuse_late_q;
+  reg ho_ack_q;
+  reg [1:0] ho_err_q;
 
   wire ho_in_range = (lpa_ho_ch <= CHANNEL_LAST);
   wire ho_accept = lpa_ho_valid && ho_in_range && !ho_pend_q &&
@@ -291,8 +295,8 @@ module mgn_trk (
       ho_refuse_late_q <= 1'b0;
       if (ho_resolve) begin
         ho_pend_q <= 1'b0;
-        ho_ack_q  <= 1'b1;
-        ho_err_q  <= ho_started ? TRK_HO_OK : TRK_HO_MISSED;
+        ho_ack_q <= 1'b1;
+        ho_err_q <= ho_started ? TRK_HO_OK : TRK_HO_MISSED;
         ho_refuse_late_q <= ho_refuse;
       end else if (ho_refuse || ho_refuse_late_q) begin
         ho_ack_q <= 1'b1;
@@ -310,48 +314,52 @@ module mgn_trk (
   assign trk_ho_err = ho_err_q;
 
   // start, stop and refusal buses
-  wire        start_go = ho_accept || fw_start;
-  wire [ 4:0] start_ch = ho_accept ? lpa_ho_ch : fw_ch_q;
-  wire [47:0] start_tick = ho_accept ? lpa_ho_tick : fw_tick_q;
-  wire [19:0] start_chip = ho_accept ? lpa_ho_chip : fw_chip_q;
-  wire [31:0] start_code = ho_accept ? lpa_ho_code_phase : fw_code_q;
-  wire [31:0] start_carr = ho_accept ? lpa_ho_carr_phase : fw_carr_q;
-  wire [ 2:0] start_lane = lane_of(start_ch);
-  wire [ 1:0] start_slot = slot_of(start_ch);
-  wire [ 2:0] stop_lane = lane_of(fw_ch_q);
-  wire [ 1:0] stop_slot = slot_of(fw_ch_q);
-  wire        refuse_go = fw_refuse || (lpa_ho_valid && ho_in_range && !ho_accept);
-  wire [ 4:0] refuse_ch = fw_refuse ? fw_ch_q : lpa_ho_ch;
-  wire [ 2:0] refuse_lane = lane_of(refuse_ch);
-  wire [ 1:0] refuse_slot = slot_of(refuse_ch);
-  wire [ 2:0] bump_lane = lane_of(lpa_gen_bump_ch);
-  wire [ 1:0] bump_slot = slot_of(lpa_gen_bump_ch);
-  wire [ 2:0] nco_lane = lane_of(lpa_nco_ch);
-  wire [ 1:0] nco_slot = slot_of(lpa_nco_ch);
-  wire [ 2:0] sync_lane = lane_of(lpa_bitsync_ch);
-  wire [ 1:0] sync_slot = slot_of(lpa_bitsync_ch);
-  wire bump_ok = lpa_gen_bump && (lpa_gen_bump_ch <= CHANNEL_LAST);
-  wire nco_ok = lpa_nco_valid && (lpa_nco_ch <= CHANNEL_LAST);
-  wire sync_ok = lpa_bitsync_valid && (lpa_bitsync_ch <= CHANNEL_LAST);
+  wire           start_go = ho_accept || fw_start;
+  wire    [ 4:0] start_ch = ho_accept ? lpa_ho_ch : fw_ch_q;
+  wire    [47:0] start_tick = ho_accept ? lpa_ho_tick : fw_tick_q;
+  wire    [19:0] start_chip = ho_accept ? lpa_ho_chip : fw_chip_q;
+  wire    [31:0] start_code = ho_accept ? lpa_ho_code_phase : fw_code_q;
+  wire    [31:0] start_carr = ho_accept ? lpa_ho_carr_phase : fw_carr_q;
+  wire    [ 2:0] start_lane = lane_of(start_ch);
+  wire    [ 1:0] start_slot = slot_of(start_ch);
+  wire    [ 2:0] stop_lane = lane_of(fw_ch_q);
+  wire    [ 1:0] stop_slot = slot_of(fw_ch_q);
+  wire           refuse_go = fw_refuse || (lpa_ho_valid && ho_in_range && !ho_accept);
+  wire    [ 4:0] refuse_ch = fw_refuse ? fw_ch_q : lpa_ho_ch;
+  wire    [ 2:0] refuse_lane = lane_of(refuse_ch);
+  wire    [ 1:0] refuse_slot = slot_of(refuse_ch);
+  wire    [ 2:0] bump_lane = lane_of(lpa_gen_bump_ch);
+  wire    [ 1:0] bump_slot = slot_of(lpa_gen_bump_ch);
+  wire    [ 2:0] nco_lane = lane_of(lpa_nco_ch);
+  wire    [ 1:0] nco_slot = slot_of(lpa_nco_ch);
+  wire    [ 2:0] sync_lane = lane_of(lpa_bitsync_ch);
+  wire    [ 1:0] sync_slot = slot_of(lpa_bitsync_ch);
+  wire           bump_ok = lpa_gen_bump && (lpa_gen_bump_ch <= CHANNEL_LAST);
+  wire           nco_ok = lpa_nco_valid && (lpa_nco_ch <= CHANNEL_LAST);
+  wire           sync_ok = lpa_bitsync_valid && (lpa_bitsync_ch <= CHANNEL_LAST);
 
   // dump scanner: lowest pending channel first
-  reg       scan_valid;
-  reg [2:0] scan_lane;
-  reg [1:0] scan_slot;
-  reg [4:0] scan_ch;
-  integer   scan_lane_index;
-  integer   scan_slot_index;
-  reg [4:0] scan_index;
+  reg            scan_valid;
+  reg     [ 2:0] scan_lane;
+  reg     [ 1:0] scan_slot;
+  reg     [ 4:0] scan_ch;
+  integer        scan_lane_index;
+  integer        scan_slot_index;
+  reg     [ 4:0] scan_index;
 
   always @(*) begin
     scan_valid = 1'b0;
     scan_lane  = 3'd0;
     scan_slot  = 2'd0;
     scan_ch    = 5'd0;
-    for (scan_lane_index = MGN_LANES - 1; scan_lane_index >= 0;
-         scan_lane_index = scan_lane_index - 1) begin
-      for (scan_slot_index = MGN_LANE_CHANNELS - 1; scan_slot_index >= 0;
-           scan_slot_index = scan_slot_index - 1) begin
+    for (
+        scan_lane_index = MGN_LANES - 1; scan_lane_index >= 0; scan_lane_index = scan_lane_index - 1
+    ) begin
+      for (
+          scan_slot_index = MGN_LANE_CHANNELS - 1;
+          scan_slot_index >= 0;
+          scan_slot_index = scan_slot_index - 1
+      ) begin
         scan_index = scan_lane_index[4:0] * 5'd3 + scan_slot_index[4:0];
         if (chan_pend[scan_index]) begin
           scan_valid = 1'b1;
@@ -364,12 +372,12 @@ module mgn_trk (
   end
 
   // epochs
-  reg       epoch_seen_q;
+  reg epoch_seen_q;
   reg [47:0] epoch_prev_q;
-  reg       epoch_pend_q;
-  reg       epoch_pass_a_q;
-  reg       epoch_pass_b_q;
-  reg       epoch_done_q;
+  reg epoch_pend_q;
+  reg epoch_pass_a_q;
+  reg epoch_pass_b_q;
+  reg epoch_done_q;
 
   wire epoch_new = lpa_epoch_arm && (!epoch_seen_q || lpa_epoch_tick != epoch_prev_q);
   wire epoch_chan_ok = ((chan_running & ~chan_passed) == 24'd0);
@@ -412,13 +420,13 @@ module mgn_trk (
   wire unused_rates = ^{fe_a_rate, fe_b_rate};
 
   // lanes
-  wire [  7:0] lane_ev_dump;
-  wire [  7:0] lane_ev_overrun;
-  wire [  7:0] lane_ev_missed;
-  wire [  7:0] lane_ev_gap;
-  wire [319:0] lane_view_sums [0:MGN_LANES-1];
-  wire [ 65:0] lane_view_meta [0:MGN_LANES-1];
-  wire [ 63:0] lane_view_freq [0:MGN_LANES-1];
+  wire [7:0] lane_ev_dump;
+  wire [7:0] lane_ev_overrun;
+  wire [7:0] lane_ev_missed;
+  wire [7:0] lane_ev_gap;
+  wire [319:0] lane_view_sums[0:MGN_LANES-1];
+  wire [65:0] lane_view_meta[0:MGN_LANES-1];
+  wire [63:0] lane_view_freq[0:MGN_LANES-1];
 
   genvar lane;
   generate
@@ -505,11 +513,11 @@ module mgn_trk (
   };
 
   // dump port
-  reg          dump_valid_q;
-  reg  [  4:0] dump_ch_q;
-  reg  [191:0] dump_sums_q;
-  reg  [ 60:0] dump_meta_q;
-  reg  [ 63:0] dump_freq_q;
+  reg         dump_valid_q;
+  reg [  4:0] dump_ch_q;
+  reg [191:0] dump_sums_q;
+  reg [ 60:0] dump_meta_q;
+  reg [ 63:0] dump_freq_q;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin

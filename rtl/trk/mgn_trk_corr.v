@@ -5,38 +5,38 @@
 // raises the channel's pending bit for the loop-assist port.
 
 module mgn_trk_corr (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          corr_valid_s1,
-    input  wire [   1:0] corr_slot_s1,
-    input  wire [   7:0] corr_f8_s1,
-    input  wire [   9:0] corr_hist_s1,
-    input  wire [   8:0] corr_el_s1,
-    input  wire [   8:0] corr_v_s1,
-    input  wire          corr_negate_s1,
-    input  wire          corr_fresh_s1,
-    input  wire          corr_close_s1,
-    input  wire [  65:0] corr_meta_s1,
-    input  wire [  63:0] corr_freq_s1,
-    input  wire [   9:0] corr_w_i_s4,
-    input  wire [   9:0] corr_w_q_s4,
-    input  wire [   1:0] view_slot,
-    output wire [ 319:0] view_sums,
-    output wire [  65:0] view_meta,
-    output wire [  63:0] view_freq,
-    input  wire [   1:0] rd_slot,
-    input  wire [   4:0] rd_word,
-    output reg  [  31:0] rd_data,
-    output wire [  15:0] rd_ovr_count,
-    input  wire          mark_read,
-    input  wire [   1:0] mark_slot,
-    input  wire          sent,
-    input  wire [   1:0] sent_slot,
-    output wire [   2:0] pend,
-    output wire [   2:0] unread,
-    output wire          ev_close,
-    output wire          ev_overrun,
-    output wire [   1:0] ev_slot
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         corr_valid_s1,
+    input  wire [  1:0] corr_slot_s1,
+    input  wire [  7:0] corr_f8_s1,
+    input  wire [  9:0] corr_hist_s1,
+    input  wire [  8:0] corr_el_s1,
+    input  wire [  8:0] corr_v_s1,
+    input  wire         corr_negate_s1,
+    input  wire         corr_fresh_s1,
+    input  wire         corr_close_s1,
+    input  wire [ 65:0] corr_meta_s1,
+    input  wire [ 63:0] corr_freq_s1,
+    input  wire [  9:0] corr_w_i_s4,
+    input  wire [  9:0] corr_w_q_s4,
+    input  wire [  1:0] view_slot,
+    output wire [319:0] view_sums,
+    output wire [ 65:0] view_meta,
+    output wire [ 63:0] view_freq,
+    input  wire [  1:0] rd_slot,
+    input  wire [  4:0] rd_word,
+    output reg  [ 31:0] rd_data,
+    output wire [ 15:0] rd_ovr_count,
+    input  wire         mark_read,
+    input  wire [  1:0] mark_slot,
+    input  wire         sent,
+    input  wire [  1:0] sent_slot,
+    output wire [  2:0] pend,
+    output wire [  2:0] unread,
+    output wire         ev_close,
+    output wire         ev_overrun,
+    output wire [  1:0] ev_slot
 );
 
   `include "mgn_defs.vh"
@@ -162,30 +162,30 @@ module mgn_trk_corr (
   end
 
   // sums, fields and flags of three channels
-  reg  [    SUMS_W-1:0] acc_q      [0:BANKS-1];
-  reg  [    META_W-1:0] meta_q     [0:BANKS-1];
-  reg  [ TRK_SEQ_W-1:0] seq_q      [0:BANKS-1];
-  reg  [          63:0] freq_q     [0:LANE_CH-1];
-  reg  [ TRK_OVR_W-1:0] ovr_q      [0:LANE_CH-1];
-  reg  [   LANE_CH-1:0] bank_q;
-  reg  [   LANE_CH-1:0] unread_q;
-  reg  [   LANE_CH-1:0] pend_q;
-  reg  [ TRK_SEQ_W-1:0] count_q    [0:LANE_CH-1];
+  reg [SUMS_W-1:0] acc_q[0:BANKS-1];
+  reg [META_W-1:0] meta_q[0:BANKS-1];
+  reg [TRK_SEQ_W-1:0] seq_q[0:BANKS-1];
+  reg [63:0] freq_q[0:LANE_CH-1];
+  reg [TRK_OVR_W-1:0] ovr_q[0:LANE_CH-1];
+  reg [LANE_CH-1:0] bank_q;
+  reg [LANE_CH-1:0] unread_q;
+  reg [LANE_CH-1:0] pend_q;
+  reg [TRK_SEQ_W-1:0] count_q[0:LANE_CH-1];
 
   // accumulate
-  wire                  acc_bank = bank_q[corr_slot_s4];
-  wire                  acc_target_bank = corr_close_s4 ? !acc_bank : acc_bank;
-  wire [           2:0] acc_target = {corr_slot_s4, 1'b0} + {2'b00, acc_target_bank};
-  wire [           2:0] acc_closed = {corr_slot_s4, 1'b0} + {2'b00, acc_bank};
-  wire [    SUMS_W-1:0] acc_old = acc_q[acc_target];
-  wire                  acc_base_zero = corr_fresh_s4 || corr_close_s4;
-  reg  [    SUMS_W-1:0] acc_new;
+  wire acc_bank = bank_q[corr_slot_s4];
+  wire acc_target_bank = corr_close_s4 ? !acc_bank : acc_bank;
+  wire [2:0] acc_target = {corr_slot_s4, 1'b0} + {2'b00, acc_target_bank};
+  wire [2:0] acc_closed = {corr_slot_s4, 1'b0} + {2'b00, acc_bank};
+  wire [SUMS_W-1:0] acc_old = acc_q[acc_target];
+  wire acc_base_zero = corr_fresh_s4 || corr_close_s4;
+  reg [SUMS_W-1:0] acc_new;
   reg signed [MGN_CORR_W-1:0] acc_add_i;
   reg signed [MGN_CORR_W-1:0] acc_add_q;
   reg signed [MGN_CORR_W-1:0] acc_base_i;
   reg signed [MGN_CORR_W-1:0] acc_base_q;
-  reg                         acc_minus;
-  integer                     sum_tap;
+  reg acc_minus;
+  integer sum_tap;
 
   always @(*) begin
     acc_new = {SUMS_W{1'b0}};

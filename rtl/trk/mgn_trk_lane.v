@@ -76,40 +76,40 @@ module mgn_trk_lane (
   localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
 
   // registers and state of three channels
-  reg  [31:0] ctrl_q        [0:LANE_CH-1];
-  reg  [31:0] carr_freq_q   [0:LANE_CH-1];
-  reg  [31:0] code_freq_q   [0:LANE_CH-1];
-  reg  [19:0] epoch_steps_q [0:LANE_CH-1];
-  reg  [31:0] spacing_q     [0:LANE_CH-1];
-  reg  [19:0] data_bits_q   [0:LANE_CH-1];
-  reg  [31:0] freq_tick_q   [0:LANE_CH-1];
-  reg         fresh_q       [0:LANE_CH-1];
-  reg  [ 1:0] state_q       [0:LANE_CH-1];
-  reg  [ 3:0] gen_q         [0:LANE_CH-1];
-  reg         stream_q      [0:LANE_CH-1];
-  reg         pilot_q       [0:LANE_CH-1];
-  reg  [ 4:0] rd_q          [0:LANE_CH-1];
-  reg  [47:0] start_tick_q  [0:LANE_CH-1];
-  reg  [47:0] stop_tick_q   [0:LANE_CH-1];
-  reg         stop_armed_q  [0:LANE_CH-1];
-  reg         seek_done_q   [0:LANE_CH-1];
-  reg  [63:0] carr_q        [0:LANE_CH-1];
-  reg  [31:0] code_q        [0:LANE_CH-1];
-  reg  [ 4:0] num_q         [0:LANE_CH-1];
-  reg         bitsync_q     [0:LANE_CH-1];
-  reg  [ 4:0] edge_q        [0:LANE_CH-1];
-  reg         window_q      [0:LANE_CH-1];
-  reg  [ 4:0] ms_q          [0:LANE_CH-1];
-  reg  [19:0] data_copy_q   [0:LANE_CH-1];
-  reg         data_wipe_q   [0:LANE_CH-1];
-  reg         aligned_q     [0:LANE_CH-1];
-  reg         gap_pend_q    [0:LANE_CH-1];
-  reg  [ 3:0] dump_gen_q    [0:LANE_CH-1];
-  reg  [47:0] last_tick_q   [0:LANE_CH-1];
-  reg  [ 3:0] sticky_q      [0:LANE_CH-1];
-  reg  [25:0] latch_chip_q  [0:LANE_CH-1];
-  reg  [31:0] latch_code_q  [0:LANE_CH-1];
-  reg  [63:0] latch_carr_q  [0:LANE_CH-1];
+  reg  [31:0] ctrl_q                          [0:LANE_CH-1];
+  reg  [31:0] carr_freq_q                     [0:LANE_CH-1];
+  reg  [31:0] code_freq_q                     [0:LANE_CH-1];
+  reg  [19:0] epoch_steps_q                   [0:LANE_CH-1];
+  reg  [31:0] spacing_q                       [0:LANE_CH-1];
+  reg  [19:0] data_bits_q                     [0:LANE_CH-1];
+  reg  [31:0] freq_tick_q                     [0:LANE_CH-1];
+  reg         fresh_q                         [0:LANE_CH-1];
+  reg  [ 1:0] state_q                         [0:LANE_CH-1];
+  reg  [ 3:0] gen_q                           [0:LANE_CH-1];
+  reg         stream_q                        [0:LANE_CH-1];
+  reg         pilot_q                         [0:LANE_CH-1];
+  reg  [ 4:0] rd_q                            [0:LANE_CH-1];
+  reg  [47:0] start_tick_q                    [0:LANE_CH-1];
+  reg  [47:0] stop_tick_q                     [0:LANE_CH-1];
+  reg         stop_armed_q                    [0:LANE_CH-1];
+  reg         seek_done_q                     [0:LANE_CH-1];
+  reg  [63:0] carr_q                          [0:LANE_CH-1];
+  reg  [31:0] code_q                          [0:LANE_CH-1];
+  reg  [ 4:0] num_q                           [0:LANE_CH-1];
+  reg         bitsync_q                       [0:LANE_CH-1];
+  reg  [ 4:0] edge_q                          [0:LANE_CH-1];
+  reg         window_q                        [0:LANE_CH-1];
+  reg  [ 4:0] ms_q                            [0:LANE_CH-1];
+  reg  [19:0] data_copy_q                     [0:LANE_CH-1];
+  reg         data_wipe_q                     [0:LANE_CH-1];
+  reg         aligned_q                       [0:LANE_CH-1];
+  reg         gap_pend_q                      [0:LANE_CH-1];
+  reg  [ 3:0] dump_gen_q                      [0:LANE_CH-1];
+  reg  [47:0] last_tick_q                     [0:LANE_CH-1];
+  reg  [ 3:0] sticky_q                        [0:LANE_CH-1];
+  reg  [25:0] latch_chip_q                    [0:LANE_CH-1];
+  reg  [31:0] latch_code_q                    [0:LANE_CH-1];
+  reg  [63:0] latch_carr_q                    [0:LANE_CH-1];
   reg  [ 2:0] latch_valid_q;
   reg  [ 2:0] passed_q;
 
@@ -130,64 +130,64 @@ module mgn_trk_lane (
   wire [31:0] start_ctrl = ctrl_q[start_slot];
 
   mgn_cgen_lane u_cgen (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_wr_en        (wr_en && wr_word >= TRK_W_GEN_CTRL && wr_word <= TRK_W_OVERLAY),
-      .cfg_wr_slot      (wr_slot),
-      .cfg_wr_word      (wr_word[2:0] - TRK_W_GEN_CTRL[2:0]),
-      .cfg_wr_data      (wr_data),
-      .cfg_rd_slot      (rd_slot),
-      .cfg_rd_word      (rd_sel[2:0] - TRK_W_GEN_CTRL[2:0]),
-      .cfg_rd_data      (cgen_rd_data),
-      .cfg_epoch_steps  ({epoch_steps_q[2], epoch_steps_q[1], epoch_steps_q[0]}),
-      .seek_req         (start_valid),
-      .seek_req_slot    (start_slot),
-      .seek_req_chip    (start_chip),
-      .seek_req_period  (start_ctrl[TRK_CTRL_PERIOD_LSB+:5]),
-      .seek_req_pilot   (start_ctrl[TRK_CTRL_PILOT]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_wr_en(wr_en && wr_word >= TRK_W_GEN_CTRL && wr_word <= TRK_W_OVERLAY),
+      .cfg_wr_slot(wr_slot),
+      .cfg_wr_word(wr_word[2:0] - TRK_W_GEN_CTRL[2:0]),
+      .cfg_wr_data(wr_data),
+      .cfg_rd_slot(rd_slot),
+      .cfg_rd_word(rd_sel[2:0] - TRK_W_GEN_CTRL[2:0]),
+      .cfg_rd_data(cgen_rd_data),
+      .cfg_epoch_steps({epoch_steps_q[2], epoch_steps_q[1], epoch_steps_q[0]}),
+      .seek_req(start_valid),
+      .seek_req_slot(start_slot),
+      .seek_req_chip(start_chip),
+      .seek_req_period(start_ctrl[TRK_CTRL_PERIOD_LSB+:5]),
+      .seek_req_pilot(start_ctrl[TRK_CTRL_PILOT]),
       .seek_req_slot_sel(start_ctrl[TRK_CTRL_SLOT_LSB+:2] == 2'd3 ?
                          2'd0 : start_ctrl[TRK_CTRL_SLOT_LSB+:2]),
-      .seek_cancel      (seek_cancel),
-      .seek_cancel_slot (s0),
-      .seek_done        (cgen_done),
-      .seek_done_slot   (cgen_done_slot),
-      .run_slot         (s0),
-      .run_take         (run_take),
-      .run_step         (run_step),
-      .run_hist         (run_hist),
-      .run_index        (run_index),
-      .run_prompt_slot  (run_prompt_slot),
-      .run_period       (run_period),
-      .run_epoch_begin  (run_epoch_begin)
+      .seek_cancel(seek_cancel),
+      .seek_cancel_slot(s0),
+      .seek_done(cgen_done),
+      .seek_done_slot(cgen_done_slot),
+      .run_slot(s0),
+      .run_take(run_take),
+      .run_step(run_step),
+      .run_hist(run_hist),
+      .run_index(run_index),
+      .run_prompt_slot(run_prompt_slot),
+      .run_period(run_period),
+      .run_epoch_begin(run_epoch_begin)
   );
 
   // stream sample of the slot
-  wire        s0_stream = stream_q[s0];
-  wire [ 4:0] s0_wr = s0_stream ? buf_b_wr : buf_a_wr;
-  wire [ 4:0] s0_waiting = s0_wr - rd_q[s0];
-  wire        s0_jump = (s0_waiting > TRK_BUF_DEPTH[4:0]);
-  wire [ 4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : rd_q[s0];
-  wire        s0_avail = (s0_waiting != 5'd0);
-  wire [519:0] s0_buf = s0_stream ? buf_b : buf_a;
+  wire                   s0_stream = stream_q[s0];
+  wire [            4:0] s0_wr = s0_stream ? buf_b_wr : buf_a_wr;
+  wire [            4:0] s0_waiting = s0_wr - rd_q[s0];
+  wire                   s0_jump = (s0_waiting > TRK_BUF_DEPTH[4:0]);
+  wire [            4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : rd_q[s0];
+  wire                   s0_avail = (s0_waiting != 5'd0);
+  wire [          519:0] s0_buf = s0_stream ? buf_b : buf_a;
   wire [TRK_ENTRY_W-1:0] s0_entry = s0_buf[s0_rd[2:0]*TRK_ENTRY_W+:TRK_ENTRY_W];
-  wire [ 7:0] s0_i = s0_entry[7:0];
-  wire [ 7:0] s0_q = s0_entry[15:8];
-  wire [47:0] s0_tick = s0_entry[63:16];
-  wire        s0_gap_flag = s0_entry[64];
+  wire [            7:0] s0_i = s0_entry[7:0];
+  wire [            7:0] s0_q = s0_entry[15:8];
+  wire [           47:0] s0_tick = s0_entry[63:16];
+  wire                   s0_gap_flag = s0_entry[64];
 
   // tick comparisons
-  wire        s0_at_start = (s0_tick >= start_tick_q[s0]);
-  wire        s0_at_stop = (s0_tick >= stop_tick_q[s0]);
-  wire        s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
-  wire        s0_past_epoch = epoch_arm && (s0_tick >= epoch_tick);
+  wire                   s0_at_start = (s0_tick >= start_tick_q[s0]);
+  wire                   s0_at_stop = (s0_tick >= stop_tick_q[s0]);
+  wire                   s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
+  wire                   s0_past_epoch = epoch_arm && (s0_tick >= epoch_tick);
 
   // state machine of the slot
-  wire [ 1:0] s0_state = state_q[s0];
-  reg  [ 1:0] s0_state_next;
-  reg         s0_take;
-  reg         s0_missed;
-  reg         s0_abandon;
-  reg         s0_started;
+  wire [            1:0] s0_state = state_q[s0];
+  reg  [            1:0] s0_state_next;
+  reg                    s0_take;
+  reg                    s0_missed;
+  reg                    s0_abandon;
+  reg                    s0_started;
 
   always @(*) begin
     s0_state_next = s0_state;
@@ -250,40 +250,40 @@ module mgn_trk_lane (
 
   // epochs and dump boundaries
   wire [31:0] s0_ctrl = ctrl_q[s0];
-  wire [ 4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
+  wire [4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
   wire [ 4:0] s0_dump_ms = (s0_ms_field == 5'd0) ? 5'd1 :
       ((s0_ms_field > TRK_MS_MAX[4:0]) ? TRK_MS_MAX[4:0] : s0_ms_field);
-  wire        s0_first = (s0_state != TRK_RUN);
-  wire        s0_epoch = run_epoch_begin && !s0_first;
+  wire s0_first = (s0_state != TRK_RUN);
+  wire s0_epoch = run_epoch_begin && !s0_first;
   wire [ 4:0] s0_num_next = !s0_epoch ? num_q[s0] : ((num_q[s0] == MS_LAST) ? 5'd0 : num_q[s0] + 5'd1);
-  wire        s0_edge = bitsync_q[s0] && (s0_num_next == edge_q[s0]);
-  wire [ 4:0] s0_ms_inc = ms_q[s0] + 5'd1;
-  wire        s0_open = s0_epoch && !window_q[s0];
-  wire        s0_close = s0_epoch && window_q[s0] && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
-  wire        s0_new_dump = s0_open || s0_close;
-  wire        s0_window = window_q[s0] || s0_open;
-  wire [ 4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : ms_q[s0]);
+  wire s0_edge = bitsync_q[s0] && (s0_num_next == edge_q[s0]);
+  wire [4:0] s0_ms_inc = ms_q[s0] + 5'd1;
+  wire s0_open = s0_epoch && !window_q[s0];
+  wire s0_close = s0_epoch && window_q[s0] && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
+  wire s0_new_dump = s0_open || s0_close;
+  wire s0_window = window_q[s0] || s0_open;
+  wire [4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : ms_q[s0]);
   wire [19:0] s0_bits = s0_new_dump ? data_bits_q[s0] : data_copy_q[s0];
-  wire        s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : data_wipe_q[s0];
-  wire        s0_gap = s0_gap_flag || s0_jump;
-  wire [ 3:0] s0_flags = {pilot_q[s0], data_wipe_q[s0], aligned_q[s0], gap_pend_q[s0]};
+  wire s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : data_wipe_q[s0];
+  wire s0_gap = s0_gap_flag || s0_jump;
+  wire [3:0] s0_flags = {pilot_q[s0], data_wipe_q[s0], aligned_q[s0], gap_pend_q[s0]};
   wire [65:0] s0_meta = {s0_num_next, last_tick_q[s0], s0_ms_inc, s0_flags, dump_gen_q[s0]};
 
   // pipeline into the wipe and the correlators
-  reg         corr_valid_s1;
-  reg  [ 1:0] corr_slot_s1;
-  reg  [ 7:0] corr_f8_s1;
-  reg  [ 9:0] corr_hist_s1;
-  reg  [ 8:0] corr_el_s1;
-  reg  [ 8:0] corr_v_s1;
-  reg         corr_negate_s1;
-  reg         corr_fresh_s1;
-  reg         corr_close_s1;
-  reg  [65:0] corr_meta_s1;
-  reg  [63:0] corr_freq_s1;
-  reg  [ 7:0] wipe_i_s1;
-  reg  [ 7:0] wipe_q_s1;
-  reg  [ 5:0] wipe_index_s1;
+  reg corr_valid_s1;
+  reg [1:0] corr_slot_s1;
+  reg [7:0] corr_f8_s1;
+  reg [9:0] corr_hist_s1;
+  reg [8:0] corr_el_s1;
+  reg [8:0] corr_v_s1;
+  reg corr_negate_s1;
+  reg corr_fresh_s1;
+  reg corr_close_s1;
+  reg [65:0] corr_meta_s1;
+  reg [63:0] corr_freq_s1;
+  reg [7:0] wipe_i_s1;
+  reg [7:0] wipe_q_s1;
+  reg [5:0] wipe_index_s1;
 
   wire [31:0] s0_spacing = spacing_q[s0];
   wire unused_spacing = ^{s0_spacing[31:25], s0_spacing[15:9]};
@@ -389,19 +389,19 @@ module mgn_trk_lane (
   always @(*) begin
     rd_data = 32'd0;
     case (rd_sel)
-      {1'b0, TRK_W_CTRL}:        rd_data = ctrl_q[rd_slot];
-      {1'b0, TRK_W_STATUS}:      rd_data = rd_status;
-      {1'b0, TRK_W_CARR_FREQ}:   rd_data = carr_freq_q[rd_slot];
-      {1'b0, TRK_W_CODE_FREQ}:   rd_data = code_freq_q[rd_slot];
-      {1'b0, TRK_W_EPOCH_STEPS}: rd_data = {12'd0, epoch_steps_q[rd_slot]};
-      {1'b0, TRK_W_SPACING}:     rd_data = spacing_q[rd_slot];
-      {1'b0, TRK_W_DATA_BITS}:   rd_data = {12'd0, data_bits_q[rd_slot]};
-      {1'b0, TRK_W_FREQ_TICK}:   rd_data = freq_tick_q[rd_slot];
-      TRK_SEL_LATCH_CHIP:        rd_data = {3'd0, latch_chip_q[rd_slot][25:21], 3'd0,
-                                            latch_chip_q[rd_slot][20:0]};
-      TRK_SEL_LATCH_CODE:        rd_data = latch_code_q[rd_slot];
-      TRK_SEL_LATCH_CYCLES:      rd_data = latch_carr_q[rd_slot][63:32];
-      TRK_SEL_LATCH_CARR:        rd_data = latch_carr_q[rd_slot][31:0];
+      {1'b0, TRK_W_CTRL} : rd_data = ctrl_q[rd_slot];
+      {1'b0, TRK_W_STATUS} : rd_data = rd_status;
+      {1'b0, TRK_W_CARR_FREQ} : rd_data = carr_freq_q[rd_slot];
+      {1'b0, TRK_W_CODE_FREQ} : rd_data = code_freq_q[rd_slot];
+      {1'b0, TRK_W_EPOCH_STEPS} : rd_data = {12'd0, epoch_steps_q[rd_slot]};
+      {1'b0, TRK_W_SPACING} : rd_data = spacing_q[rd_slot];
+      {1'b0, TRK_W_DATA_BITS} : rd_data = {12'd0, data_bits_q[rd_slot]};
+      {1'b0, TRK_W_FREQ_TICK} : rd_data = freq_tick_q[rd_slot];
+      TRK_SEL_LATCH_CHIP:
+      rd_data = {3'd0, latch_chip_q[rd_slot][25:21], 3'd0, latch_chip_q[rd_slot][20:0]};
+      TRK_SEL_LATCH_CODE: rd_data = latch_code_q[rd_slot];
+      TRK_SEL_LATCH_CYCLES: rd_data = latch_carr_q[rd_slot][63:32];
+      TRK_SEL_LATCH_CARR: rd_data = latch_carr_q[rd_slot][31:0];
       default: begin
         if (rd_sel >= {1'b0, TRK_W_GEN_CTRL} && rd_sel <= {1'b0, TRK_W_OVERLAY}) begin
           rd_data = cgen_rd_data;
@@ -540,7 +540,7 @@ module mgn_trk_lane (
       // register writes
       if (wr_en) begin
         case (wr_word)
-          TRK_W_CTRL: ctrl_q[wr_slot] <= wr_data & TRK_CTRL_MASK;
+          TRK_W_CTRL:        ctrl_q[wr_slot] <= wr_data & TRK_CTRL_MASK;
           TRK_W_STATUS: begin
             sticky_q[wr_slot] <= sticky_q[wr_slot] & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
           end
@@ -553,9 +553,9 @@ module mgn_trk_lane (
             fresh_q[wr_slot]     <= 1'b1;
           end
           TRK_W_EPOCH_STEPS: epoch_steps_q[wr_slot] <= wr_data[19:0];
-          TRK_W_SPACING: spacing_q[wr_slot] <= wr_data & SPACING_MASK;
-          TRK_W_DATA_BITS: data_bits_q[wr_slot] <= wr_data[19:0];
-          default: ;
+          TRK_W_SPACING:     spacing_q[wr_slot] <= wr_data & SPACING_MASK;
+          TRK_W_DATA_BITS:   data_bits_q[wr_slot] <= wr_data[19:0];
+          default:           ;
         endcase
       end
 

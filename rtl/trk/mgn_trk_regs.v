@@ -82,10 +82,10 @@ module mgn_trk_regs (
   endfunction
 
   // request stage
-  reg         req_q;
-  reg         req_write_q;
-  reg  [11:0] req_addr_q;
-  reg  [31:0] req_wdata_q;
+  reg        req_q;
+  reg        req_write_q;
+  reg [11:0] req_addr_q;
+  reg [31:0] req_wdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,37 +102,37 @@ module mgn_trk_regs (
   end
 
   // decode
-  wire        dec_page = (req_addr_q < TRK_REG_COMMON);
-  wire [ 4:0] dec_page_ch = req_addr_q[11:7];
-  wire [ 4:0] dec_word = req_addr_q[6:2];
-  wire [ 4:0] dec_array = req_addr_q[11:7];
-  wire [ 4:0] dec_array_ch = req_addr_q[6:2];
+  wire dec_page = (req_addr_q < TRK_REG_COMMON);
+  wire [4:0] dec_page_ch = req_addr_q[11:7];
+  wire [4:0] dec_word = req_addr_q[6:2];
+  wire [4:0] dec_array = req_addr_q[11:7];
+  wire [4:0] dec_array_ch = req_addr_q[6:2];
   wire        dec_latch = (dec_array >= PAGE_LATCH_CHIP) && (dec_array <= PAGE_LATCH_CARR) &&
       (dec_array_ch <= CHANNEL_LAST);
-  wire [ 4:0] dec_ch = dec_page ? dec_page_ch : dec_array_ch;
-  wire [ 2:0] dec_lane = lane_of(dec_ch);
-  wire [ 1:0] dec_slot = slot_of(dec_ch);
-  wire [ 1:0] dec_state = chan_state[dec_ch*2+:2];
-  wire        dec_gen_word = (dec_word >= TRK_W_GEN_CTRL) && (dec_word <= TRK_W_OVERLAY);
-  wire        dec_page_rw = (dec_word <= TRK_W_DATA_BITS);
-  wire        dec_page_hit = (dec_word <= TRK_W_SUM_LAST);
-  wire [ 5:0] dec_sel = dec_page ? {1'b0, dec_word} : {1'b1, 3'b000, dec_array[1:0] - 2'd1};
+  wire [4:0] dec_ch = dec_page ? dec_page_ch : dec_array_ch;
+  wire [2:0] dec_lane = lane_of(dec_ch);
+  wire [1:0] dec_slot = slot_of(dec_ch);
+  wire [1:0] dec_state = chan_state[dec_ch*2+:2];
+  wire dec_gen_word = (dec_word >= TRK_W_GEN_CTRL) && (dec_word <= TRK_W_OVERLAY);
+  wire dec_page_rw = (dec_word <= TRK_W_DATA_BITS);
+  wire dec_page_hit = (dec_word <= TRK_W_SUM_LAST);
+  wire [5:0] dec_sel = dec_page ? {1'b0, dec_word} : {1'b1, 3'b000, dec_array[1:0] - 2'd1};
 
   // common registers
-  reg  [TRK_IRQ_BITS-1:0] irq_status_q;
-  reg  [TRK_IRQ_BITS-1:0] irq_enable_q;
-  reg  [47:0] cmd_tick_q;
-  reg  [19:0] cmd_chip_q;
-  reg  [31:0] cmd_code_q;
-  reg  [31:0] cmd_carr_q;
+  reg [TRK_IRQ_BITS-1:0] irq_status_q;
+  reg [TRK_IRQ_BITS-1:0] irq_enable_q;
+  reg [47:0] cmd_tick_q;
+  reg [19:0] cmd_chip_q;
+  reg [31:0] cmd_code_q;
+  reg [31:0] cmd_carr_q;
 
-  reg  [31:0] common_data;
-  reg         common_hit;
-  reg         common_read_only;
-  reg         common_write_bad;
+  reg [31:0] common_data;
+  reg common_hit;
+  reg common_read_only;
+  reg common_write_bad;
 
-  wire [ 4:0] cmd_write_ch = req_wdata_q[4:0];
-  wire [ 1:0] cmd_write_op = req_wdata_q[9:8];
+  wire [4:0] cmd_write_ch = req_wdata_q[4:0];
+  wire [1:0] cmd_write_op = req_wdata_q[9:8];
 
   always @(*) begin
     common_data      = 32'd0;
@@ -171,7 +171,7 @@ module mgn_trk_regs (
         common_data[23:0] = chan_latched;
         common_read_only  = 1'b1;
       end
-      default: common_hit = 1'b0;
+      default:                common_hit = 1'b0;
     endcase
   end
 
@@ -202,12 +202,12 @@ module mgn_trk_regs (
     end
   end
 
-  wire acc_write = req_q && req_write_q && !acc_err;
+  wire        acc_write = req_q && req_write_q && !acc_err;
 
   // answer
-  reg        ack_q;
-  reg        err_q;
-  reg [31:0] rdata_q;
+  reg         ack_q;
+  reg         err_q;
+  reg  [31:0] rdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,13 +2,13 @@
 // ten bits. Three register stages: table, products, rounding.
 
 module mgn_trk_wipe (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire signed [  7:0] wipe_i_s1,
-    input  wire signed [  7:0] wipe_q_s1,
-    input  wire        [  5:0] wipe_index_s1,
-    output wire signed [  9:0] wipe_i_s4,
-    output wire signed [  9:0] wipe_q_s4
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire signed [7:0] wipe_i_s1,
+    input  wire signed [7:0] wipe_q_s1,
+    input  wire        [5:0] wipe_index_s1,
+    output wire signed [9:0] wipe_i_s4,
+    output wire signed [9:0] wipe_q_s4
 );
 
   `include "mgn_defs.vh"
@@ -57,8 +57,8 @@ module mgn_trk_wipe (
   wire signed [TRK_PROD_W-1:0] prod_q_cos = wipe_q_s2 * wipe_cos_s2;
   wire signed [TRK_PROD_W-1:0] prod_i_sin = wipe_i_s2 * wipe_sin_s2;
 
-  reg signed [TRK_PROD_W-1:0] wipe_u_i_s3;
-  reg signed [TRK_PROD_W-1:0] wipe_u_q_s3;
+  reg signed  [TRK_PROD_W-1:0] wipe_u_i_s3;
+  reg signed  [TRK_PROD_W-1:0] wipe_u_q_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
