@@ -429,8 +429,10 @@ Reset
 
 ``core_rst_n`` clears the queue, the counters and every flag, returns every
 register to its reset value, marks every channel unseen (so its next dump
-reseeds it), disarms the time base and forgets the kept jobs and reports.
-A hand-off in progress is abandoned without an ``lpa_ho_valid``. The RAM
+reseeds it with an epoch count of 1), forgets the ``OVERRIDE`` notes,
+disarms the time base and forgets the kept jobs and reports. A hand-off in
+progress is abandoned, and ``mgn_trk``, which shares the reset, forgets it
+too. The RAM
 contents are not cleared and nothing reads them before a reseed writes
 them. No register access is accepted while the unit is in reset.
 
