@@ -432,12 +432,14 @@ NCO updates and channel control from ``mgn_lpa``:
      - Each channel's current generation
    * - ``lpa_gen_bump``, ``lpa_gen_bump_ch``
      - 1, 5
-     - Pulse, increment the channel's generation (hand-off, override set
-       or released)
+     - Pulse, increment the channel's generation (override set or
+       released). A hand-off needs no bump, because ``mgn_trk`` increments
+       the generation when it takes the start.
    * - ``lpa_bitsync_valid``, ``lpa_bitsync_ch``, ``lpa_bitsync_ms``
      - 1, 5, 5
-     - Pulse, the bit edge of the channel falls on code epochs whose count
-       modulo 20 equals ``lpa_bitsync_ms``. From its next dump on, the
+     - Pulse, the bit edge of the channel falls on code epochs whose number
+       modulo 20 equals ``lpa_bitsync_ms``, in the numbering of ``mgn_trk``
+       (the first epoch after a start is 1). From its next dump on, the
        channel's dumps end on bit edges.
 
 Hand-off load, from ``mgn_lpa`` to ``mgn_trk``. The channel's stream and
