@@ -409,9 +409,9 @@ Throughput and latency
 
 The engine handles one dump at a time in a fixed sequence, so its timing
 does not depend on the data. A dump that arrives at an empty queue is taken
-3 cycles later, its NCO update leaves 142 cycles after its arrival (119
+3 cycles later, its NCO update leaves 120 cycles after its arrival (97
 when the FLL has no previous prompt), and the engine is free again after
-148 cycles, or 228 when the dump closes a C/N0 window. A stale dump takes one cycle. The checker asserts the bounds of 300
+128 cycles, or 208 when the dump closes a C/N0 window. A stale dump takes one cycle. The checker asserts the bounds of 300
 cycles for the NCO update and 400 cycles per dump, which leave room for the
 24 dumps per millisecond many times over.
 

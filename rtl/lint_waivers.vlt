@@ -40,7 +40,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
 // modulo-10 division, and CARR_F has reserved bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'carr_word'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'code_word'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'lock_step'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_lock.v" -match "*'lock_step'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_engine.v" -match "*'eng_carr_f'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_time.v" -match "*'time_mod_quot'*"

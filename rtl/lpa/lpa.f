@@ -4,6 +4,7 @@ rtl/lpa/mgn_lpa_cordic.v
 rtl/lpa/mgn_lpa_div.v
 rtl/lpa/mgn_lpa_mul.v
 rtl/lpa/mgn_lpa_bitsync.v
+rtl/lpa/mgn_lpa_lock.v
 rtl/lpa/mgn_lpa_engine.v
 rtl/lpa/mgn_lpa_time.v
 rtl/lpa/mgn_lpa_handoff.v

@@ -42,9 +42,9 @@ module mgn_lpa_engine (
     output reg          event_pop,
     output reg          event_stale,
     output reg          event_gap,
-    output reg          event_lock,
-    output reg          event_loss,
-    output reg          event_cn_loss,
+    output wire         event_lock,
+    output wire         event_loss,
+    output wire         event_cn_loss,
     output wire [  4:0] event_ch,
     // channel status
     output wire [ 23:0] status_seen,
@@ -79,17 +79,13 @@ module mgn_lpa_engine (
   localparam [4:0] ST_D_WAIT = 5'd15;
   localparam [4:0] ST_FILT = 5'd16;
   localparam [4:0] ST_LOCK = 5'd17;
-  localparam [4:0] ST_CN_MUL = 5'd18;
-  localparam [4:0] ST_CN_DIV = 5'd19;
-  localparam [4:0] ST_CN_FLAGS = 5'd20;
+  localparam [4:0] ST_LOCK_WAIT = 5'd18;
   localparam [4:0] ST_BITSYNC = 5'd21;
   localparam [4:0] ST_WRITE = 5'd22;
 
-  localparam integer DIV_NUM_W = 54;
-  localparam integer DIV_DEN_W = 46;
-  localparam integer CN_PROD_W = 2 * LPA_CN_S1_W;
+  localparam integer DIV_NUM_W = LPA_MAG_W + LPA_DLL_FRAC;
+  localparam integer DIV_DEN_W = LPA_MAG_W + 1;
   localparam integer STEP_W = 3;
-  localparam [LPA_LOCK_W-1:0] LOCK_START = LPA_LOCK_START[LPA_LOCK_W-1:0];
 
   // sequence
   reg        [                         4:0] eng_state_q;
@@ -145,7 +141,6 @@ module mgn_lpa_engine (
   reg        [               LPA_MAG_W-1:0] eng_ml_q;
   reg        [             LPA_ANGLE_W-1:0] eng_ed_q;
   reg                                       eng_fll_ok_q;
-  reg        [                LPA_CN_W-1:0] eng_cn0_next_q;
 
   // shared multiplier
   reg signed [              LPA_COEF_W-1:0] eng_mul_a_q;
@@ -155,12 +150,14 @@ module mgn_lpa_engine (
   // channel flops
   reg        [            MGN_CHANNELS-1:0] eng_seen_q;
   reg        [  MGN_CHANNELS*MGN_GEN_W-1:0] eng_chan_gen_q;
-  reg        [            MGN_CHANNELS-1:0] eng_plock_q;
-  reg        [            MGN_CHANNELS-1:0] eng_clock_q;
-  reg        [   MGN_CHANNELS*LPA_CN_W-1:0] eng_cn0_q;
-  reg        [ MGN_CHANNELS*LPA_LOCK_W-1:0] eng_lock_avg_q;
 
   reg                                       eng_bs_clear_q;
+  reg                                       eng_lock_clear_q;
+  wire                                      lock_done;
+  wire       [              LPA_CN_N_W-1:0] lock_window_n;
+  wire       [             LPA_SHIFT_W-1:0] lock_window_shift;
+  wire       [             LPA_CN_S1_W-1:0] lock_window_s1;
+  wire       [             LPA_CN_S2_W-1:0] lock_window_s2;
   reg                                       eng_bs_update_q;
 
   wire       [                MGN_CH_W-1:0] head_ch;
@@ -201,27 +198,10 @@ module mgn_lpa_engine (
   wire       [               DIV_NUM_W-1:0] div_quot;
   wire       [               DIV_DEN_W-1:0] div_rem_unused;
 
-  wire                                      cn_mul_start;
-  wire                                      cn_mul_done;
-  wire       [               CN_PROD_W-1:0] cn_mul_prod;
-  wire       [               DIV_DEN_W+1:0] cn_den;
-  wire                                      cn_den_nonpositive;
 
   wire       [                 LPA_MAG_W:0] dll_sum;
   wire       [               LPA_MAG_W-1:0] dll_diff;
   wire       [             LPA_SHIFT_W-1:0] fll_shift;
-  wire       [             LPA_SHIFT_W-1:0] cn_shift;
-  wire       [              LPA_NORM_W-1:0] cn_iw;
-  wire       [              LPA_NORM_W-1:0] cn_qw;
-  wire       [              LPA_NORM_W-1:0] cn_iw_abs;
-  wire       [                         3:0] cn_log2w;
-  wire       [              LPA_CN_N_W-1:0] cn_window;
-  wire       [              LPA_CN_N_W-1:0] cn_n_next;
-  wire       [             LPA_ANGLE_W-1:0] lock_err_abs;
-  wire       [              LPA_LOCK_W-1:0] lock_avg;
-  wire       [              LPA_LOCK_W+1:0] lock_diff;
-  wire       [              LPA_LOCK_W+1:0] lock_step;
-  wire       [              LPA_LOCK_W-1:0] lock_avg_next;
   wire       [             LPA_EPOCH_W-1:0] epoch_next;
   wire       [             LPA_EPOCH_W-1:0] epoch_stale_next;
   wire                                      head_same_gen;
@@ -273,18 +253,6 @@ module mgn_lpa_engine (
     begin
       shifted = $signed(value) >>> shift;
       apply_shift = shifted[LPA_NORM_W-1:0];
-    end
-  endfunction
-
-  function [LPA_NORM_W-1:0] saturate_shift;
-    input [31:0] value;
-    input [LPA_SHIFT_W-1:0] shift;
-    reg signed [31:0] shifted;
-    begin
-      shifted = $signed(value) >>> shift;
-      if (shifted > 32'sd16383) saturate_shift = 15'h3FFF;
-      else if (shifted < -32'sd16384) saturate_shift = 15'h4000;
-      else saturate_shift = shifted[LPA_NORM_W-1:0];
     end
   endfunction
 
@@ -374,18 +342,11 @@ module mgn_lpa_engine (
   );
 
   // DLL and C/N0 divisions
-  assign dll_sum = {1'b0, eng_me_q} + {1'b0, eng_ml_q};
-  assign dll_diff = (eng_me_q >= eng_ml_q) ? (eng_me_q - eng_ml_q) : (eng_ml_q - eng_me_q);
-  assign cn_den = cn_den_value(eng_cn_s2_q, cn_log2w, cn_mul_prod);
-  assign cn_den_nonpositive = cn_den[DIV_DEN_W+1] | (cn_den == {(DIV_DEN_W + 2) {1'b0}});
-  assign div_start = ((eng_state_q == ST_D_START) & (dll_sum != {(LPA_MAG_W + 1) {1'b0}}))
-      | ((eng_state_q == ST_CN_MUL) & cn_mul_done & ~cn_den_nonpositive);
-  assign div_num = (eng_state_q == ST_D_START)
-      ? {{(DIV_NUM_W - LPA_MAG_W - LPA_DLL_FRAC) {1'b0}}, dll_diff, {LPA_DLL_FRAC{1'b0}}}
-      : {{(DIV_NUM_W - CN_PROD_W - LPA_CN_FRAC) {1'b0}}, cn_mul_prod, {LPA_CN_FRAC{1'b0}}};
-  assign div_den = (eng_state_q == ST_D_START)
-      ? {{(DIV_DEN_W - LPA_MAG_W - 1) {1'b0}}, dll_sum}
-      : cn_den[DIV_DEN_W-1:0];
+  assign dll_sum   = {1'b0, eng_me_q} + {1'b0, eng_ml_q};
+  assign dll_diff  = (eng_me_q >= eng_ml_q) ? (eng_me_q - eng_ml_q) : (eng_ml_q - eng_me_q);
+  assign div_start = (eng_state_q == ST_D_START) & (dll_sum != {(LPA_MAG_W + 1) {1'b0}});
+  assign div_num   = {dll_diff, {LPA_DLL_FRAC{1'b0}}};
+  assign div_den   = dll_sum;
 
   mgn_lpa_div #(
       .NUM_W(DIV_NUM_W),
@@ -401,48 +362,40 @@ module mgn_lpa_engine (
       .remainder  (div_rem_unused)
   );
 
-  // C/N0 window
-  assign cn_log2w = (cfg_cn_log2w < LPA_CN_LOG2W_MIN[3:0]) ? LPA_CN_LOG2W_MIN[3:0]
-      : (cfg_cn_log2w > LPA_CN_LOG2W_MAX[3:0]) ? LPA_CN_LOG2W_MAX[3:0] : cfg_cn_log2w;
-  assign cn_window = {{(LPA_CN_N_W - 1) {1'b0}}, 1'b1} << cn_log2w;
-  assign cn_shift = (eng_cn_n_q == {LPA_CN_N_W{1'b0}}) ? eng_shift_p_q : eng_cn_shift_q;
-  assign cn_iw = saturate_shift(eng_pi_q, cn_shift);
-  assign cn_qw = saturate_shift(eng_pq_q, cn_shift);
-  assign cn_iw_abs = cn_iw[LPA_NORM_W-1] ? (~cn_iw + 1'b1) : cn_iw;
-  assign cn_n_next = eng_cn_n_q + 1'b1;
-  assign cn_mul_start = (eng_state_q == ST_LOCK) & (eng_step_q == 3'd3) & (cn_n_next >= cn_window);
-
-  // den = S2 * W - S1^2, signed
-  function [DIV_DEN_W+1:0] cn_den_value;
-    input [LPA_CN_S2_W-1:0] sum_sq;
-    input [3:0] log2w;
-    input [CN_PROD_W-1:0] s1_sq;
-    reg [DIV_DEN_W+1:0] scaled;
-    begin
-      scaled = {{(DIV_DEN_W + 2 - LPA_CN_S2_W) {1'b0}}, sum_sq} << log2w;
-      cn_den_value = scaled - {{(DIV_DEN_W + 2 - CN_PROD_W) {1'b0}}, s1_sq};
-    end
-  endfunction
-
-  mgn_lpa_mul #(
-      .A_W(LPA_CN_S1_W),
-      .B_W(LPA_CN_S1_W)
-  ) u_cn_mul (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (cn_mul_start),
-      .a_in   (eng_cn_s1_q),
-      .b_in   (eng_cn_s1_q),
-      .done   (cn_mul_done),
-      .product(cn_mul_prod)
+  // lock detectors
+  mgn_lpa_lock u_lock (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (eng_lock_clear_q),
+      .start          (eng_state_q == ST_LOCK),
+      .channel        (eng_ch_q),
+      .phase_error    (eng_ep_q),
+      .prompt_i       (eng_pi_q),
+      .prompt_q       (eng_pq_q),
+      .prompt_shift   (eng_shift_p_q),
+      .window_n_in    (eng_cn_n_q),
+      .window_shift_in(eng_cn_shift_q),
+      .window_s1_in   (eng_cn_s1_q),
+      .window_s2_in   (eng_cn_s2_q),
+      .cfg_pl_on      (cfg_pl_on),
+      .cfg_pl_off     (cfg_pl_off),
+      .cfg_pl_shift   (cfg_pl_shift),
+      .cfg_cn_log2w   (cfg_cn_log2w),
+      .cfg_cn_on      (cfg_cn_on),
+      .cfg_cn_off     (cfg_cn_off),
+      .done           (lock_done),
+      .window_n       (lock_window_n),
+      .window_shift   (lock_window_shift),
+      .window_s1      (lock_window_s1),
+      .window_s2      (lock_window_s2),
+      .event_lock     (event_lock),
+      .event_loss     (event_loss),
+      .event_cn_loss  (event_cn_loss),
+      .status_plock   (status_plock),
+      .status_clock   (status_clock),
+      .status_cn0     (status_cn0),
+      .status_lock_avg(status_lock_avg)
   );
-
-  // phase-lock average
-  assign lock_err_abs = eng_ep_q[LPA_ANGLE_W-1] ? (~eng_ep_q + 1'b1) : eng_ep_q;
-  assign lock_avg = eng_lock_avg_q[eng_ch_q*LPA_LOCK_W+:LPA_LOCK_W];
-  assign lock_diff = {1'b0, lock_err_abs} - {2'b00, lock_avg};
-  assign lock_step = $signed(lock_diff) >>> cfg_pl_shift;
-  assign lock_avg_next = lock_avg + lock_step[LPA_LOCK_W-1:0];
 
   // FLL normalization of (dot, cross)
   assign fll_shift = max_shift(norm_shift(eng_dot_q), norm_shift(eng_cross_q));
@@ -484,10 +437,6 @@ module mgn_lpa_engine (
   assign event_ch = eng_ch_q;
   assign status_seen = eng_seen_q;
   assign status_gen = eng_chan_gen_q;
-  assign status_plock = eng_plock_q;
-  assign status_clock = eng_clock_q;
-  assign status_cn0 = eng_cn0_q;
-  assign status_lock_avg = eng_lock_avg_q;
 
   // shared multiplier pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -548,16 +497,12 @@ module mgn_lpa_engine (
       eng_ml_q          <= {LPA_MAG_W{1'b0}};
       eng_ed_q          <= {LPA_ANGLE_W{1'b0}};
       eng_fll_ok_q      <= 1'b0;
-      eng_cn0_next_q    <= {LPA_CN_W{1'b0}};
       eng_mul_a_q       <= {LPA_COEF_W{1'b0}};
       eng_mul_b_q       <= {LPA_COEF_W{1'b0}};
       eng_seen_q        <= {MGN_CHANNELS{1'b0}};
       eng_chan_gen_q    <= {(MGN_CHANNELS * MGN_GEN_W) {1'b0}};
-      eng_plock_q       <= {MGN_CHANNELS{1'b0}};
-      eng_clock_q       <= {MGN_CHANNELS{1'b0}};
-      eng_cn0_q         <= {(MGN_CHANNELS * LPA_CN_W) {1'b0}};
-      eng_lock_avg_q    <= {(MGN_CHANNELS * LPA_LOCK_W) {1'b0}};
       eng_bs_clear_q    <= 1'b0;
+      eng_lock_clear_q  <= 1'b0;
       eng_bs_update_q   <= 1'b0;
       lpa_nco_valid     <= 1'b0;
       lpa_nco_ch        <= {MGN_CH_W{1'b0}};
@@ -567,19 +512,14 @@ module mgn_lpa_engine (
       event_pop         <= 1'b0;
       event_stale       <= 1'b0;
       event_gap         <= 1'b0;
-      event_lock        <= 1'b0;
-      event_loss        <= 1'b0;
-      event_cn_loss     <= 1'b0;
     end else begin
-      lpa_nco_valid   <= 1'b0;
-      event_pop       <= 1'b0;
-      event_stale     <= 1'b0;
-      event_gap       <= 1'b0;
-      event_lock      <= 1'b0;
-      event_loss      <= 1'b0;
-      event_cn_loss   <= 1'b0;
-      eng_bs_clear_q  <= 1'b0;
-      eng_bs_update_q <= 1'b0;
+      lpa_nco_valid    <= 1'b0;
+      event_pop        <= 1'b0;
+      event_stale      <= 1'b0;
+      event_gap        <= 1'b0;
+      eng_bs_clear_q   <= 1'b0;
+      eng_lock_clear_q <= 1'b0;
+      eng_bs_update_q  <= 1'b0;
 
       case (eng_state_q)
         ST_IDLE: begin
@@ -638,11 +578,8 @@ module mgn_lpa_engine (
             eng_cn_s2_q <= {LPA_CN_S2_W{1'b0}};
             eng_seen_q[eng_ch_q] <= 1'b1;
             eng_chan_gen_q[eng_ch_q*MGN_GEN_W+:MGN_GEN_W] <= eng_gen_q;
-            eng_plock_q[eng_ch_q] <= 1'b0;
-            eng_clock_q[eng_ch_q] <= 1'b0;
-            eng_cn0_q[eng_ch_q*LPA_CN_W+:LPA_CN_W] <= {LPA_CN_W{1'b0}};
-            eng_lock_avg_q[eng_ch_q*LPA_LOCK_W+:LPA_LOCK_W] <= LOCK_START;
             eng_bs_clear_q <= ~eng_carry;
+            eng_lock_clear_q <= 1'b1;
           end else begin
             eng_wc_q         <= eng_ram_rdata[LPA_ST_WC_LSB+:LPA_INT_W];
             eng_wd_q         <= eng_ram_rdata[LPA_ST_WD_LSB+:LPA_INT_W];
@@ -835,81 +772,18 @@ module mgn_lpa_engine (
           end
         end
 
-        // phase lock, then the C/N0 sums
         ST_LOCK: begin
-          eng_step_q <= eng_step_q + 1'b1;
-          case (eng_step_q)
-            3'd0: begin
-              eng_lock_avg_q[eng_ch_q*LPA_LOCK_W+:LPA_LOCK_W] <= lock_avg_next;
-              if (!eng_plock_q[eng_ch_q] && lock_avg_next < cfg_pl_on) begin
-                eng_plock_q[eng_ch_q] <= 1'b1;
-                event_lock            <= 1'b1;
-              end else if (eng_plock_q[eng_ch_q] && lock_avg_next > cfg_pl_off) begin
-                eng_plock_q[eng_ch_q] <= 1'b0;
-                event_loss            <= 1'b1;
-              end
-              eng_mul_a_q    <= {cn_iw[LPA_NORM_W-1], cn_iw};
-              eng_mul_b_q    <= {cn_iw[LPA_NORM_W-1], cn_iw};
-              eng_cn_shift_q <= cn_shift;
-              eng_cn_s1_q    <= eng_cn_s1_q + {{(LPA_CN_S1_W - LPA_NORM_W) {1'b0}}, cn_iw_abs};
-            end
-            3'd1: begin
-              eng_mul_a_q <= {cn_qw[LPA_NORM_W-1], cn_qw};
-              eng_mul_b_q <= {cn_qw[LPA_NORM_W-1], cn_qw};
-            end
-            3'd2: begin
-              eng_cn_s2_q <= eng_cn_s2_q + {{(LPA_CN_S2_W - 32) {1'b0}}, eng_mul_p_q};
-            end
-            default: begin
-              eng_cn_s2_q <= eng_cn_s2_q + {{(LPA_CN_S2_W - 32) {1'b0}}, eng_mul_p_q};
-              eng_step_q  <= {STEP_W{1'b0}};
-              if (cn_n_next >= cn_window) begin
-                eng_state_q <= ST_CN_MUL;
-              end else begin
-                eng_cn_n_q  <= cn_n_next;
-                eng_state_q <= ST_BITSYNC;
-              end
-            end
-          endcase
+          eng_state_q <= ST_LOCK_WAIT;
         end
 
-        // window closed: S1^2 on the sequential multiplier, then the ratio
-        ST_CN_MUL: begin
-          if (cn_mul_done) begin
-            if (cn_den_nonpositive) begin
-              eng_cn0_next_q <= {LPA_CN_W{1'b1}};
-              eng_state_q <= ST_CN_FLAGS;
-            end else begin
-              eng_state_q <= ST_CN_DIV;
-            end
+        ST_LOCK_WAIT: begin
+          if (lock_done) begin
+            eng_cn_n_q     <= lock_window_n;
+            eng_cn_shift_q <= lock_window_shift;
+            eng_cn_s1_q    <= lock_window_s1;
+            eng_cn_s2_q    <= lock_window_s2;
+            eng_state_q    <= ST_BITSYNC;
           end
-        end
-
-        ST_CN_DIV: begin
-          if (div_done) begin
-            if (div_quot > {{(DIV_NUM_W - LPA_CN_W) {1'b0}}, {LPA_CN_W{1'b1}}}) begin
-              eng_cn0_next_q <= {LPA_CN_W{1'b1}};
-            end else begin
-              eng_cn0_next_q <= div_quot[LPA_CN_W-1:0];
-            end
-            eng_state_q <= ST_CN_FLAGS;
-          end
-        end
-
-        ST_CN_FLAGS: begin
-          eng_cn0_q[eng_ch_q*LPA_CN_W+:LPA_CN_W] <= eng_cn0_next_q;
-          if (eng_cn0_next_q >= cfg_cn_on) begin
-            eng_clock_q[eng_ch_q] <= 1'b1;
-          end else if (eng_cn0_next_q < cfg_cn_off) begin
-            eng_clock_q[eng_ch_q] <= 1'b0;
-            if (eng_clock_q[eng_ch_q]) begin
-              event_cn_loss <= 1'b1;
-            end
-          end
-          eng_cn_n_q  <= {LPA_CN_N_W{1'b0}};
-          eng_cn_s1_q <= {LPA_CN_S1_W{1'b0}};
-          eng_cn_s2_q <= {LPA_CN_S2_W{1'b0}};
-          eng_state_q <= ST_BITSYNC;
         end
 
         ST_BITSYNC: begin
