@@ -32,26 +32,32 @@ class BusDump:
                    tick=dump.tick)
 
 
-def carrier_coefficients(rate_hz, dump_s, pll_bn=15.0, fll_bn=0.0, shift=10):
+def carrier_coefficients(rate_hz, dump_s, pll_bn=15.0, fll_bn=0.0, shift=None):
     """CK1, CK2, CKF and CG for an FLL-aided second-order PLL (damping 0.707) at this stream rate.
 
     A phase error unit is 2^-16 cycle and an integrator unit 2^-24 NCO word, so
-    one Hz is 2^32 / rate × 2^24 integrator units.
+    one Hz is 2^32 / rate × 2^24 integrator units. Without a shift, the smallest
+    one that keeps every coefficient in 16 bits is taken.
     """
-    unit = 2**32 / rate_hz * 2**24 / 2**16 / 2**shift
     omega = pll_bn / 0.53
-    ck1 = round(2 * 0.707 * omega * unit)
-    ck2 = round(omega * omega * dump_s * unit)
-    ckf = round(4 * fll_bn * unit)
-    return ck1, ck2, ckf, shift
+    gains = (2 * 0.707 * omega, omega * omega * dump_s, 4 * fll_bn)
+    for trial in ([shift] if shift is not None else range(16)):
+        unit = 2**32 / rate_hz * 2**24 / 2**16 / 2**trial
+        values = [round(g * unit) for g in gains]
+        if all(abs(v) <= 32767 for v in values):
+            return values[0], values[1], values[2], trial
+    raise ValueError("loop gains too large for the coefficient format")
 
 
-def code_coefficients(rate_hz, dump_s, dll_bn=1.0, spacing_chips=0.5, shift=8):
-    """DK1 (and a small DK2) for the normalized early-minus-late envelope at this spacing."""
+def code_coefficients(rate_hz, dump_s, dll_bn=1.0, spacing_chips=0.5, shift=None):
+    """DK1 (DK2 zero) for the normalized early-minus-late envelope at this spacing."""
     unit = 2**32 / rate_hz * 2**24
     chips_per_count = (1.0 - spacing_chips) / 32768.0
-    dk1 = round(4 * dll_bn * chips_per_count * unit / 2**shift)
-    return dk1, 0, shift
+    for trial in ([shift] if shift is not None else range(16)):
+        dk1 = round(4 * dll_bn * chips_per_count * unit / 2**trial)
+        if abs(dk1) <= 32767:
+            return dk1, 0, trial
+    raise ValueError("code loop gain too large for the coefficient format")
 
 
 def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=1, max_dumps=None):

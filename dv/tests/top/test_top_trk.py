@@ -1,0 +1,93 @@
+"""Tracking through mgn_top: closed loops bit-exact to the model, epochs on both streams, override and
+release, and pull-in and lock on generated signals."""
+import os
+
+import cocotb
+import numpy as np
+
+from mgn_model import lpa, trk, trkloop, trksig
+from top_trk import (PAGE, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
+                     TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick,
+                     short_signal_and_start)
+
+
+def seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+def loop_coefficients(rate, steps, length=127, pll_bn_t=0.02, fll_bn_t=0.01, dll_bn_t=0.002):
+    """Loop coefficients for dumps of one code period, bandwidths given as B × T."""
+    rate_hz = RATE_HZ[rate]
+    dump_s = length / steps / rate_hz
+    ck1, ck2, ckf, cg = trkloop.carrier_coefficients(rate_hz, dump_s, pll_bn=pll_bn_t / dump_s,
+                                                     fll_bn=fll_bn_t / dump_s)
+    dk1, dk2, dg = trkloop.code_coefficients(rate_hz, dump_s, dll_bn=dll_bn_t / dump_s)
+    return lpa.Coefficients(ck1=ck1, ck2=ck2, ckf=ckf, cg=cg, dk1=dk1, dk2=dk2, dg=dg)
+
+
+def make_channel(top, rng, channel, stream, steps, cn0=62.0):
+    """A test-code signal for a channel; the start is set once the first sample's tick is known."""
+    fields, signal, _ = short_signal_and_start(rng, top.rates[stream], 0, steps, cn0=cn0)
+    config = trk.ChannelConfig(fields=fields, dump_ms=1, epoch_steps=0, spacing_el=128, spacing_v=256)
+    watched = Watched(channel=channel, stream=stream, config=config, start=None)
+    return watched, signal
+
+
+async def start_on(top, watched, signal, local_tick, freq_error=0.0):
+    """Start the channel on its signal at the first sample at or after a tick counted from the play."""
+    rate = top.rates[watched.stream]
+    absolute = first_sample_tick(top.t0 + local_tick, rate)
+    rate_hz = RATE_HZ[rate]
+    start = trk.start_for(signal, absolute - top.t0, rate_hz)
+    start.carr_freq = trk.hz_to_word(signal.doppler_at(absolute - top.t0) + freq_error, rate_hz) & 0xFFFFFFFF
+    start.tick = absolute
+    watched.start = start
+    await top.start_channel(watched)
+
+
+@cocotb.test()
+async def closed_loops_bit_exact(tb):
+    """Four channels on both streams at 20.46 Msps pull in from a carrier error with the loops closed;
+    every dump and every loop word equals the model chain, and every channel ends in phase lock."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 1)
+    samples = 45_000
+    plans = ((2, 0, 0.25, 150.0), (9, 0, 0.3, -120.0), (13, 1, 0.28, 100.0), (21, 1, 0.35, -80.0))
+    signals = {0: [], 1: []}
+    chosen = []
+    assist = lpa.LoopAssist()
+    for channel, stream, steps, error in plans:
+        watched, signal = make_channel(top, rng, channel, stream, steps)
+        coefficients = loop_coefficients(top.rates[stream], steps)
+        assist.coefficients[channel] = coefficients
+        await top.set_coefficients(channel, coefficients)
+        chosen.append((watched, signal, error))
+        signals[stream].append(signal)
+    await top.play(signals[0], signals[1], samples, rng)
+    for watched, signal, error in chosen:
+        await start_on(top, watched, signal, 3_000, freq_error=error)
+    truth = {w.channel: signal.doppler for w, signal, _ in chosen}
+    watched = [w for w, _, _ in chosen]
+    await top.follow([w.channel for w in watched], top.t0 + samples - 2000)
+
+    problems = []
+    for w in watched:
+        expected = top.model_run(w).dumps
+        problems += top.compare_dumps(w, expected)
+        found, _ = top.check_loop_words(w, expected, assist)
+        problems += found
+        assert len(w.dumps) >= 20, f"channel {w.channel}: only {len(w.dumps)} dumps read"
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    top.env.log.info(f"{sum(len(w.dumps) for w in watched)} dumps and {sum(len(w.words) - 1 for w in watched)} "
+                     "loop words equal the model")
+    for w in watched:
+        status = await top.lpa_read(0x280 + 4 * w.channel)
+        assert status & 1, f"channel {w.channel} not in phase lock (CH_STATUS {status:#x})"
+        rate_hz = RATE_HZ[top.rates[w.stream]]
+        hz = np.mean([trk.signed32(c) * rate_hz / 2**32 for _, c, _ in w.words[-16:]])
+        assert abs(hz - truth[w.channel]) < 150.0, f"channel {w.channel} carrier {hz:.0f} Hz, signal {truth[w.channel]:.0f} Hz"
+        overruns = (await top.trk_read(PAGE * w.channel + TRK_REG["STATUS"])) >> 16
+        assert overruns == 0, f"channel {w.channel}: {overruns} dumps overwritten before the bench read them"
