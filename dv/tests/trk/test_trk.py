@@ -177,6 +177,12 @@ async def registers(dut):
                           (reg(3, "FREQ_TICK"), True), (RUNNING, True)):
         _, err = await env.access(offset, write, 1)
         assert err == 1, f"offset {offset:#x} ({'write' if write else 'read'}) was not refused"
+    # every read-only register of the common block refuses a write and keeps its value
+    for offset in (RUNNING, DUMP_READY, EPOCH_TICK_LO, EPOCH_TICK_HI, LATCH_VALID, LATCH_CHIP, LATCH_CHIP + 4 * 23,
+                   LATCH_CODE + 4 * 5, LATCH_CYCLES + 4 * 17, LATCH_CARR + 4 * 10):
+        _, err = await env.access(offset, True, 0xFFFFFFFF)
+        assert err == 1, f"write to read-only offset {offset:#x} was not refused"
+        assert await env.read(offset) == 0, f"read-only offset {offset:#x} changed by a refused write"
     for value in (24 | OP_START << 8, 3, 3 | 3 << 8):
         _, err = await env.access(CMD, True, value)
         assert err == 1, f"CMD {value:#x} was not refused"
