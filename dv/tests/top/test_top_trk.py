@@ -91,3 +91,94 @@ async def closed_loops_bit_exact(tb):
         assert abs(hz - truth[w.channel]) < 150.0, f"channel {w.channel} carrier {hz:.0f} Hz, signal {truth[w.channel]:.0f} Hz"
         overruns = (await top.trk_read(PAGE * w.channel + TRK_REG["STATUS"])) >> 16
         assert overruns == 0, f"channel {w.channel}: {overruns} dumps overwritten before the bench read them"
+
+
+async def firmware_words(top, watched, carr, code):
+    """Firmware writes both frequency words; the tick each one takes effect from is read back."""
+    base = PAGE * watched.channel
+    await top.trk_write(base + TRK_REG["CARR_FREQ"], carr)
+    await top.env.cycles(20)
+    tick, _, _ = await top.read_words(watched.channel, watched.stream)
+    previous = watched.words[-1]
+    watched.words.append((tick, carr, previous[2]))
+    await top.trk_write(base + TRK_REG["CODE_FREQ"], code)
+    await top.env.cycles(20)
+    tick, _, _ = await top.read_words(watched.channel, watched.stream)
+    watched.words.append((tick, carr, code))
+
+
+@cocotb.test()
+async def epochs_on_both_streams(tb):
+    """Measurement epochs from the time base with channels on stream A at 20.46 Msps and on stream B at
+    a decimated rate: every latch refers to the same tick, 9 modulo 10, and equals the integral of the
+    words in force, through firmware frequency changes at random samples."""
+    top = TrackingTop(tb)
+    rate_b = (trksig.RATE_4M, trksig.RATE_2M)[seed() % 2]
+    await top.start(rate_b=rate_b)
+    rng = np.random.default_rng(seed() * 7 + 2)
+    samples = 24_000
+    plans = ((1, 0, 0.4), (6, 0, 0.7), (17, 1, 0.3), (22, 1, 0.6))
+    chosen = []
+    signals = {0: [], 1: []}
+    # the loops stay out, so only firmware moves the words
+    await top.lpa_write("OVERRIDE", sum(1 << channel for channel, _, _ in plans))
+    for channel, stream, steps in plans:
+        watched, signal = make_channel(top, rng, channel, stream, steps)
+        chosen.append((watched, signal))
+        signals[stream].append(signal)
+    await top.play(signals[0], signals[1], samples, rng)
+    for watched, signal in chosen:
+        await start_on(top, watched, signal, 1_500)
+        watched.gen = 1
+    period = 40
+    await top.lpa_write("EPOCH_PERIOD", period)
+    await top.lpa_write("EPOCH_START_LO", top.t0 + 2_003)
+    await top.lpa_write("EPOCH_START_HI", 0)
+    await top.lpa_write("EPOCH_CTRL", 1)
+
+    await top.wait_tick(top.t0 + 1_800)
+    running = await top.trk_read(TRK_RUNNING)
+    assert all(running >> w.channel & 1 for w, _ in chosen), f"RUNNING {running:#x}"
+    seen = {}
+    count = await top.lpa_read("EPOCH_COUNT")
+    while top.now_tick() < top.t0 + samples - 1500:
+        if rng.random() < 0.3:
+            watched, _ = chosen[int(rng.integers(0, len(chosen)))]
+            carr = int(rng.integers(-2**31, 2**31)) >> 8 & 0xFFFFFFFF
+            code = int(rng.uniform(0.1, 0.9) * 2**32)
+            await top.env.cycles(int(rng.integers(1, 40)))
+            await firmware_words(top, watched, carr, code)
+        now = await top.lpa_read("EPOCH_COUNT")
+        if now != count:
+            last = await top.lpa_read("EPOCH_LAST_LO") | (await top.lpa_read("EPOCH_LAST_HI")) << 32
+            latches = {}
+            for watched, _ in chosen:
+                c = watched.channel
+                chip = await top.trk_read(TRK_LATCH_CHIP + 4 * c)
+                latches[c] = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
+                                       code=await top.trk_read(TRK_LATCH_CODE + 4 * c),
+                                       cycles=await top.trk_read(TRK_LATCH_CYCLES + 4 * c),
+                                       carr=await top.trk_read(TRK_LATCH_CARR + 4 * c))
+            assert await top.lpa_read("EPOCH_COUNT") == now, "the next epoch came before the latches were read"
+            assert now == count + 1, f"EPOCH_COUNT moved from {count} to {now} between polls"
+            seen[last] = latches
+            count = now
+        await top.env.cycles(30)
+
+    ticks = sorted(seen)
+    assert len(ticks) >= 20, f"only {len(ticks)} epochs completed"
+    first = lpa.first_epoch(top.t0 + 2_003)
+    assert ticks == [first + 10 * period * k for k in range(len(ticks))][:len(ticks)] or \
+        all(t % 10 == 9 and (t - first) % (10 * period) == 0 for t in ticks), f"epoch ticks {ticks[:4]}"
+    problems = []
+    for watched, _ in chosen:
+        model = top.model_run(watched, epoch_ticks=ticks).latches
+        for tick in ticks:
+            if model.get(tick) != seen[tick][watched.channel]:
+                problems.append(f"channel {watched.channel} (stream {watched.stream}) tick {tick}: design "
+                                f"{seen[tick][watched.channel]}, model {model.get(tick)}")
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} latch mismatches, first: {problems[0]}"
+    changes = sum(len(w.words) - 1 for w, _ in chosen)
+    top.env.log.info(f"{len(ticks)} epochs of 4 channels on two streams equal the integral, {changes} word changes")
