@@ -105,6 +105,7 @@ async def firmware_words(top, watched, carr, code):
     await top.env.cycles(20)
     tick, _, _ = await top.read_words(watched.channel, watched.stream)
     watched.words.append((tick, carr, code))
+    return watched.words[-2:]
 
 
 @cocotb.test()
@@ -182,3 +183,98 @@ async def epochs_on_both_streams(tb):
     assert not problems, f"{len(problems)} latch mismatches, first: {problems[0]}"
     changes = sum(len(w.words) - 1 for w, _ in chosen)
     top.env.log.info(f"{len(ticks)} epochs of 4 channels on two streams equal the integral, {changes} word changes")
+
+
+@cocotb.test()
+async def override_and_release(tb):
+    """A locked channel is taken over by firmware for 200 dumps while its word is moved, then released:
+    the dumps of the old generation are dropped as stale, the filters do not integrate under override,
+    and the first update after the release starts from the firmware's word (no step)."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 3)
+    samples = 72_000
+    steps = 0.5
+    watched, signal = make_channel(top, rng, 5, 0, steps)
+    coefficients = loop_coefficients(trksig.RATE_20M, steps)
+    await top.set_coefficients(5, coefficients)
+    await top.play([signal], [], samples, rng)
+    await start_on(top, watched, signal, 1_000, freq_error=60.0)
+    rate_hz = RATE_HZ[trksig.RATE_20M]
+
+    async def follow_dumps(count, loops):
+        target = len(watched.dumps) + count
+        limit = top.now_tick() + (count + 5) * 300
+        while len(watched.dumps) < target:
+            assert top.now_tick() < limit, f"{len(watched.dumps)} of {target} dumps"
+            await top.follow([5], top.now_tick() + 100, loops=loops)
+
+    await follow_dumps(40, True)
+    assert (await top.lpa_read(0x280 + 4 * 5)) & 1, "channel not in phase lock before the override"
+    stale_before = await top.lpa_read("STALE_COUNT")
+
+    # take the channel over halfway through a dump, once the last update has been read
+    await follow_dumps(1, True)
+    await top.follow([5], watched.dumps[-1].tick + 150)
+    override_tick = top.now_tick()
+    await top.lpa_write("OVERRIDE", 1 << 5)
+    override_at = len(watched.dumps)
+    await follow_dumps(100, False)
+    carr = (watched.words[-1][1] + trk.hz_to_word(40.0, rate_hz)) & 0xFFFFFFFF
+    manual = set(await firmware_words(top, watched, carr, watched.words[-1][2]))
+    await follow_dumps(100, False)
+    stale_mid = await top.lpa_read("STALE_COUNT")
+    assert await top.trk_read(PAGE * 5 + TRK_REG["CARR_FREQ"]) == carr, "a loop update reached an overridden channel"
+    release_tick = top.now_tick()
+    await top.lpa_write("OVERRIDE", 0)
+    release_at = len(watched.dumps)
+    await follow_dumps(30, True)
+    stale_after = await top.lpa_read("STALE_COUNT")
+    assert stale_mid - stale_before <= 1 and stale_after - stale_mid <= 1, \
+        f"STALE_COUNT {stale_before}, {stale_mid}, {stale_after}"
+
+    # generations: one bump at the override and one at the release
+    gens = [d.gen for d in watched.dumps]
+    assert gens[0] == 1 and gens[-1] == 3 and all(b - a in (0, 1) for a, b in zip(gens, gens[1:])), gens
+    schedule = [(0, 1)]
+    for k in range(1, len(watched.dumps)):
+        if gens[k] != gens[k - 1]:
+            schedule.append((watched.dumps[k - 1].tick + 1, gens[k]))
+    assert watched.dumps[release_at].seq - watched.dumps[override_at - 1].seq >= 200, "fewer than 200 dumps under override"
+    for first, last in ((0, override_at), (release_at, len(watched.dumps))):
+        seqs = [d.seq for d in watched.dumps[first:last]]
+        assert seqs == list(range(seqs[0], seqs[0] + len(seqs))), f"the bench missed a dump: {seqs}"
+    expected = top.model_run(watched, gens=schedule).dumps
+    problems = top.compare_dumps(watched, expected)
+
+    # the loop assist on the design's dumps, with the generation each dump met in the queue
+    assist = lpa.LoopAssist()
+    assist.coefficients[5] = coefficients
+    updates = []
+    for k, dump in enumerate(watched.dumps):
+        e = expected[k]
+        assist.override = (1 << 5) if dump.gen == 2 else 0
+        queue_gen = 1 if dump.tick < override_tick else 2 if dump.tick < release_tick else 3
+        bus = trkloop.BusDump(ch=5, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
+                              e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6],
+                              l_q=dump.sums[7], carr_freq=e.carr_freq, code_freq=e.code_freq)
+        out = assist.handle(bus, queue_gen)
+        if out.update is not None:
+            updates.append((k, out))
+    loop_words = [(c, k) for t, c, k in watched.words[1:] if (t, c, k) not in manual]
+    model_words = [out.update for _, out in updates]
+    if loop_words != model_words[:len(loop_words)]:
+        problems.append(f"loop words differ from the model: first design {loop_words[:2]}, model {model_words[:2]}")
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    assert not any(override_at < k < release_at for k, _ in updates[:-1] if gens[k] == 2), \
+        "the model sent an update under override"
+    first_after = next(out for k, out in updates if k >= release_at)
+    step = abs(trk.signed32(first_after.update[0] - carr)) * rate_hz / 2**32
+    bound = (abs(first_after.e_p) * (abs(coefficients.ck1) + abs(coefficients.ck2))
+             + abs(first_after.e_f * coefficients.ckf)) * 2**coefficients.cg / 2**24 * rate_hz / 2**32 + 1
+    assert step <= bound, f"release stepped the carrier by {step:.1f} Hz, one dump's terms allow {bound:.1f} Hz"
+    top.env.log.info(f"release step {step:.1f} Hz within one dump's terms ({bound:.1f} Hz), "
+                     f"{len(watched.dumps)} dumps equal the model")
+

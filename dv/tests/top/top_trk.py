@@ -69,6 +69,7 @@ class TrackingTop:
         self.rates = {}
         self.watched = {}
         self.lock = Lock()
+        self.waiting = {}
 
     # registers
     async def trk_read(self, offset):
@@ -179,7 +180,7 @@ class TrackingTop:
         before the next dump closes. A FREQ_TICK that is not past the dump's last
         tick means the update is still on its way, so the read is repeated.
         """
-        waiting = {}
+        waiting = self.waiting
         while self.now_tick() < until_tick:
             for channel, (due, after) in list(waiting.items()):
                 if loops and self.env.now_cycles() >= due:
@@ -197,10 +198,15 @@ class TrackingTop:
                     dump = await self.read_dump(channel)
                     if dump is not None:
                         w = self.watched[channel]
-                        assert channel not in waiting or not loops, \
-                            f"channel {channel}: dump {dump.seq} closed before the previous update was read"
+                        if channel in waiting:
+                            # a stale or overridden dump sends no update, so the wait ends here
+                            words = await self.read_words(channel, w.stream)
+                            if words[0] > waiting[channel][1] and words[0] <= dump.tick:
+                                w.words.append(words)
+                            del waiting[channel]
                         w.dumps.append(dump)
-                        waiting[channel] = (now + update_delay, dump.tick)
+                        if loops:
+                            waiting[channel] = (now + update_delay, dump.tick)
             await self.env.cycles(40)
 
     # expectations
@@ -210,13 +216,14 @@ class TrackingTop:
                               gens=gens or [(0, watched.gen)])
         return channel.run(self.outputs[watched.stream], epoch_ticks)
 
-    def compare_dumps(self, watched, expected):
+    def compare_dumps(self, watched, expected, first_seq=1):
+        """Design dumps against the model's, matched by their sequence numbers."""
         problems = []
-        got = watched.dumps
-        for k, dump in enumerate(got):
-            if k >= len(expected):
-                problems.append(f"channel {watched.channel}: dump {dump.seq} beyond the model's {len(expected)}")
-                break
+        for dump in watched.dumps:
+            k = dump.seq - first_seq
+            if not 0 <= k < len(expected):
+                problems.append(f"channel {watched.channel}: dump {dump.seq} outside the model's {len(expected)}")
+                continue
             e = expected[k]
             seen = (dump.sums, dump.tick, dump.ms, dump.flags, dump.epoch, dump.gen)
             want = (e.sums, e.tick, e.ms, e.flags, e.epoch, e.gen)
