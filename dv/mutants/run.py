@@ -4,14 +4,13 @@
 A mutant is killed only when its test runs and fails; a failure of the
 bench's cycle watchdog counts. A copy that does not build, a line that no
 longer matches, or a wall-clock time-out is reported as such and never
-counts as a kill. Rows marked equivalent are proved again with their eqy
-file instead of being simulated, and waived rows are listed with their
-reason.
+counts as a kill. Rows marked equivalent are proved again with the
+equivalence checker (tools/mutant_equiv.py) instead of being simulated, and
+waived rows are listed with their reason.
 """
 import argparse
 import concurrent.futures
 import csv
-import json
 import os
 import pathlib
 import shutil
@@ -21,7 +20,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-PROOFS = ROOT / "dv" / "mutants" / "eqy"
+SCOPES = ROOT / "dv" / "mutants" / "equiv"
+CHECKER = ROOT / "tools" / "mutant_equiv.py"
 WORK = ROOT / "build" / "mutants"
 
 PASSING = ("killed", "equivalent", "waived")
@@ -90,85 +90,41 @@ def simulate(row, timeout):
     return "killed"
 
 
-def section(config, name):
-    lines = []
-    inside = False
-    for line in config.read_text().splitlines():
-        stripped = line.strip()
-        if stripped.startswith("["):
-            inside = stripped == f"[{name}]"
-            continue
-        if inside and stripped and not stripped.startswith("#"):
-            lines.append(stripped)
-    return lines
+def prove_with_checker(row, timeout):
+    """Prove the row with the team's equivalence checker through tools/mutant_equiv.py.
 
-
-def reset_inits(config, side, work):
-    """Write a script that starts every register with an asynchronous reset from its reset value.
-
-    The design is read with the side's own commands, so the register names
-    match the ones eqy will see.
+    The comparison spans the mutated module, or the module named in
+    equiv/<id>.scope together with the unchanged modules read as boxes.
     """
-    commands = [c for c in section(config, side) if not c.startswith("script")]
-    dump = work / f"{side}.json"
-    subprocess.run(["yosys", "-q", "-p", "; ".join(commands + [f"write_json {dump}"])], cwd=work, check=True,
-                   capture_output=True, text=True)
-    design = json.loads(dump.read_text())
-    lines = []
-    for module in design["modules"].values():
-        if module.get("attributes", {}).get("blackbox"):
-            continue
-        reset_bits = {}
-        for cell in module["cells"].values():
-            if cell["type"] not in ("$adff", "$adffe"):
-                continue
-            value = cell["parameters"]["ARST_VALUE"]
-            if isinstance(value, int):
-                value = format(value, f"0{len(cell['connections']['Q'])}b")
-            value = value[::-1]
-            for position, bit in enumerate(cell["connections"]["Q"]):
-                reset_bits[bit] = value[position]
-        for name, net in module["netnames"].items():
-            if name.startswith("$"):
-                continue
-            bits = [reset_bits.get(bit, "x") for bit in net["bits"]]
-            if all(b == "x" for b in bits):
-                continue
-            lines.append(f"setattr -set init {len(bits)}'b{''.join(reversed(bits))} w:{name}")
-    (work / f"{side}_inits.ys").write_text("\n".join(lines) + "\n")
-
-
-def prove(row, timeout):
-    config = PROOFS / f"{row['id']}.eqy"
-    if not config.is_file():
-        return "no-proof"
-    work = WORK / f"{row['id']}-eqy"
+    work = WORK / f"{row['id']}-equiv"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    source = (ROOT / row["file"]).read_text()
-    mutated = mutate(row, source)
+    source_path = ROOT / row["file"]
+    mutated = mutate(row, source_path.read_text())
     if mutated is None:
         return "line-gone"
-    (work / "gold.v").write_text(source)
-    (work / "gate.v").write_text(mutated)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    for header in (ROOT / "rtl" / "include").glob("*.vh"):
-        shutil.copy2(header, work / header.name)
-    try:
-        for side in ("gold", "gate"):
-            reset_inits(config, side, work)
-    except subprocess.CalledProcessError as error:
-        (WORK / f"{row['id']}-eqy.log").write_text(error.stdout + error.stderr)
-        return "no-build"
-
-    returncode, log, expired = run_limited(["eqy", "-f", str(config), "-d", "proof"], work, timeout)
-    (WORK / f"{row['id']}-eqy.log").write_text(log)
+    gate = work / "mutated.v"
+    gate.write_text(mutated)
+    module = source_path.stem
+    boxes = []
+    scope = SCOPES / f"{row['id']}.scope"
+    if scope.is_file():
+        words = scope.read_text().split()
+        module, boxes = words[0], words[1:]
+    sources = sorted(p for p in source_path.parent.glob("*.v") if p != source_path)
+    sources += sorted((ROOT / "rtl" / "lib").glob("*.v"))
+    command = [sys.executable, str(CHECKER), "--module", module, "--gold", str(source_path), "--gate", str(gate),
+               "--include", str(ROOT / "rtl" / "include"), "--work", str(work / "run"),
+               "--timeout", str(timeout)]
+    if boxes:
+        command += ["--boxes"] + boxes
+    command += ["--sources"] + [str(p) for p in sources]
+    returncode, log, expired = run_limited(command, ROOT, timeout + 120)
+    (WORK / f"{row['id']}-equiv.log").write_text(log)
     if expired:
         return "proof-timeout"
-    if returncode == 0 and "DONE (PASS" in log:
-        return "equivalent"
-    return "not-proved"
+    return "equivalent" if returncode == 0 else "not-proved"
 
 
 def run_one(row, timeout):
@@ -177,7 +133,7 @@ def run_one(row, timeout):
         reason = result.partition(":")[2].strip()
         return row["id"], "waived" if reason else "waiver-without-reason"
     if result.startswith("equivalent"):
-        return row["id"], prove(row, timeout)
+        return row["id"], prove_with_checker(row, timeout)
     return row["id"], simulate(row, timeout)
 
 
