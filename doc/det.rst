@@ -71,9 +71,10 @@ All arithmetic below is on unbounded integers unless a width is given.
    * - Bits
      - Field
      - Meaning
-   * - [5:0]
+   * - [7:0]
      - ``REF_EXP``
-     - Signed exponent of the least significant bit of every sum
+     - Signed exponent of the least significant bit of every sum, -128 to
+       127
    * - [13:8]
      - ``PREV_EXP``
      - Signed exponent at which PCDD stores the previous output
@@ -82,6 +83,98 @@ All arithmetic below is on unbounded integers unless a width is given.
      - Right shift of the coherent statistic, 0 to 63
 
 Other bits are ignored.
+
+Scaling range
+~~~~~~~~~~~~~
+
+``REF_EXP`` has eight bits because long noncoherent jobs need a sum LSB
+far above the cell LSB. We size it with the noise of one inverse output in
+true units (samples of 127 times the 2-bit level, chips of +1 and -1, no
+1/N in the inverse transform). One component has rms 2^L with::
+
+  L = log2(N × 127 × sqrt(λ × B))
+
+where B is the number of samples in a block (P × ``SPP``) and λ = 3.56 is
+the mean square of the 2-bit snapshot level at the usual threshold. A PCND
+term then has a noise mean of 2^(2L + 1) per pass, and a PCDD term a noise
+rms of about 2^(2L + 0.5). The recommended scaling puts the PCND noise mean
+of the whole job near 2^24 and the PCDD noise rms near 2^20, which leaves
+eight and eleven bits for the signal::
+
+  PCND:  REF_EXP = round(2L + 1 + log2(PASSES) - 24)
+  PCDD:  REF_EXP = round(2L + 0.5 + log2(PASSES - 1) / 2 - 20)
+         PREV_EXP = ceil(L) - 11
+
+The table gives the worst cases for 2,000 passes. The largest L is 30.2
+(20.46 Msps, N = 8192, P = 20), where a PCND pass adds a noise mean of
+2^61.4. With ``REF_EXP`` = 48 that is 2^13.4 per pass and 2^24.4 after
+2,000 passes, so the sum stays 7.6 bits below 2^32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (Msps)
+     - N
+     - P
+     - L
+     - PCND ``REF_EXP``
+     - PCND mean after 2,000 passes
+     - PCDD ``REF_EXP``
+     - PCDD rms after 2,000 passes
+   * - 2.046
+     - 256
+     - 1
+     - 21.4
+     - 31
+     - 2^23.8
+     - 29
+     - 2^19.8
+   * - 2.046
+     - 8192
+     - 20
+     - 28.6
+     - 45
+     - 2^24.1
+     - 43
+     - 2^20.1
+   * - 4.092
+     - 8192
+     - 20
+     - 29.1
+     - 46
+     - 2^24.1
+     - 44
+     - 2^20.1
+   * - 20.46
+     - 2048
+     - 1
+     - 26.1
+     - 40
+     - 2^24.1
+     - 38
+     - 2^20.1
+   * - 20.46
+     - 8192
+     - 1
+     - 28.1
+     - 44
+     - 2^24.1
+     - 42
+     - 2^20.1
+   * - 20.46
+     - 8192
+     - 20
+     - 30.2
+     - 48
+     - 2^24.4
+     - 46
+     - 2^20.4
+
+Every job the descriptor checks accept therefore needs a ``REF_EXP``
+between about 0 and 48, and coherent jobs stay below 20. A 6-bit field
+(at most 31) would let a 2048-point PCND job at 20.46 Msps reach 2^32 on
+noise after about 950 passes, and an 8192-point one after 60.
+``PREV_EXP`` stays below 20 in every case and keeps its six bits.
 
 Code-phase offset and window
 ----------------------------
@@ -169,16 +262,35 @@ update:
      - satU(floor((Sr² + Si²) / 2^K), 32)
    * - PCND
      - S
-   * - PCDD
+   * - PCDD, ``PCDD_REAL`` = 0
      - floor(sqrt(Sr² + Si²)), an exact integer square root (it is below
        2^32, so it never clips)
+   * - PCDD, ``PCDD_REAL`` = 1
+     - Sr + 2^31, that is Sr with bit 31 inverted
 
-The PCDD statistic is the magnitude of the complex sum, as in *New
-Enhanced Sensitivity Detection Techniques for GPS L1 C/A and Modernized
-Signal Acquisition*, Section 3.4.3. We keep the complex sum rather than
-its real part because a signal 250 Hz off a bin centre turns by a quarter
-cycle per 1 ms pass, and Re{y·conj(previous y)} is then zero on every
-pass. In the first pass of a PCDD plane the statistic is 0.
+``PCDD_REAL`` is bit [11] of ``CTRL`` and is ignored by the other
+detectors. With it set the statistic is the real part of the differential
+sum, which is the PCDD statistic of *New Enhanced Sensitivity Detection
+Techniques for GPS L1 C/A and Modernized Signal Acquisition*, Section
+3.4.3. With it clear the statistic is the magnitude of the complex sum.
+The magnitude keeps a signal 250 Hz off a bin centre, which turns by a
+quarter cycle per 1 ms pass so that Re{y·conj(previous y)} is zero on
+every pass, but its noise floor is not zero-mean and its gain over PCND is
+larger than the document's.
+
+The real part is signed, and we add 2^31 so that it reaches ``mgn_pk`` as
+an unsigned value in the same order. A negative real part is therefore a
+statistic below 2^31, which ranks below every cell with a positive real
+part in the peak list and enters the noise sums like any other cell. The offset leaves the PSNR
+unchanged, because num = n·v0 - S1 and den = n·S2 - S1² do not depend on
+a constant added to every value, and the noise sums of ``mgn_pk`` are wide
+enough for it. Reported peak values and ``NOISE_SUM`` carry the offset,
+so firmware subtracts 2^31 from a peak value and n × 2^31 from
+``NOISE_SUM`` to get the signed figures. The dump words hold Sr and Si
+without the offset.
+
+In the first pass of a PCDD plane the sums are zero, so the statistic is
+0 with ``PCDD_REAL`` clear and 2^31 with it set.
 
 Write-back stream
 -----------------

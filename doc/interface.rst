@@ -338,6 +338,11 @@ p × ``P`` + h × ``HOFF``.
      - ``SEGMENT``: long-code job in segments with zero padding
    * -
      -
+     - [11]
+     - ``PCDD_REAL``: PCDD statistic is the real part of the sum plus 2^31
+       (1) or the magnitude of the complex sum (0); see Grid accumulation
+   * -
+     -
      - [15:12]
      - ``LOG2N``: FFT size N = 2^LOG2N, 8 to 13
    * -

@@ -126,9 +126,10 @@ module mgn_det (
   reg  [13:0] cfg_win_len;
   reg  [31:0] cfg_code_slip;
   reg  [31:0] cfg_sub_slip;
-  reg  [ 5:0] cfg_ref_exp;
+  reg  [ 7:0] cfg_ref_exp;
   reg  [ 5:0] cfg_prev_exp;
   reg  [ 5:0] cfg_stat_shift;
+  reg         cfg_pcdd_real;
   reg  [12:0] cfg_excl_points;
   reg  [ 7:0] cfg_excl_bins;
   reg         bins_pending;
@@ -149,9 +150,10 @@ module mgn_det (
       cfg_win_len     <= 14'd0;
       cfg_code_slip   <= 32'd0;
       cfg_sub_slip    <= 32'd0;
-      cfg_ref_exp     <= 6'd0;
+      cfg_ref_exp     <= 8'd0;
       cfg_prev_exp    <= 6'd0;
       cfg_stat_shift  <= 6'd0;
+      cfg_pcdd_real   <= 1'b0;
       cfg_excl_points <= 13'd0;
       cfg_excl_bins   <= 8'd0;
       bins_pending    <= 1'b0;
@@ -173,9 +175,10 @@ module mgn_det (
       cfg_win_len     <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
       cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
       cfg_sub_slip    <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
-      cfg_ref_exp     <= desc_scale[5:0];
+      cfg_ref_exp     <= desc_scale[7:0];
       cfg_prev_exp    <= desc_scale[13:8];
       cfg_stat_shift  <= desc_scale[21:16];
+      cfg_pcdd_real   <= desc_ctrl[MGN_CTRL_PCDD_REAL];
       cfg_excl_points <= desc_excl[MGN_EXCL_POINTS_LSB+:13];
       cfg_excl_bins   <= desc_excl[MGN_EXCL_BINS_LSB+:8];
       bins_pending    <= 1'b1;
@@ -559,6 +562,7 @@ module mgn_det (
       .flush(ctl_job_abort),
       .cfg_mode(cfg_mode),
       .cfg_stat_shift(cfg_stat_shift),
+      .cfg_pcdd_real(cfg_pcdd_real),
       .in_valid(acc_valid || acc_eof || zone_cell_valid),
       .in_sum_re(stat_in_zone ? zone_sum_re : acc_sum_re),
       .in_sum_im(stat_in_zone ? zone_sum_im : acc_sum_im),

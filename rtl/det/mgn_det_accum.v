@@ -12,7 +12,7 @@ module mgn_det_accum (
 
     // job settings
     input wire [ 1:0] cfg_mode,
-    input wire [ 5:0] cfg_ref_exp,
+    input wire [ 7:0] cfg_ref_exp,
     input wire [ 5:0] cfg_prev_exp,
     input wire [12:0] cfg_point_mask,
     input wire [12:0] cfg_win_start,
@@ -140,7 +140,7 @@ module mgn_det_accum (
   wire vre_clip_x1;
   wire vim_clip_x1;
 
-  wire [15:0] prev_amounts_x1 = shift_amounts(prev_shift_x1, 8'd16, 8'd17);
+  wire [15:0] prev_amounts_x1 = shift_amounts({{2{prev_shift_x1[7]}}, prev_shift_x1}, 8'd16, 8'd17);
 
   mgn_det_shift #(
       .IN_W (16),
@@ -337,15 +337,15 @@ module mgn_det_accum (
   wire        hazard_r = op_access_r && access_2 && (word_2 == op_word_r);
 
   // {left, right} shift amounts, clamped where the result stops changing
-  function [15:0] shift_amounts(input signed [7:0] shift, input [7:0] left_max,
+  function [15:0] shift_amounts(input signed [9:0] shift, input [7:0] left_max,
                                 input [7:0] right_max);
-    reg signed [7:0] negated;
+    reg signed [9:0] negated;
     begin
       negated = -shift;
-      if (!shift[7]) begin
-        shift_amounts = {(shift > $signed(left_max)) ? left_max : shift, 8'd0};
+      if (!shift[9]) begin
+        shift_amounts = {(shift > $signed({2'b00, left_max})) ? left_max : shift[7:0], 8'd0};
       end else begin
-        shift_amounts = {8'd0, (negated > $signed(right_max)) ? right_max : negated};
+        shift_amounts = {8'd0, (negated > $signed({2'b00, right_max})) ? right_max : negated[7:0]};
       end
     end
   endfunction
@@ -522,10 +522,10 @@ module mgn_det_accum (
   end
 
   // R+4 and R+5: scale to the reference exponent
-  wire signed [7:0] exp_3 = $signed({{2{ctx_3[CTX_EXP+5]}}, ctx_3[CTX_EXP+:6]});
-  wire signed [7:0] ref_exp = $signed({{2{cfg_ref_exp[5]}}, cfg_ref_exp});
-  wire signed [7:0] prev_exp = $signed({{2{cfg_prev_exp[5]}}, cfg_prev_exp});
-  reg signed  [7:0] term_shift_3;
+  wire signed [9:0] exp_3 = $signed({{4{ctx_3[CTX_EXP+5]}}, ctx_3[CTX_EXP+:6]});
+  wire signed [9:0] ref_exp = $signed({{2{cfg_ref_exp[7]}}, cfg_ref_exp});
+  wire signed [9:0] prev_exp = $signed({{4{cfg_prev_exp[5]}}, cfg_prev_exp});
+  reg signed  [9:0] term_shift_3;
   reg         [7:0] term_left_4;
   reg         [7:0] term_right_4;
 

@@ -1,4 +1,5 @@
-// Cell statistic from its sums: |S|^2 shifted, the sum itself, or |S|
+// Cell statistic from its sums: |S|^2 shifted, the sum itself, |S|, or the
+// real part offset by 2^31 so that it orders and sums as an unsigned value
 module mgn_det_stat #(
     parameter integer TAG_W = 1
 ) (
@@ -7,6 +8,7 @@ module mgn_det_stat #(
     input  wire             flush,
     input  wire [      1:0] cfg_mode,
     input  wire [      5:0] cfg_stat_shift,
+    input  wire             cfg_pcdd_real,
     input  wire             in_valid,
     input  wire [     31:0] in_sum_re,
     input  wire [     31:0] in_sum_im,
@@ -17,7 +19,7 @@ module mgn_det_stat #(
 );
 
   localparam [1:0] MODE_COH = 2'd0;
-  localparam [1:0] MODE_PCND = 2'd1;
+  localparam [1:0] MODE_PCDD = 2'd2;
   localparam integer SQRT_TAG_W = TAG_W + 32;
 
   // stage 1: magnitudes
@@ -135,15 +137,17 @@ module mgn_det_stat #(
     tag_4   <= tag_4h;
   end
 
-  wire                  unused_carry = power_high_4h[32];
+  wire unused_carry = power_high_4h[32];
 
   // coherent statistic beside the root
-  wire [          63:0] shifted_4 = power_4 >> cfg_stat_shift;
-  wire [          31:0] coherent_4 = (shifted_4[63:32] != 32'd0) ? 32'hFFFF_FFFF : shifted_4[31:0];
-  wire [          31:0] direct_4 = (cfg_mode == MODE_COH) ? coherent_4 : raw_4;
+  wire [63:0] shifted_4 = power_4 >> cfg_stat_shift;
+  wire [31:0] coherent_4 = (shifted_4[63:32] != 32'd0) ? 32'hFFFF_FFFF : shifted_4[31:0];
+  wire real_stat = (cfg_mode == MODE_PCDD) && cfg_pcdd_real;
+  wire [31:0] offset_4 = {~raw_4[31], raw_4[30:0]};
+  wire [31:0] direct_4 = (cfg_mode == MODE_COH) ? coherent_4 : (real_stat ? offset_4 : raw_4);
 
-  wire                  root_valid;
-  wire [          31:0] root;
+  wire root_valid;
+  wire [31:0] root;
   wire [SQRT_TAG_W-1:0] root_tag;
 
   mgn_det_sqrt #(
@@ -162,7 +166,7 @@ module mgn_det_stat #(
 
   // mode select
   wire [31:0] direct_out = root_tag[SQRT_TAG_W-1-:32];
-  wire        use_root = (cfg_mode != MODE_COH) && (cfg_mode != MODE_PCND);
+  wire        use_root = (cfg_mode == MODE_PCDD) && !cfg_pcdd_real;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

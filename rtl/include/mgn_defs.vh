@@ -118,6 +118,7 @@ localparam integer MGN_CTRL_DET_LSB = 5;
 localparam integer MGN_CTRL_DUMP = 8;
 localparam integer MGN_CTRL_EXCISE = 9;
 localparam integer MGN_CTRL_SEGMENT = 10;
+localparam integer MGN_CTRL_PCDD_REAL = 11;
 localparam integer MGN_CTRL_LOG2N_LSB = 12;
 localparam integer MGN_CTRL_TAG_LSB = 24;
 

@@ -83,6 +83,7 @@ class Job:
     rot_freq: int = 0
     thresh: int = 0
     tag: int = 0
+    pcdd_real: bool = False
 
     @property
     def points(self):
@@ -107,7 +108,7 @@ class Job:
     def descriptor_words(self):
         words = [0] * 32
         words[DW_CTRL] = ((self.rate << 3) | (self.detector << 5) | (int(self.dump) << 8)
-                          | (self.log2n << 12) | (self.tag << 24))
+                          | (int(self.pcdd_real) << 11) | (self.log2n << 12) | (self.tag << 24))
         words[DW_GRID] = self.nrot | (self.nsub << 8) | (self.planes << 16)
         words[DW_ROT] = (self.rot_first & 0xFFFF) | ((self.rot_step & 0xFFFF) << 16)
         words[DW_PASS] = self.passes | (self.prefilter << 16)
@@ -121,7 +122,7 @@ class Job:
         words[DW_ROT_FREQ] = self.rot_freq & 0xFFFFFFFF
         words[DW_CODE_SLIP] = self.code_slip & 0xFFFFFFFF
         words[DW_SUB_SLIP] = self.sub_slip & 0xFFFFFFFF
-        words[DW_DET_SCALE] = ((self.ref_exp & 63) | ((self.prev_exp & 63) << 8)
+        words[DW_DET_SCALE] = ((self.ref_exp & 0xFF) | ((self.prev_exp & 63) << 8)
                                | (self.stat_shift << 16))
         words[DW_THRESH] = self.thresh
         words[DW_EXCL] = self.excl_points | (self.excl_bins << 16)
@@ -208,6 +209,8 @@ class Grid:
             return min(value, 0xFFFFFFFF)
         if mode == MODE_PCND:
             return cell.sum_re
+        if self.job.pcdd_real:
+            return cell.sum_re + (1 << 31)
         return math.isqrt(cell.sum_re ** 2 + cell.sum_im ** 2)
 
     def update(self, cell, re, im, exp, pass_index):

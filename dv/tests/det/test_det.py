@@ -152,6 +152,29 @@ async def saturation(dut):
 
 
 @cocotb.test()
+@watchdog(40_000)
+async def long_job_scaling(dut):
+    """REF_EXP above 31, as 2,000-pass jobs at large N need: no saturation, sums as specified."""
+    bench = DetBench(dut, seed=13)
+    await bench.start()
+    for detector, ref_exp, prev_exp, exps in ((MODE_PCND, 56, 0, (20, 24)),
+                                              (MODE_PCDD, 46, 21, (20, 21)),
+                                              (MODE_COH, 36, 0, (30, 31)),
+                                              (MODE_PCND, 127, 0, (31,))):
+        job = Job(log2n=8, detector=detector, nrot=2, nsub=1, planes=1, passes=4, ref_exp=ref_exp,
+                  prev_exp=prev_exp, stat_shift=0, excl_points=3, dump=True)
+        frames = random_frames(job, bench.rng, amplitude=6000, exp_choices=exps)
+        renumber(frames, [0, 1, 1998, 1999])
+        result = await run_job(bench, job, frames)
+        check_job(result, job, expect_dump=True)
+        grid = result["grid"]
+        assert grid.result.sat_count == 0, f"reference saturates at REF_EXP {ref_exp}"
+        assert int(dut.det_sat_count.value) == 0, f"det_sat_count at REF_EXP {ref_exp}"
+        if ref_exp < 100:
+            assert max(wb[0] for wb in result["writebacks"]) > 1000, "sums too small to mean anything"
+
+
+@cocotb.test()
 @watchdog(20_000)
 async def pcdd_quarter_bin(dut):
     """A signal turning a quarter cycle per pass: Re{y conj(prev)} is zero, |sum| is not."""
@@ -170,6 +193,38 @@ async def pcdd_quarter_bin(dut):
     grid = result["grid"]
     cell = grid.cells[(0, 1, 77)]
     assert abs(cell.sum_re) * 8 < abs(cell.sum_im), "the real part should stay near zero"
+
+
+@cocotb.test()
+@watchdog(30_000)
+async def pcdd_real_part(dut):
+    """PCDD_REAL: the statistic is the real sum plus 2^31, a negative sum stays below 2^31."""
+    bench = DetBench(dut, seed=14)
+    await bench.start()
+    # turn 0 keeps the phase (positive real part), turn 2 flips it every pass (negative)
+    for turn, point in ((0, 77), (2, 190)):
+        job = Job(log2n=8, detector=MODE_PCDD, nrot=1, nsub=2, planes=1, passes=6, ref_exp=8,
+                  excl_points=2, pcdd_real=True, dump=True)
+        frames = random_frames(job, bench.rng, amplitude=1500, signal=(0, 1, point, 3000, turn))
+        result = await run_job(bench, job, frames, gaps=(0, 2))
+        check_job(result, job, expect_dump=True)
+        finals = {(wb[1], wb[2]): wb[0] for wb in result["writebacks"] if wb[4]}
+        value = finals[(point, 1)]
+        noise = sorted(v for key, v in finals.items() if key != (point, 1))
+        if turn == 0:
+            assert value > (1 << 31) and value - (1 << 31) > 3 * (noise[-1] - (1 << 31)), (
+                f"in-phase signal {value:#x}, strongest noise {noise[-1]:#x}")
+        else:
+            assert value < (1 << 31) and (1 << 31) - value > 3 * ((1 << 31) - noise[0]), (
+                f"flipping signal {value:#x}, weakest noise {noise[0]:#x}")
+        # the noise is centred on the offset: both signs occur
+        assert noise[0] < (1 << 31) < noise[-1]
+    # first pass of a plane: the sum is zero, so the statistic is exactly 2^31
+    job = Job(log2n=8, detector=MODE_PCDD, nrot=1, nsub=1, planes=1, passes=1, ref_exp=8,
+              pcdd_real=True)
+    result = await run_job(bench, job, random_frames(job, bench.rng, amplitude=1500))
+    check_job(result, job)
+    assert {wb[0] for wb in result["writebacks"]} == {1 << 31}
 
 
 @cocotb.test()

@@ -75,6 +75,22 @@ async def pcdd_quarter_bin_detected(dut):
 
 @cocotb.test()
 @watchdog(20_000)
+async def pcdd_real_detected(dut):
+    """The real-part statistic through the peak search: PSNR from the offset values."""
+    bench = DetBench(dut, seed=34)
+    await bench.start()
+    job = Job(log2n=8, detector=MODE_PCDD, nrot=1, nsub=2, planes=1, passes=8, ref_exp=8,
+              excl_points=2, excl_bins=0, thresh=0x0400, pcdd_real=True)
+    frames = random_frames(job, bench.rng, amplitude=1500, signal=(0, 0, 33, 2500, 0))
+    grid, search, words = await run_full_job(bench, job, frames, gaps=(0, 3))
+    top = words[8]
+    assert (top >> 48) & 127 == 0 and (top >> 32) & 0x1FFF == 33, f"top peak {top:#018x}"
+    assert top & 0xFFFFFFFF > 1 << 31
+    assert words[0] >> 48 & 1, "in-phase signal not detected"
+
+
+@cocotb.test()
+@watchdog(20_000)
 async def coherent_window_outer_bins(dut):
     bench = DetBench(dut, seed=33)
     await bench.start()
