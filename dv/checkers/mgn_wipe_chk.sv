@@ -114,7 +114,8 @@ module mgn_wipe_chk (
   else $error("mgn_wipe: tags changed while a block was waiting");
 
   exp_range :
-  assert property (wipe_blk_ready |-> $signed(wipe_blk_exp) <= 0 && $signed(wipe_blk_exp) >= -15)
+  assert property (wipe_blk_ready |-> (wipe_blk_kind == 2'd0) ? $signed(wipe_blk_exp) == -14 :
+                   $signed(wipe_blk_exp) <= 1 && $signed(wipe_blk_exp) >= -13)
   else $error("mgn_wipe: block exponent %0d out of range", $signed(wipe_blk_exp));
 
   out_burst :

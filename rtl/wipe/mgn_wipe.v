@@ -75,6 +75,7 @@ module mgn_wipe (
   reg                    half_last_pass_q [0:1];
   reg                    half_last_q      [0:1];
   reg  [            3:0] half_shift_q     [0:1];
+  reg                    half_halve_q     [0:1];
   reg                    fill_half_q;
   reg                    read_half_q;
   reg                    reading_half_q;
@@ -137,6 +138,7 @@ module mgn_wipe (
   wire                   read_active;
   wire                   read_done;
   reg  [            3:0] fill_shift;
+  wire                   fill_halve;
   wire [            1:0] full_count;
   wire [            9:0] reg_status;
 
@@ -231,27 +233,34 @@ module mgn_wipe (
       .nco_freq        (nco_freq)
   );
 
-  // normalization shift: put the leading one of the block maximum in bit 14
+  // Normalization puts the leading one of the block maximum in bit 13, so a
+  // sample with both parts near full scale still has a magnitude below 2^15
+  // and cannot clip in a twiddle rotation. A block whose maximum reaches bit
+  // 14 is halved with rounding. The code block is left as it is.
+  assign fill_halve = fill_magnitude[14] && (fill_kind != KIND_CODE);
+
   always @(*) begin
     fill_shift = 4'd0;
-    casez (fill_magnitude)
-      15'b1??????????????: fill_shift = 4'd0;
-      15'b01?????????????: fill_shift = 4'd1;
-      15'b001????????????: fill_shift = 4'd2;
-      15'b0001???????????: fill_shift = 4'd3;
-      15'b00001??????????: fill_shift = 4'd4;
-      15'b000001?????????: fill_shift = 4'd5;
-      15'b0000001????????: fill_shift = 4'd6;
-      15'b00000001???????: fill_shift = 4'd7;
-      15'b000000001??????: fill_shift = 4'd8;
-      15'b0000000001?????: fill_shift = 4'd9;
-      15'b00000000001????: fill_shift = 4'd10;
-      15'b000000000001???: fill_shift = 4'd11;
-      15'b0000000000001??: fill_shift = 4'd12;
-      15'b00000000000001?: fill_shift = 4'd13;
-      15'b000000000000001: fill_shift = 4'd14;
-      default:             fill_shift = 4'd0;
+    casez (fill_magnitude[13:0])
+      14'b1?????????????: fill_shift = 4'd0;
+      14'b01????????????: fill_shift = 4'd1;
+      14'b001???????????: fill_shift = 4'd2;
+      14'b0001??????????: fill_shift = 4'd3;
+      14'b00001?????????: fill_shift = 4'd4;
+      14'b000001????????: fill_shift = 4'd5;
+      14'b0000001???????: fill_shift = 4'd6;
+      14'b00000001??????: fill_shift = 4'd7;
+      14'b000000001?????: fill_shift = 4'd8;
+      14'b0000000001????: fill_shift = 4'd9;
+      14'b00000000001???: fill_shift = 4'd10;
+      14'b000000000001??: fill_shift = 4'd11;
+      14'b0000000000001?: fill_shift = 4'd12;
+      14'b00000000000001: fill_shift = 4'd13;
+      default:            fill_shift = 4'd0;
     endcase
+    if (fill_magnitude[14] || (fill_kind == KIND_CODE)) begin
+      fill_shift = 4'd0;
+    end
   end
 
   // halves
@@ -310,6 +319,7 @@ module mgn_wipe (
       half_last_pass_q[fill_half_q] <= fill_last_pass;
       half_last_q[fill_half_q]      <= fill_last;
       half_shift_q[fill_half_q]     <= fill_shift;
+      half_halve_q[fill_half_q]     <= fill_halve;
     end
   end
 
@@ -329,6 +339,7 @@ module mgn_wipe (
       .read_start    (take),
       .read_half     (read_half_q),
       .read_shift    (half_shift_q[read_half_q]),
+      .read_halve    (half_halve_q[read_half_q]),
       .read_active   (read_active),
       .read_done     (read_done),
       .wipe_out_valid(wipe_out_valid),
@@ -357,7 +368,7 @@ module mgn_wipe (
       end else begin
         if (fill_done) begin
           blocks_filled_q <= blocks_filled_q + 32'd1;
-          last_exp_q      <= -{2'd0, fill_shift};
+          last_exp_q      <= fill_halve ? 6'sd1 : -{2'd0, fill_shift};
         end
         if (take) begin
           blocks_taken_q <= blocks_taken_q + 32'd1;
@@ -381,7 +392,7 @@ module mgn_wipe (
   // The replica stands for +-1 chips, so its exponent is fixed at -14 and
   // the code spectrum keeps the output exponents well inside their range.
   assign wipe_blk_exp = (half_kind_q[read_half_q] == KIND_CODE) ? CODE_BLOCK_EXP :
-      -{2'd0, half_shift_q[read_half_q]};
+      (half_halve_q[read_half_q] ? 6'sd1 : -{2'd0, half_shift_q[read_half_q]});
   assign wipe_job_err = job_err_q;
   assign wipe_rd_cancel = rd_cancel_q;
   assign wipe_idle = setup_idle && !fill_busy && !read_active && !rd_cancel_q &&

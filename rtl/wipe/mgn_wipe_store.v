@@ -19,6 +19,7 @@ module mgn_wipe_store (
     input  wire        read_start,
     input  wire        read_half,
     input  wire [ 3:0] read_shift,
+    input  wire        read_halve,
     output wire        read_active,
     output wire        read_done,
     output wire        wipe_out_valid,
@@ -34,6 +35,7 @@ module mgn_wipe_store (
   reg                             read_active_q;
   reg                             read_half_q;
   reg  [                     3:0] read_shift_q;
+  reg                             read_halve_q;
   reg  [                    12:0] read_word_q;
   reg                             read_skip_q;
 
@@ -104,6 +106,7 @@ module mgn_wipe_store (
     if (read_start) begin
       read_half_q  <= read_half;
       read_shift_q <= read_shift;
+      read_halve_q <= read_halve;
     end
   end
 
@@ -161,6 +164,13 @@ module mgn_wipe_store (
   assign read_word = ram_rdata[{read_half_q, issue_bank_s2}*RAM_W+:RAM_W];
   assign low_point = read_word[31:0];
 
+  // one part shifted left, or halved with round half up
+  function [15:0] normalized(input [15:0] part, input [3:0] shift, input halve);
+    begin
+      normalized = halve ? {part[15], part[15:1]} + {15'd0, part[0]} : part << shift;
+    end
+  endfunction
+
   // output, two points per word, shifted by the block's normalization
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,13 +190,13 @@ module mgn_wipe_store (
 
   always @(posedge clk) begin
     if (issue_valid_s2) begin
-      out_re_q     <= low_point[15:0] << read_shift_q;
-      out_im_q     <= low_point[31:16] << read_shift_q;
+      out_re_q     <= normalized(low_point[15:0], read_shift_q, read_halve_q);
+      out_im_q     <= normalized(low_point[31:16], read_shift_q, read_halve_q);
       high_point_q <= read_word[63:32];
       high_last_q  <= issue_last_s2;
     end else if (high_pending_q) begin
-      out_re_q <= high_point_q[15:0] << read_shift_q;
-      out_im_q <= high_point_q[31:16] << read_shift_q;
+      out_re_q <= normalized(high_point_q[15:0], read_shift_q, read_halve_q);
+      out_im_q <= normalized(high_point_q[31:16], read_shift_q, read_halve_q);
     end
   end
 

@@ -125,6 +125,56 @@ async def saturating_inputs(dut):
         assert [c[2] for c in frame["cells"]] == [int(format(t, "09b")[::-1], 2) for t in range(n)]
 
 
+def wipe_like_block(rng, n):
+    """Wiped 2-bit noise folded onto n points and normalized as the wipe does.
+
+    A few samples get both parts equal to the block maximum, the case that clips in a
+    twiddle rotation without headroom.
+    """
+    angle = rng.integers(0, 256, (n, 3))
+    levels = rng.choice([-3, -1, 1, 3], (n, 3, 2))
+    cos = np.floor(127 * np.cos(2 * np.pi * angle / 256) + 0.5).astype(np.int64)
+    sin = np.floor(127 * np.sin(2 * np.pi * angle / 256) + 0.5).astype(np.int64)
+    re = (levels[..., 0] * cos + levels[..., 1] * sin).sum(axis=1)
+    im = (levels[..., 1] * cos - levels[..., 0] * sin).sum(axis=1)
+    largest = int(max(np.abs(re).max(), np.abs(im).max()))
+    for index, (sign_re, sign_im) in zip(rng.choice(n, 8, replace=False),
+                                         [(1, 1), (1, -1), (-1, 1), (-1, -1)] * 2):
+        re[index], im[index] = sign_re * largest, sign_im * largest
+    shift = 13 - (largest.bit_length() - 1)
+    return re << shift, im << shift, -shift
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def saturation_flag_meaning(dut):
+    """Wipe-normalized blocks: the default schedule never clips, a weak one does."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    rng = np.random.default_rng(SEED + 45)
+    for log2n in (8, 11):
+        n = 1 << log2n
+        chips = rng.choice([-16384, 16384], n)
+        code = Block(KIND_CODE, chips, np.zeros(n, dtype=np.int64), -14)
+        re, im, exp = wipe_like_block(rng, n)
+        assert int(max(np.abs(re).max(), np.abs(im).max())).bit_length() == 14
+        data = Block(KIND_DATA, re, im, exp, last_pass=1, last=1)
+
+        # default schedule: every forward stage halved, no inverse halving
+        job = Job(log2n, 3, 1, -1, 1, FULL, 0, [code, data])
+        frames = await bench.run(job)
+        check_frames(job, frames, dut._log)
+        count = int(dut.fft_sat_count.value)
+        assert count == 0, f"N = {n}: default schedule saturated {count} times"
+
+        # two forward stages left unhalved: the spectrum outgrows 16 bits
+        weak = FULL & ~0b11
+        job = Job(log2n, 3, 1, -1, 1, weak, 0, [code, data])
+        await bench.run(job)
+        count = int(dut.fft_sat_count.value)
+        assert count > 0, f"N = {n}: weak schedule {weak:#x} did not saturate"
+
+
 @cocotb.test()
 @watchdog(20_000)
 async def saturation_counts(dut):

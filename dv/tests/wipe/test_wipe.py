@@ -148,11 +148,19 @@ async def test_normalization_and_saturation(dut):
     assert saturations == job["sat_expected"], f"SAT_COUNT {saturations}, expected {job['sat_expected']}"
     exponent = await env.reg_read(REG_LAST_EXP)
     assert ref.signed(exponent, 6) == job["blocks"][-1]["exp"]
+    # a clamped block is halved, so no output part reaches bit 14 and both parts of a
+    # sample together stay below full scale through any rotation
+    for block in job["blocks"][1:]:
+        largest = max(max(abs(re), abs(im)) for re, im in block["out"])
+        assert block["exp"] == 1 and largest <= 1 << 14, f"exp {block['exp']}, largest {largest}"
 
     # one period of a weak signal gives a large shift
     cfg = make_cfg(P=1, passes=2, spp=spp_for(128.5), point_rate=point_rate_for(256, 128.5))
     job = await env.run_job(cfg, samples=SampleSource(5, constant=(0, 2)))
     assert all(block["exp"] < -3 for block in job["blocks"][1:])
+    for block in job["blocks"][1:]:
+        largest = max(max(abs(re), abs(im)) for re, im in block["out"])
+        assert largest.bit_length() == 14, f"largest part {largest} not led by bit 13"
 
 
 @cocotb.test()

@@ -150,8 +150,17 @@ class WipeEnv:
         for block in blocks[1:]:
             tag = block["tag"]
             other = model_wipe.data_block(words, i_codes, q_codes, tag["p"], tag["h"], tag["s"])
-            same = (other.exp == block["exp"] and other.sat_count == block["saturations"]
-                    and list(zip(other.re.tolist(), other.im.tolist())) == block["out"])
+            # Compare the folded store values, which the normalization rule does not touch.
+            # A model exponent of 0 or below is an exact left shift; a positive one has
+            # rounded, and then its values must be the store values halved as specified.
+            if other.exp <= 0:
+                values = [(re >> -other.exp, im >> -other.exp)
+                          for re, im in zip(other.re.tolist(), other.im.tolist())]
+                same_values = values == block["store"]
+            else:
+                same_values = other.exp == block["exp"] and list(
+                    zip(other.re.tolist(), other.im.tolist())) == block["out"]
+            same = other.sat_count == block["saturations"] and same_values
             assert same, f"mgn_model.wipe and wipe_ref disagree on block {tag}"
 
     async def start_job(self, cfg, samples=None, code=None):

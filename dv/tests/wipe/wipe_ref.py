@@ -91,7 +91,10 @@ def saturate(value):
 
 
 def normalize(store, written_max):
-    shift = 0 if written_max == 0 else 14 - (written_max.bit_length() - 1)
+    """Leading one of the maximum in bit 13; a maximum in bit 14 halves with round half up."""
+    if written_max >= 1 << 14:
+        return [((re + 1) >> 1, (im + 1) >> 1) for re, im in store], 1
+    shift = 0 if written_max == 0 else 13 - (written_max.bit_length() - 1)
     out = [(re << shift, im << shift) for re, im in store]
     return out, -shift
 
@@ -141,7 +144,7 @@ def data_block(cfg, sample_at, tag):
             written_max = max(written_max, abs(new_re), abs(new_im))
     out, exponent = normalize(store, written_max)
     return dict(out=out, exp=exponent, saturations=saturations, window=win,
-                end_phase=phase, end_freq=freq)
+                end_phase=phase, end_freq=freq, store=store)
 
 
 def code_block(cfg, code):
