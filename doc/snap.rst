@@ -95,12 +95,14 @@ A window of length 0 ends at once with no sample and no error.
 Setup
 ~~~~~
 
-If capture is running but no session has started yet, the reader waits
-for the first sample. If capture is stopped and no session exists, the
-window ends with the no-data error. Otherwise the reader takes T0 and R of
-the current session. Note that after capture is armed again the previous
-session stays current until the first new sample arrives, so a window
-requested in between ends with the gap error.
+If capture is running but no session has started since it was armed,
+the reader waits for the first sample. This holds after a re-arm too: the
+previous session is hidden from new windows from the arming write until
+the first sample of the new session, so a window requested in between
+waits for that sample like any other. If capture is stopped and no session
+exists, the window ends with the no-data error. Otherwise the reader takes
+T0 and R of the current session. Capture that is stopped again before its
+first new sample leaves the previous session current and readable.
 
 A window must not reach back before the session. When Ts + R <= T0 some
 sample position at or after Ts is older than the session, so the window
@@ -211,7 +213,9 @@ The unit bench (``make test-snap``) runs ``mgn_snap`` with a behavioral
 front-end stream and compares every replayed sample and error with a
 Python model of the capture buffer written from this document. It covers
 rate change, a window far ahead, lapping, no data, a read of the word
-being written, capture across a front-end gap, both readers at once and
-capture priority on a bank. The bound checker ``mgn_snap_chk`` asserts
+being written, capture across a front-end gap, both readers at once,
+capture priority on a bank, and windows requested between a re-arm and
+its first sample (one inside the new session, one before it, and one after
+capture is stopped again). The bound checker ``mgn_snap_chk`` asserts
 that no read precedes the write of its sample, that every completed word
 is written in the next cycle, and the reader stream rules.

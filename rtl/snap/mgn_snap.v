@@ -108,6 +108,7 @@ module mgn_snap (
   wire [31:0] cap_wr_data;
   wire        cap_running;
   wire        cap_session;
+  wire        cap_rearm_wait;
   wire        cap_written;
   wire        cap_wrapped;
   wire        cap_full;
@@ -149,6 +150,7 @@ module mgn_snap (
       .cap_wr_data    (cap_wr_data),
       .cap_running    (cap_running),
       .cap_session    (cap_session),
+      .cap_rearm_wait (cap_rearm_wait),
       .cap_written    (cap_written),
       .cap_wrapped    (cap_wrapped),
       .cap_full       (cap_full),
@@ -199,6 +201,7 @@ module mgn_snap (
       .out_err        (snap_rd0_err),
       .cap_running    (cap_running),
       .cap_session    (cap_session),
+      .cap_rearm_wait (cap_rearm_wait),
       .cap_written    (cap_written),
       .cap_t0         (cap_t0),
       .cap_tick_step  (cap_tick_step),
@@ -230,6 +233,7 @@ module mgn_snap (
       .out_err        (snap_rd1_err),
       .cap_running    (cap_running),
       .cap_session    (cap_session),
+      .cap_rearm_wait (cap_rearm_wait),
       .cap_written    (cap_written),
       .cap_t0         (cap_t0),
       .cap_tick_step  (cap_tick_step),

@@ -28,6 +28,7 @@ module mgn_snap_capture (
     output wire [31:0] cap_wr_data,
     output wire        cap_running,
     output wire        cap_session,
+    output wire        cap_rearm_wait,
     output wire        cap_written,
     output wire        cap_wrapped,
     output wire        cap_full,
@@ -247,6 +248,7 @@ module mgn_snap_capture (
   assign cap_wr_data     = wr_data_q;
   assign cap_running     = cap_running_q;
   assign cap_session     = cap_session_q;
+  assign cap_rearm_wait  = cap_running_q && cap_need_start_q;
   assign cap_written     = cap_written_q;
   assign cap_wrapped     = cap_wrapped_q;
   assign cap_full        = cap_full_q;

@@ -19,6 +19,7 @@ module mgn_snap_reader (
     output wire [  1:0] out_err,
     input  wire         cap_running,
     input  wire         cap_session,
+    input  wire         cap_rearm_wait,
     input  wire         cap_written,
     input  wire [ 47:0] cap_t0,
     input  wire [  3:0] cap_tick_step,
@@ -270,7 +271,8 @@ module mgn_snap_reader (
           rd_restart_q <= 1'b0;
           rd_step_q    <= cap_tick_step;
           setup_diff_q <= {1'b0, rd_start_q} - {1'b0, cap_t0};
-          if (cap_session) begin
+          // A re-armed capture hides the old session until its first sample.
+          if (cap_session && !cap_rearm_wait) begin
             rd_state_q <= ST_OFFSET;
           end else if (!cap_running) begin
             rd_err_code_q <= ERR_NO_DATA;

@@ -554,6 +554,47 @@ async def registers_and_threshold(dut):
 
 
 @cocotb.test()
+@watchdog(30_000)
+async def window_after_rearm(dut):
+    """A window requested between re-arming and the first new sample waits for that sample."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.set_thresh(5)
+    await bench.arm(stream=0)
+    await bench.play(0, 1000, 800)
+
+    # inside the new session: waits, then streams the new samples
+    await bench.arm(stream=0)
+    task = cocotb.start_soon(bench.window(0, 5003, 300, timeout=4000))
+    await bench.cycles(300)
+    assert not task.done(), "window ended before capture had a sample of the new session"
+    assert int(dut.snap_idle.value) == 0
+    await bench.play(0, 4990, 600)
+    samples, error, _ = await task
+    assert error == 0, f"window after re-arm ended with error {error}"
+    bench.check_samples(samples, 5003, 300, "after re-arm")
+
+    # older than the new session: the gap error, but only once the new session exists
+    await bench.arm(stream=0)
+    task = cocotb.start_soon(bench.window(0, 1200, 50, timeout=4000))
+    await bench.cycles(300)
+    assert not task.done(), "window ended before capture had a sample of the new session"
+    await bench.play(0, 9000, 64)
+    _, error, _ = await task
+    assert error == ERR_GAP, f"error {error}, expected the gap error"
+
+    # stopped after re-arming with no sample: the previous session stays readable
+    await bench.reg_write(REG_CTRL, 0)
+    await bench.reg_write(REG_CTRL, 1)
+    bench.model.arm(0, 0)
+    await bench.reg_write(REG_CTRL, 0)
+    bench.model.stop()
+    samples, error, _ = await bench.window(0, 9008, 40)
+    assert error == 0
+    bench.check_samples(samples, 9008, 40, "stopped after re-arm")
+
+
+@cocotb.test()
 @watchdog(23_000)
 async def reset_in_traffic(dut):
     """Core reset while capture runs and reader 0 streams, and an access in the first cycle after."""
