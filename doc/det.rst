@@ -81,6 +81,10 @@ All arithmetic below is on unbounded integers unless a width is given.
    * - [21:16]
      - ``STAT_SHIFT``
      - Right shift of the coherent statistic, 0 to 63
+   * - [31:24]
+     - ``SEG_EXP``
+     - Segmented jobs: signed exponent of the least significant bit of
+       the segment sums and of the detector input
 
 Other bits are ignored.
 
@@ -292,6 +296,53 @@ without the offset.
 In the first pass of a PCDD plane the sums are zero, so the statistic is
 0 with ``PCDD_REAL`` clear and 2^31 with it set.
 
+Segmented jobs
+--------------
+
+This section specifies how the grid will sum the segments of a long-code
+job. It is not built yet, and push refuses ``SEGMENT`` jobs.
+
+In a segmented job (``SEGMENT`` set) every inverse frame is the
+correlation of one code segment j with two data segments, and only its
+cells with natural index k < H (H = N/2) are kept (see the correlation
+engine). There are no code-phase offsets (off_b = 0), because the wipe
+resamples every bin at its own code rate. A frame tagged with row ρ lands
+in row q = (ρ - WIN_START / H) mod S of its plane and bin, and cell k of
+the frame is cell τ = k of the row. The window index of the cell is
+c = q × H + τ, and its code phase is a = (WIN_START + c) mod (S × H).
+
+Each cell keeps a complex segment sum Z besides the detector sums. With
+Es = ``SEG_EXP`` and y, e the cell and frame exponent::
+
+  u = satS(rs(y, e - Es), 32)           per component
+  j = 0:      Z = u
+  0 < j:      Z = satS(Z + u, 32)        per component
+
+After the update of segment j = S - 1 the code period is complete, and
+the cell's detector sums are updated as in Detector arithmetic with the
+input y' = satS(Z, 16) per component, exponent Es and pass p of the frame.
+PCDD keeps y' as its previous output. Every clip of u, Z or y' counts as
+one saturated cell update, as the other clips do. Firmware chooses Es so
+that the noise of a whole-period sum sits near 2^11, as the noise of an
+inverse frame does.
+
+Only the updates at j = S - 1 are sent on the write-back stream, with
+``det_wb_point`` carrying c (the interface widens to 14 bits with
+segmented jobs) and ``det_wb_final`` set in the last pass. A frame with
+j < S - 1 sends ``det_wb_eof`` alone. ``det_passes_done`` counts the frames
+with plane ``PLANES`` - 1, bin B - 1, the last kept row and j = S - 1.
+The dump sends, per plane and bin, window indices c = 0 to R × H - 1 with
+the words of the job's detector. The peak zone of a cell holds the kept
+cells of its plane with |b - b0| ≤ EB whose code phases a are within EP
+points, circularly modulo S × H.
+
+There are at most 16,384 kept cells, half the short-code limit, because
+every cell then owns one 64-bit word in each store. Cell
+m = ((h × B + b) × R + q) × H + τ uses word m of the three stores: the
+real store holds Sr in [31:0] and Zr in [63:32], the imaginary store Si in
+[31:0] and Zi in [63:32], and the previous store v in [31:0]. A debug read
+of slot 2m returns Sr, Si and v.
+
 Write-back stream
 -----------------
 
@@ -462,5 +513,8 @@ middle of a frame and the register window. Three job-level tests run
 ``dv/checkers/mgn_det_chk.sv`` asserts that reads and writes of the stores
 never meet.
 
-Segmented jobs and the GPCDD candidate tap are not built, and the timing
-of the unit has only been estimated by a trial synthesis.
+``long_job_scaling`` runs ``REF_EXP`` values above 31 at passes up to
+1999, and ``pcdd_real_part`` the real-part statistic with signals whose
+real sum is positive and negative. Segmented jobs and the GPCDD candidate
+tap are not built, and the timing of the unit has only been estimated by
+a trial synthesis.

@@ -335,7 +335,9 @@ p × ``P`` + h × ``HOFF``.
    * -
      -
      - [10]
-     - ``SEGMENT``: long-code job in segments with zero padding
+     - ``SEGMENT``: long-code job in segments with zero padding (see
+       Segmented jobs below). Refused at push with ``UNSUPPORTED`` until
+       the wipe and grid parts are built.
    * -
      -
      - [11]
@@ -345,6 +347,11 @@ p × ``P`` + h × ``HOFF``.
      -
      - [15:12]
      - ``LOG2N``: FFT size N = 2^LOG2N, 8 to 13
+   * -
+     -
+     - [23:16]
+     - ``SEGMENTS``: code segments S per code period, 2 to 255 (segmented
+       jobs only)
    * -
      -
      - [31:24]
@@ -503,7 +510,9 @@ p × ``P`` + h × ``HOFF``.
    * - 27
      - ``DET_SCALE``
      - 32
-     - Grid scaling (see Grid accumulation)
+     - Grid scaling (see Grid accumulation): [7:0] ``REF_EXP``, [13:8]
+       ``PREV_EXP``, [21:16] ``STAT_SHIFT``, [31:24] ``SEG_EXP``
+       (segmented jobs)
    * - 28
      - ``THRESH``
      - [15:0]
@@ -534,6 +543,62 @@ p × ``P`` + h × ``HOFF``.
      - ``SUB_SLIP``
      - 32
      - As ``CODE_SLIP``, for one sub-offset of ``SUB_FREQ``
+
+Segmented jobs
+~~~~~~~~~~~~~~
+
+A job with ``SEGMENT`` set searches a code whose period is longer than one
+frame. With H = N/2, the code period is S × H points (S = ``SEGMENTS``),
+and the grid keeps rows of H points. Some fields change meaning, and some
+must hold fixed values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - In a segmented job
+   * - ``NSUB``
+     - Must be 1. Bins = ``NROT``, bin b = r.
+   * - ``ROT_FIRST``, ``ROT_STEP``
+     - rot_r = ``ROT_FIRST`` + r × ``ROT_STEP`` (signed) selects the wipe
+       carrier of bin r, ``CARR_FREQ`` + rot_r × ``ROT_FREQ``. The engine
+       does not rotate.
+   * - ``ROT_FREQ``
+     - Carrier step between bins, about 1 / (2 × code period) (25 Hz for
+       L2 CM, 500 Hz for L5)
+   * - ``P``
+     - Must be 1
+   * - ``WIN_START``, ``WIN_LEN``
+     - Multiples of H. The kept rows are ρ = (``WIN_START`` / H + q) mod S
+       for q = 0 to R - 1, R = ``WIN_LEN`` / H, 1 ≤ R ≤ S. ``WIN_START``
+       is below S × H, and 0 is not allowed in ``WIN_LEN``. Kept cells =
+       bins × R × H × planes, at most 16,384.
+   * - ``SPP``
+     - Samples per code segment (H points) of bin 0, unsigned Q24.24. The
+       code period is S × ``SPP``.
+   * - ``POINT_RATE``
+     - H divided by ``SPP``, Q4.28, for bin 0
+   * - ``CODE_SLIP``
+     - Change of ``SPP`` per unit of rot_r, signed Q8.24 samples per
+       segment: SPP_r = ``SPP`` + rot_r × ``CODE_SLIP``
+   * - ``SUB_SLIP``
+     - Change of ``POINT_RATE`` per unit of rot_r, signed, in units of
+       2^-36 points per sample: PR_r = ``POINT_RATE`` +
+       floor(rot_r × ``SUB_SLIP`` / 2^8)
+   * - ``CHIP_RATE``, ``CODE_PHASE``
+     - Chips per point and the chip at point 0 of the whole code period
+       (segment 0, point 0)
+   * - ``SEG_EXP``
+     - ``DET_SCALE`` [31:24], signed exponent of the segment sums (see
+       Grid accumulation)
+
+A pass of a plane holds S code frames and S × R × B data frames, and
+takes S × (1 + 2 × R × B) × N engine cycles plus about 80 cycles per code
+segment (see Correlation engine). The report of a segmented job gives, for
+each peak, the window index c = q × H + τ in bits [47:32] of words 8 to
+15 instead of the 13-bit point, and the peak's code phase is
+(``WIN_START`` + c) mod (S × H) points.
 
 Report record
 -------------

@@ -231,11 +231,20 @@ Wipe blocks to the correlation engine
    * - ``wipe_blk_exp``
      - 6
      - Signed block exponent after normalization
+   * - ``wipe_blk_bin``
+     - 7
+     - Segmented jobs: bin of a data block
+   * - ``wipe_blk_seg``
+     - 8
+     - Segmented jobs: code segment j of a code or data block
+   * - ``wipe_blk_row``
+     - 8
+     - Segmented jobs: row ρ of a data block (its code-phase row)
    * - ``fft_blk_take``
      - 1
      - Pulse, the engine takes the waiting block; the block's N samples
        follow on ``wipe_out_*`` without a gap, the first one 1 to 4 cycles
-       later
+       later. A code block of a segmented job brings N/2 samples.
    * - ``wipe_out_valid``
      - 1
      - Sample of the block being read, no back-pressure
@@ -274,6 +283,10 @@ only while ``det_frame_ready`` is high.
    * - ``fft_out_pass``, ``fft_out_plane``, ``fft_out_bin``
      - 11, 5, 7
      - Frame tag
+   * - ``fft_out_seg``, ``fft_out_row``
+     - 8, 8
+     - Segmented jobs: code segment j and row ρ of the frame (zero
+       otherwise)
    * - ``fft_out_exp``
      - 6
      - Signed frame exponent: the cell's value is the output times
