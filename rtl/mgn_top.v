@@ -185,6 +185,8 @@ module mgn_top (
   wire [    MGN_PASS_W-1:0] fft_out_pass;
   wire [   MGN_PLANE_W-1:0] fft_out_plane;
   wire [     MGN_BIN_W-1:0] fft_out_bin;
+  wire [     MGN_SEG_W-1:0] unused_fft_out_seg;
+  wire [     MGN_SEG_W-1:0] unused_fft_out_row;
   wire [     MGN_EXP_W-1:0] fft_out_exp;
   wire                     fft_out_last_pass;
   wire                     fft_out_last;
@@ -373,6 +375,11 @@ module mgn_top (
       .wipe_out_im       (wipe_out_im)
   );
 
+  // Segmented jobs are refused at push, so no block carries segment tags yet.
+  wire [     MGN_BIN_W-1:0] wipe_blk_bin = {MGN_BIN_W{1'b0}};
+  wire [     MGN_SEG_W-1:0] wipe_blk_seg = {MGN_SEG_W{1'b0}};
+  wire [     MGN_SEG_W-1:0] wipe_blk_row = {MGN_SEG_W{1'b0}};
+
   mgn_fft u_fft (
       .clk_core          (clk_core),
       .core_rst_n        (core_rst_n),
@@ -395,6 +402,9 @@ module mgn_top (
       .wipe_blk_last_pass(wipe_blk_last_pass),
       .wipe_blk_last     (wipe_blk_last),
       .wipe_blk_exp      (wipe_blk_exp),
+      .wipe_blk_bin      (wipe_blk_bin),
+      .wipe_blk_seg      (wipe_blk_seg),
+      .wipe_blk_row      (wipe_blk_row),
       .fft_blk_take      (fft_blk_take),
       .wipe_out_valid    (wipe_out_valid),
       .wipe_out_re       (wipe_out_re),
@@ -409,6 +419,8 @@ module mgn_top (
       .fft_out_pass      (fft_out_pass),
       .fft_out_plane     (fft_out_plane),
       .fft_out_bin       (fft_out_bin),
+      .fft_out_seg       (unused_fft_out_seg),
+      .fft_out_row       (unused_fft_out_row),
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),

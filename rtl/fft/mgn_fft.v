@@ -1,7 +1,8 @@
 // Correlation engine. The scheduler takes wipe blocks as forward frames
 // and issues the inverse frames of each block. One radix-2^2 pipeline runs
 // every frame, and its output goes to the spectrum stores or, for inverse
-// frames, to the grid with the frame's tag.
+// frames, to the grid with the frame's tag. In a segmented job a code block
+// brings N/2 samples and the engine pads the frame with N/2 zeros.
 module mgn_fft (
     input  wire                 clk_core,
     input  wire                 core_rst_n,
@@ -27,6 +28,9 @@ module mgn_fft (
     input  wire                 wipe_blk_last_pass,
     input  wire                 wipe_blk_last,
     input  wire        [   5:0] wipe_blk_exp,
+    input  wire        [   6:0] wipe_blk_bin,
+    input  wire        [   7:0] wipe_blk_seg,
+    input  wire        [   7:0] wipe_blk_row,
     output wire                 fft_blk_take,
     input  wire                 wipe_out_valid,
     input  wire signed [  15:0] wipe_out_re,
@@ -42,6 +46,8 @@ module mgn_fft (
     output reg         [  10:0] fft_out_pass,
     output reg         [   4:0] fft_out_plane,
     output reg         [   6:0] fft_out_bin,
+    output reg         [   7:0] fft_out_seg,
+    output reg         [   7:0] fft_out_row,
     output reg signed  [   5:0] fft_out_exp,
     output reg                  fft_out_last_pass,
     output reg                  fft_out_last,
@@ -62,11 +68,20 @@ module mgn_fft (
   reg [          12:0] job_rot_step;
   reg [SCHEDULE_W-1:0] job_schedule_fwd;
   reg [SCHEDULE_W-1:0] job_schedule_inv;
+  reg                  job_segment;
+  reg [           7:0] job_segments;
+  reg [          15:0] job_win_start;
+  reg [          15:0] job_win_len;
+  reg                  seg_pending;
+  reg [           7:0] seg_last;
+  reg [           7:0] row_last;
+  reg [           6:0] bin_last;
 
   localparam integer CTRL_BASE = 32 * MGN_DW_CTRL;
   localparam integer GRID_BASE = 32 * MGN_DW_GRID;
   localparam integer ROT_BASE = 32 * MGN_DW_ROT;
   localparam integer SCALE_BASE = 32 * MGN_DW_SCALE;
+  localparam integer WINDOW_BASE = 32 * MGN_DW_WINDOW;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -77,6 +92,10 @@ module mgn_fft (
       job_rot_step     <= 13'd0;
       job_schedule_fwd <= {SCHEDULE_W{1'b0}};
       job_schedule_inv <= {SCHEDULE_W{1'b0}};
+      job_segment      <= 1'b0;
+      job_segments     <= 8'd0;
+      job_win_start    <= 16'd0;
+      job_win_len      <= 16'd0;
     end else if (ctl_job_start) begin
       job_log2n        <= ctl_job_desc[CTRL_BASE+MGN_CTRL_LOG2N_LSB+:4];
       job_nrot         <= ctl_job_desc[GRID_BASE+MGN_GRID_NROT_LSB+:8];
@@ -85,8 +104,38 @@ module mgn_fft (
       job_rot_step     <= ctl_job_desc[ROT_BASE+MGN_ROT_STEP_LSB+:13];
       job_schedule_fwd <= ctl_job_desc[SCALE_BASE+MGN_SCALE_FWD_LSB+:SCHEDULE_W];
       job_schedule_inv <= ctl_job_desc[SCALE_BASE+MGN_SCALE_INV_LSB+:SCHEDULE_W];
+      job_segment      <= ctl_job_desc[CTRL_BASE+MGN_CTRL_SEGMENT];
+      job_segments     <= ctl_job_desc[CTRL_BASE+MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W];
+      job_win_start    <= ctl_job_desc[WINDOW_BASE+MGN_WIN_START_LSB+:16];
+      job_win_len      <= ctl_job_desc[WINDOW_BASE+MGN_WIN_LEN_LSB+:16];
     end
   end
+
+  // last code segment, row and bin of a segmented pass
+  wire [11:0] job_bins = job_nrot * job_nsub;
+  wire [15:0] first_row_wide = job_win_start >> (job_log2n - 4'd1);
+  wire [15:0] rows_wide = job_win_len >> (job_log2n - 4'd1);
+  wire [ 8:0] row_end = first_row_wide[8:0] + rows_wide[8:0] - 9'd1;
+  wire        unused_wide = ^{job_bins[11:7], first_row_wide[15:9], rows_wide[15:9]};
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seg_pending <= 1'b0;
+      seg_last    <= 8'd0;
+      row_last    <= 8'd0;
+      bin_last    <= 7'd0;
+    end else if (ctl_job_start) begin
+      seg_pending <= 1'b1;
+    end else if (seg_pending) begin
+      seg_pending <= 1'b0;
+      seg_last    <= job_segments - 8'd1;
+      row_last    <= (row_end >= {1'b0, job_segments}) ? row_end[7:0] - job_segments : row_end[7:0];
+      bin_last    <= job_bins[6:0] - 7'd1;
+    end
+  end
+
+  wire seg_pass_end = (wipe_blk_seg == seg_last) && (wipe_blk_row == row_last) &&
+      (wipe_blk_bin == bin_last);
 
   // halvings per frame
   wire [SCHEDULE_W-1:0] used_mask = (13'd1 << job_log2n) - 1'b1;
@@ -127,6 +176,8 @@ module mgn_fft (
   wire [10:0] tag_pass;
   wire [4:0] tag_plane;
   wire [6:0] tag_bin;
+  wire [7:0] tag_seg;
+  wire [7:0] tag_row;
   wire [7:0] tag_exp;
   wire tag_last_pass;
   wire tag_last;
@@ -148,6 +199,7 @@ module mgn_fft (
       .rot_step          (job_rot_step),
       .shifts_fwd        (shifts_fwd),
       .shifts_inv        (shifts_inv),
+      .segment           (job_segment),
       .wipe_blk_ready    (wipe_blk_ready),
       .wipe_blk_kind     (wipe_blk_kind),
       .wipe_blk_pass     (wipe_blk_pass),
@@ -156,6 +208,10 @@ module mgn_fft (
       .wipe_blk_last_pass(wipe_blk_last_pass),
       .wipe_blk_last     (wipe_blk_last),
       .wipe_blk_exp      (wipe_blk_exp),
+      .wipe_blk_bin      (wipe_blk_bin),
+      .wipe_blk_seg      (wipe_blk_seg),
+      .wipe_blk_row      (wipe_blk_row),
+      .wipe_blk_pass_end (seg_pass_end),
       .fft_blk_take      (fft_blk_take),
       .wipe_first        (wipe_first),
       .det_frame_ready   (det_frame_ready),
@@ -180,6 +236,8 @@ module mgn_fft (
       .read_pass         (tag_pass),
       .read_plane        (tag_plane),
       .read_bin          (tag_bin),
+      .read_seg          (tag_seg),
+      .read_row          (tag_row),
       .read_exp          (tag_exp),
       .read_last_pass    (tag_last_pass),
       .read_last         (tag_last),
@@ -189,8 +247,10 @@ module mgn_fft (
       .job_active        (job_active)
   );
 
-  // wipe samples into the pipeline
+  // wipe samples into the pipeline, and the zero half of a segmented code frame
   reg               wipe_active;
+  reg               pad_frame;
+  reg               pad_active;
   reg        [12:0] wipe_pos;
   reg        [ 1:0] wipe_id;
   reg               wipe_in_valid;
@@ -199,11 +259,16 @@ module mgn_fft (
   reg signed [15:0] wipe_in_re;
   reg signed [15:0] wipe_in_im;
   wire              wipe_sample = wipe_first | (wipe_active & wipe_out_valid);
+  wire              frame_sample = wipe_sample | pad_active;
   wire       [12:0] wipe_sample_pos = wipe_first ? 13'd0 : wipe_pos;
+  wire              half_end = pad_frame & wipe_sample & (wipe_sample_pos == (point_mask >> 1));
+  wire              frame_end = wipe_sample_pos == point_mask;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
       wipe_active   <= 1'b0;
+      pad_frame     <= 1'b0;
+      pad_active    <= 1'b0;
       wipe_pos      <= 13'd0;
       wipe_id       <= 2'd0;
       wipe_in_valid <= 1'b0;
@@ -211,22 +276,27 @@ module mgn_fft (
       wipe_in_id    <= 2'd0;
     end else if (ctl_job_abort) begin
       wipe_active   <= 1'b0;
+      pad_active    <= 1'b0;
       wipe_in_valid <= 1'b0;
     end else begin
-      if (take_valid) wipe_id <= issue_id;
-      if (wipe_sample) begin
-        wipe_active <= wipe_sample_pos != point_mask;
+      if (take_valid) begin
+        wipe_id   <= issue_id;
+        pad_frame <= job_segment & (take_kind == MGN_FRAME_CODE);
+      end
+      if (frame_sample) begin
+        wipe_active <= wipe_sample & !frame_end & !half_end;
+        pad_active  <= (pad_active | half_end) & !frame_end;
         wipe_pos    <= wipe_sample_pos + 1'b1;
       end
-      wipe_in_valid <= wipe_sample;
+      wipe_in_valid <= frame_sample;
       wipe_in_pos   <= wipe_sample_pos;
       wipe_in_id    <= wipe_id;
     end
   end
 
   always @(posedge clk_core) begin
-    wipe_in_re <= wipe_out_re;
-    wipe_in_im <= wipe_out_im;
+    wipe_in_re <= pad_active ? 16'sd0 : wipe_out_re;
+    wipe_in_im <= pad_active ? 16'sd0 : wipe_out_im;
   end
 
   // pipeline input
@@ -363,6 +433,8 @@ module mgn_fft (
     fft_out_pass      <= tag_pass;
     fft_out_plane     <= tag_plane;
     fft_out_bin       <= tag_bin;
+    fft_out_seg       <= tag_seg;
+    fft_out_row       <= tag_row;
     fft_out_exp       <= exp_high ? 6'sd31 : exp_low ? -6'sd32 : frame_exp[5:0];
     fft_out_last_pass <= tag_last_pass;
     fft_out_last      <= tag_last;

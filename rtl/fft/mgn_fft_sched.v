@@ -2,7 +2,9 @@
 // then each data block from wipe as a forward frame, and issues the
 // block's inverse frames once its spectrum half is complete. The next
 // block is taken when at most two inverse frames of the current one are
-// left, so the pipeline stays full across blocks.
+// left, so the pipeline stays full across blocks. In a segmented job
+// every data block has exactly one inverse frame, with no rotation and the
+// bin, code segment and row taken from the block's own tags.
 module mgn_fft_sched (
     input  wire        clk,
     input  wire        rst_n,
@@ -15,6 +17,7 @@ module mgn_fft_sched (
     input  wire [12:0] rot_step,
     input  wire [ 3:0] shifts_fwd,
     input  wire [ 3:0] shifts_inv,
+    input  wire        segment,
     // wipe blocks
     input  wire        wipe_blk_ready,
     input  wire [ 1:0] wipe_blk_kind,
@@ -24,6 +27,10 @@ module mgn_fft_sched (
     input  wire        wipe_blk_last_pass,
     input  wire        wipe_blk_last,
     input  wire [ 5:0] wipe_blk_exp,
+    input  wire [ 6:0] wipe_blk_bin,
+    input  wire [ 7:0] wipe_blk_seg,
+    input  wire [ 7:0] wipe_blk_row,
+    input  wire        wipe_blk_pass_end,
     output reg         fft_blk_take,
     input  wire        wipe_first,
     // grid and stores
@@ -51,6 +58,8 @@ module mgn_fft_sched (
     output wire [10:0] read_pass,
     output wire [ 4:0] read_plane,
     output wire [ 6:0] read_bin,
+    output wire [ 7:0] read_seg,
+    output wire [ 7:0] read_row,
     output wire [ 7:0] read_exp,
     output wire        read_last_pass,
     output wire        read_last,
@@ -79,6 +88,8 @@ module mgn_fft_sched (
   reg [10:0] tag_pass[0:SLOTS-1];
   reg [4:0] tag_plane[0:SLOTS-1];
   reg [6:0] tag_bin[0:SLOTS-1];
+  reg [7:0] tag_seg[0:SLOTS-1];
+  reg [7:0] tag_row[0:SLOTS-1];
   reg [7:0] tag_exp[0:SLOTS-1];
   reg tag_last_pass[0:SLOTS-1];
   reg tag_last[0:SLOTS-1];
@@ -96,6 +107,10 @@ module mgn_fft_sched (
   reg [2:0] cur_sub;
   reg cur_last_pass;
   reg cur_last;
+  reg [6:0] cur_bin;
+  reg [7:0] cur_seg;
+  reg [7:0] cur_row;
+  reg cur_pass_end;
   reg nxt_valid;
   reg nxt_half;
   reg [10:0] nxt_pass;
@@ -103,6 +118,10 @@ module mgn_fft_sched (
   reg [2:0] nxt_sub;
   reg nxt_last_pass;
   reg nxt_last;
+  reg [6:0] nxt_bin;
+  reg [7:0] nxt_seg;
+  reg [7:0] nxt_row;
+  reg nxt_pass_end;
 
   reg code_taken;
   reg took_last;
@@ -111,7 +130,9 @@ module mgn_fft_sched (
   reg [BUSY_W-1:0] input_busy;
   reg [6:0] cur_bin_base;
 
-  wire [7:0] cur_left = nrot - cur_r;
+  wire [7:0] frames_per_block = segment ? 8'd1 : nrot;
+  wire [7:0] cur_left = frames_per_block - cur_r;
+  wire [12:0] first_rot = segment ? 13'd0 : rot_first & point_mask;
   wire slot_free = ~tag_busy[next_id];
   wire cur_last_frame = cur_left == 8'd1;
 
@@ -130,7 +151,9 @@ module mgn_fft_sched (
   wire [7:0] half_exp = cur_half ? half_exp1 : half_exp0;
   wire [7:0] inverse_exp = half_exp + code_exp + PRODUCT_EXP + {4'd0, shifts_inv};
   wire [7:0] block_exp = {{2{wipe_blk_exp[5]}}, wipe_blk_exp} + {4'd0, shifts_fwd};
-  wire [6:0] inverse_bin = cur_bin_base + {4'd0, cur_sub};
+  wire [6:0] inverse_bin = segment ? cur_bin : cur_bin_base + {4'd0, cur_sub};
+  wire inverse_pass_end = segment ? cur_pass_end :
+      cur_last_frame && ({1'b0, cur_sub} == nsub - 1'b1);
 
   assign waiting_wipe = wait_wipe;
   assign slots_busy = tag_busy;
@@ -141,6 +164,8 @@ module mgn_fft_sched (
   assign read_pass = tag_pass[read_id];
   assign read_plane = tag_plane[read_id];
   assign read_bin = tag_bin[read_id];
+  assign read_seg = tag_seg[read_id];
+  assign read_row = tag_row[read_id];
   assign read_exp = tag_exp[read_id];
   assign read_last_pass = tag_last_pass[read_id];
   assign read_last = tag_last[read_id];
@@ -171,6 +196,8 @@ module mgn_fft_sched (
       tag_pass[next_id]      <= wipe_blk_pass;
       tag_plane[next_id]     <= wipe_blk_plane;
       tag_bin[next_id]       <= 7'd0;
+      tag_seg[next_id]       <= wipe_blk_seg;
+      tag_row[next_id]       <= wipe_blk_row;
       tag_exp[next_id]       <= block_exp;
       tag_last_pass[next_id] <= wipe_blk_last_pass;
       tag_last[next_id]      <= 1'b0;
@@ -181,10 +208,12 @@ module mgn_fft_sched (
       tag_pass[next_id]      <= cur_pass;
       tag_plane[next_id]     <= cur_plane;
       tag_bin[next_id]       <= inverse_bin;
+      tag_seg[next_id]       <= cur_seg;
+      tag_row[next_id]       <= cur_row;
       tag_exp[next_id]       <= inverse_exp;
       tag_last_pass[next_id] <= cur_last_pass;
       tag_last[next_id]      <= cur_last && cur_last_frame;
-      tag_pass_end[next_id]  <= cur_last_frame && ({1'b0, cur_sub} == nsub - 1'b1);
+      tag_pass_end[next_id]  <= inverse_pass_end;
     end
   end
 
@@ -251,6 +280,10 @@ module mgn_fft_sched (
       cur_sub       <= 3'd0;
       cur_last_pass <= 1'b0;
       cur_last      <= 1'b0;
+      cur_bin       <= 7'd0;
+      cur_seg       <= 8'd0;
+      cur_row       <= 8'd0;
+      cur_pass_end  <= 1'b0;
       nxt_valid     <= 1'b0;
       nxt_half      <= 1'b0;
       nxt_pass      <= 11'd0;
@@ -258,6 +291,10 @@ module mgn_fft_sched (
       nxt_sub       <= 3'd0;
       nxt_last_pass <= 1'b0;
       nxt_last      <= 1'b0;
+      nxt_bin       <= 7'd0;
+      nxt_seg       <= 8'd0;
+      nxt_row       <= 8'd0;
+      nxt_pass_end  <= 1'b0;
     end else if (abort) begin
       job_active <= 1'b0;
       cur_valid  <= 1'b0;
@@ -292,8 +329,12 @@ module mgn_fft_sched (
         cur_sub <= nxt_sub;
         cur_last_pass <= nxt_last_pass;
         cur_last <= nxt_last;
+        cur_bin <= nxt_bin;
+        cur_seg <= nxt_seg;
+        cur_row <= nxt_row;
+        cur_pass_end <= nxt_pass_end;
         cur_r <= 8'd0;
-        cur_rot <= rot_first & point_mask;
+        cur_rot <= first_rot;
         cur_bin_base <= 7'd0;
       end
 
@@ -306,8 +347,12 @@ module mgn_fft_sched (
         cur_sub       <= wipe_blk_sub;
         cur_last_pass <= wipe_blk_last_pass;
         cur_last      <= wipe_blk_last;
+        cur_bin       <= wipe_blk_bin;
+        cur_seg       <= wipe_blk_seg;
+        cur_row       <= wipe_blk_row;
+        cur_pass_end  <= wipe_blk_pass_end;
         cur_r         <= 8'd0;
-        cur_rot       <= rot_first & point_mask;
+        cur_rot       <= first_rot;
         cur_bin_base  <= 7'd0;
       end else if (take_data) begin
         nxt_valid     <= 1'b1;
@@ -317,6 +362,10 @@ module mgn_fft_sched (
         nxt_sub       <= wipe_blk_sub;
         nxt_last_pass <= wipe_blk_last_pass;
         nxt_last      <= wipe_blk_last;
+        nxt_bin       <= wipe_blk_bin;
+        nxt_seg       <= wipe_blk_seg;
+        nxt_row       <= wipe_blk_row;
+        nxt_pass_end  <= wipe_blk_pass_end;
       end
 
       // the job ends once its last frame has left the pipeline

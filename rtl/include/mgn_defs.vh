@@ -41,6 +41,8 @@ localparam integer MGN_PASSES_MAX = 2000;
 localparam integer MGN_PREFILT_MAX = 20;
 localparam integer MGN_CELLS_MAX = 32768;
 localparam integer MGN_CELLS_SEG_MAX = 16384;
+localparam integer MGN_SEG_W = 8;
+localparam integer MGN_SEGMENTS_MIN = 2;
 localparam integer MGN_EXP_W = 6;
 localparam integer MGN_DATA_W = 16;
 
@@ -120,6 +122,7 @@ localparam integer MGN_CTRL_EXCISE = 9;
 localparam integer MGN_CTRL_SEGMENT = 10;
 localparam integer MGN_CTRL_PCDD_REAL = 11;
 localparam integer MGN_CTRL_LOG2N_LSB = 12;
+localparam integer MGN_CTRL_SEGMENTS_LSB = 16;
 localparam integer MGN_CTRL_TAG_LSB = 24;
 
 // GRID word fields

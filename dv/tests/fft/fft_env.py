@@ -30,9 +30,12 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
-def descriptor(log2n, nrot, nsub, rot_first, rot_step, scale):
+def descriptor(log2n, nrot, nsub, rot_first, rot_step, scale, segments=0, win_start=0, win_len=0):
     words = [0] * DESC_WORDS
     words[0] = (log2n & 0xF) << 12
+    if segments:
+        words[0] |= (1 << 10) | ((segments & 0xFF) << 16)
+        words[4] = (win_start & 0xFFFF) | ((win_len & 0xFFFF) << 16)
     words[1] = (nrot & 0xFF) | ((nsub & 0xF) << 8) | (1 << 16)
     words[2] = (rot_first & 0xFFFF) | ((rot_step & 0xFFFF) << 16)
     words[3] = 1 | (1 << 16)
@@ -41,7 +44,8 @@ def descriptor(log2n, nrot, nsub, rot_first, rot_step, scale):
 
 
 class Block:
-    def __init__(self, kind, re, im, exp, pass_index=0, plane=0, sub=0, last_pass=0, last=0):
+    def __init__(self, kind, re, im, exp, pass_index=0, plane=0, sub=0, last_pass=0, last=0, bin_index=0,
+                 seg=0, row=0):
         self.kind = kind
         self.re = np.asarray(re, dtype=np.int64)
         self.im = np.asarray(im, dtype=np.int64)
@@ -51,13 +55,17 @@ class Block:
         self.sub = sub
         self.last_pass = last_pass
         self.last = last
+        self.bin_index = bin_index
+        self.seg = seg
+        self.row = row
 
     def value(self):
         return (self.re + 1j * self.im) * 2.0**self.exp
 
 
 class Job:
-    def __init__(self, log2n, nrot, nsub, rot_first, rot_step, schedule_fwd, schedule_inv, blocks):
+    def __init__(self, log2n, nrot, nsub, rot_first, rot_step, schedule_fwd, schedule_inv, blocks,
+                 segments=0, win_start=0, win_len=0):
         self.log2n = log2n
         self.nrot = nrot
         self.nsub = nsub
@@ -66,17 +74,23 @@ class Job:
         self.schedule_fwd = schedule_fwd
         self.schedule_inv = schedule_inv
         self.blocks = blocks
+        self.segments = segments
+        self.win_start = win_start
+        self.win_len = win_len
 
     @property
     def points(self):
         return 1 << self.log2n
 
     def rotation(self, r):
+        if self.segments:
+            return 0
         return (self.rot_first + r * self.rot_step) % self.points
 
     def descriptor(self):
         scale = (self.schedule_fwd & 0xFFFF) | ((self.schedule_inv & 0xFFFF) << 16)
-        return descriptor(self.log2n, self.nrot, self.nsub, self.rot_first, self.rot_step, scale)
+        return descriptor(self.log2n, self.nrot, self.nsub, self.rot_first, self.rot_step, scale,
+                          self.segments, self.win_start, self.win_len)
 
     def inverse_frames(self):
         """(block, r, bin, last) of every output frame, in output order."""
@@ -84,9 +98,23 @@ class Job:
         for block in self.blocks:
             if block.kind != KIND_DATA:
                 continue
+            if self.segments:
+                frames.append((block, 0, block.bin_index, int(block.last)))
+                continue
             for r in range(self.nrot):
                 frames.append((block, r, r * self.nsub + block.sub, int(block.last and r == self.nrot - 1)))
         return frames
+
+    def code_of(self):
+        """The code block each data block is correlated with: the latest one before it."""
+        codes = {}
+        code = None
+        for block in self.blocks:
+            if block.kind == KIND_CODE:
+                code = block
+            else:
+                codes[id(block)] = code
+        return codes
 
 
 def halvings(schedule, log2n):
@@ -154,6 +182,7 @@ class Bench:
         self.cycle = 0
         self.take_cycles = []
         self.wipe_task = None
+        self.segmented = False
 
     async def start(self):
         dut = self.dut
@@ -162,7 +191,7 @@ class Bench:
         for name in ("ctl_job_start", "ctl_job_abort", "wipe_blk_ready", "wipe_out_valid", "ctl_rb_req",
                      "wipe_blk_kind", "wipe_blk_pass", "wipe_blk_plane", "wipe_blk_sub",
                      "wipe_blk_last_pass", "wipe_blk_last", "wipe_blk_exp", "wipe_out_re",
-                     "wipe_out_im", "ctl_job_desc", "ctl_job_seq", "ctl_rb_write", "ctl_rb_addr",
+                     "wipe_out_im", "wipe_blk_bin", "wipe_blk_seg", "wipe_blk_row", "ctl_job_desc", "ctl_job_seq", "ctl_rb_write", "ctl_rb_addr",
                      "ctl_rb_wdata"):
             getattr(dut, name).value = 0
         dut.det_frame_ready.value = 1
@@ -191,6 +220,8 @@ class Bench:
                 signed(dut.fft_out_exp.value, 6),
                 int(dut.fft_out_last_pass.value),
                 int(dut.fft_out_last.value),
+                int(dut.fft_out_seg.value),
+                int(dut.fft_out_row.value),
             )
             if cell[3]:
                 self.current = {"cells": [], "start": self.cycle}
@@ -224,6 +255,9 @@ class Bench:
             dut.wipe_blk_last_pass.value = block.last_pass
             dut.wipe_blk_last.value = block.last
             dut.wipe_blk_exp.value = block.exp & 0x3F
+            dut.wipe_blk_bin.value = block.bin_index
+            dut.wipe_blk_seg.value = block.seg
+            dut.wipe_blk_row.value = block.row
             dut.wipe_blk_ready.value = 1
             while True:
                 await RisingEdge(dut.clk_core)
@@ -236,7 +270,9 @@ class Bench:
             delay = self.rng.randint(*latency) - 1
             if delay:
                 await ClockCycles(dut.clk_core, delay)
-            for re, im in zip(block.re, block.im):
+            # a segmented code block brings its first half only; the engine pads the rest
+            count = len(block.re) // 2 if self.segmented and block.kind == KIND_CODE else len(block.re)
+            for re, im in zip(block.re[:count], block.im[:count]):
                 dut.wipe_out_valid.value = 1
                 dut.wipe_out_re.value = int(re) & 0xFFFF
                 dut.wipe_out_im.value = int(im) & 0xFFFF
@@ -247,6 +283,7 @@ class Bench:
         dut = self.dut
         self.frames = []
         self.take_cycles = []
+        self.segmented = bool(job.segments)
         await RisingEdge(dut.clk_core)
         dut.ctl_job_desc.value = job.descriptor()
         await RisingEdge(dut.clk_core)
@@ -305,7 +342,7 @@ class Bench:
 def check_frames(job, frames, log, margin=4.0):
     """Every output frame against NumPy: tags, index order and error power."""
     n = job.points
-    code = next(block for block in job.blocks if block.kind == KIND_CODE)
+    codes = job.code_of()
     reverse = np.array([int(format(t, f"0{job.log2n}b")[::-1], 2) for t in range(n)])
     worst = 0.0
     for number, (frame, (block, r, bin_index, last)) in enumerate(zip(frames, job.inverse_frames())):
@@ -321,10 +358,12 @@ def check_frames(job, frames, log, margin=4.0):
             assert c[7] == bin_index, f"{where}: bin {c[7]}, expected {bin_index}"
             assert c[8] == cells[0][8], f"{where}: exponent changed inside the frame"
             assert c[9] == block.last_pass and c[10] == last, f"{where}: last flags"
+            if job.segments:
+                assert (c[11], c[12]) == (block.seg, block.row), f"{where}: segment or row tag"
         exp = cells[0][8]
         got = np.zeros(n, dtype=complex)
         got[idx] = (re + 1j * im) * 2.0**exp
-        ref, noise = reference_frame(job, code, block, r)
+        ref, noise = reference_frame(job, codes[id(block)], block, r)
         error = np.mean(np.abs(got - ref) ** 2)
         allowed = margin * noise + 2.0**-26 * np.mean(np.abs(ref) ** 2)
         worst = max(worst, error / allowed)
@@ -355,3 +394,26 @@ def data_blocks(rng, n, count, amplitude, nsub=1, exp=0, plane=0):
 def exponent_for(log2n):
     """Block exponent that keeps the frame exponent of a fully halved job near zero."""
     return -((3 * log2n + 15) // 2)
+
+
+def segmented_blocks(rng, log2n, segments, rows, bins, amplitude, exp, code_segments=None, seed_rows=0):
+    """Blocks of one segmented pass in engine order: per code segment, its code block and
+    then one data block per row and bin. Code blocks carry zeros in their second half,
+    which the bench does not send, so the NumPy reference sees the padded frame."""
+    n = 1 << log2n
+    half = n // 2
+    blocks = []
+    count = segments if code_segments is None else code_segments
+    for seg in range(count):
+        chips = rng.choice([-16384, 16384], half)
+        code_re = np.concatenate([chips, np.zeros(half, dtype=np.int64)])
+        blocks.append(Block(KIND_CODE, code_re, np.zeros(n, dtype=np.int64), -14, seg=seg))
+        for row_number in range(rows):
+            row = (seed_rows + row_number) % segments
+            for bin_index in range(bins):
+                block = random_block(rng, n, amplitude, KIND_DATA, exp=exp, bin_index=bin_index, seg=seg,
+                                     row=row, last_pass=1)
+                blocks.append(block)
+    blocks[-1].last = 1
+    return blocks
+

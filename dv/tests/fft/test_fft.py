@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from mgn_watchdog import watchdog
 import fft_env
-from fft_env import FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, check_frames, data_blocks, exponent_for, random_block
+from fft_env import (FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, check_frames, data_blocks, exponent_for,
+                     random_block, segmented_blocks)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -173,6 +174,28 @@ async def saturation_flag_meaning(dut):
         await bench.run(job)
         count = int(dut.fft_sat_count.value)
         assert count > 0, f"N = {n}: weak schedule {weak:#x} did not saturate"
+
+
+@cocotb.test()
+@watchdog(120_000)
+async def segmented_frames(dut):
+    """Segmented job: padded code frames, one unrotated inverse frame per data block, tags."""
+    bench = Bench(dut, SEED)
+    await bench.start()
+    rng = np.random.default_rng(SEED + 47)
+    for log2n, segments, rows, bins, first_row in ((8, 3, 2, 2, 2), (9, 4, 3, 1, 1)):
+        n = 1 << log2n
+        exp = exponent_for(log2n)
+        blocks = segmented_blocks(rng, log2n, segments, rows, bins, 16384, exp, seed_rows=first_row)
+        job = Job(log2n, bins, 1, 5, 3, FULL, FULL, blocks, segments=segments,
+                  win_start=first_row * n // 2, win_len=rows * n // 2)
+        frames = await bench.run(job, busy=0.01 if log2n == 9 else 0.0)
+        check_frames(job, frames, dut._log)
+        assert int(dut.fft_sat_count.value) == 0
+        assert len(frames) == segments * rows * bins
+        # the last frame of the last code segment, row and bin closes the pass
+        count, _ = await bench.read_reg(fft_env.REG_PASS_COUNT)
+        assert count == 1, f"PASS_COUNT {count}, expected one segmented pass"
 
 
 @cocotb.test()
