@@ -33,6 +33,13 @@ module mgn_fft_chk (
     input logic        wipe_in_valid,
     input logic        wipe_sample,
     input logic        wipe_active,
+    input logic        wipe_out_valid,
+    input logic        pad_active,
+    input logic        pad_frame,
+    input logic        job_segment,
+    input logic [12:0] inv_rot_next,
+    input logic [ 7:0] fft_out_seg,
+    input logic [ 7:0] fft_out_row,
     input logic        job_active
 );
 
@@ -81,6 +88,19 @@ module mgn_fft_chk (
   assert property (wipe_active && !ctl_job_abort |-> wipe_sample)
   else $error("mgn_fft: wipe block broke off inside a frame");
 
+  // segmented jobs
+  pad_only_in_code_frames :
+  assert property (pad_active |-> pad_frame && job_segment)
+  else $error("mgn_fft: zero padding outside a segmented code frame");
+
+  wipe_quiet_while_padding :
+  assert property (pad_active |-> !wipe_out_valid)
+  else $error("mgn_fft: wipe sent more than half a segmented code frame");
+
+  segmented_inverse_unrotated :
+  assert property (issue_inverse && job_segment |-> inv_rot_next == 13'd0)
+  else $error("mgn_fft: segmented inverse frame with a rotation");
+
   // output frames
   frame_unbroken :
   assert property (fft_out_valid && !fft_out_eof && !ctl_job_abort |=> fft_out_valid && !fft_out_sof)
@@ -100,7 +120,8 @@ module mgn_fft_chk (
 
   tag_stable_in_frame :
   assert property (fft_out_valid && !fft_out_sof |-> $stable(
-      {fft_out_pass, fft_out_plane, fft_out_bin, fft_out_exp, fft_out_last_pass, fft_out_last}
+      {fft_out_pass, fft_out_plane, fft_out_bin, fft_out_seg, fft_out_row, fft_out_exp,
+       fft_out_last_pass, fft_out_last}
   ))
   else $error("mgn_fft: frame tag changed inside a frame");
 
@@ -131,6 +152,9 @@ module mgn_fft_chk (
 
   cover_abort_mid_frame :
   cover property (fft_out_valid && !fft_out_eof ##0 ctl_job_abort);
+
+  cover_padded_code_frame :
+  cover property (pad_active ##1 !pad_active);
 
 endmodule
 
@@ -167,5 +191,12 @@ bind mgn_fft mgn_fft_chk u_mgn_fft_chk (
     .wipe_in_valid    (wipe_in_valid),
     .wipe_sample      (wipe_sample),
     .wipe_active      (wipe_active),
+    .wipe_out_valid   (wipe_out_valid),
+    .pad_active       (pad_active),
+    .pad_frame        (pad_frame),
+    .job_segment      (job_segment),
+    .inv_rot_next     (u_sched.cur_rot),
+    .fft_out_seg      (fft_out_seg),
+    .fft_out_row      (fft_out_row),
     .job_active       (job_active)
 );
