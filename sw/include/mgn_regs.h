@@ -155,7 +155,9 @@
 #define MGN_CTRL_DUMP        (1u << 8)
 #define MGN_CTRL_EXCISE      (1u << 9)
 #define MGN_CTRL_SEGMENT     (1u << 10)
+#define MGN_CTRL_PCDD_REAL   (1u << 11)
 #define MGN_CTRL_LOG2N(v)    MGN_FIELD(v, 12, 4)
+#define MGN_CTRL_SEGMENTS(v) MGN_FIELD(v, 16, 8)
 #define MGN_CTRL_TAG(v)      MGN_FIELD(v, 24, 8)
 
 #define MGN_STREAM_A 0u
@@ -204,6 +206,12 @@
 /* SCALE */
 #define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
 #define MGN_SCALE_INV(v) MGN_FIELD(v, 16, 16)
+
+/* DET_SCALE, signed exponents */
+#define MGN_DET_REF_EXP(v)    MGN_FIELD(v, 0, 8)
+#define MGN_DET_PREV_EXP(v)   MGN_FIELD(v, 8, 6)
+#define MGN_DET_STAT_SHIFT(v) MGN_FIELD(v, 16, 6)
+#define MGN_DET_SEG_EXP(v)    MGN_FIELD(v, 24, 8)
 
 /* EXCL */
 #define MGN_EXCL_POINTS(v) MGN_FIELD(v, 0, 13)
