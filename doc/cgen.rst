@@ -192,3 +192,23 @@ from the interface specifications (C/A by the G2 phase selector, L5 by
 the XA and XB registers with the tabulated XB states, L2C by the modular
 register from the tabulated initial and end states). It covers every mode,
 seeks, overlays, the CL rollover at 767,250 chips and the register window.
+
+Not built
+---------
+
+Segmented L2C and L5 searches (see the interface document) need three
+things from the acquisition generator that it does not give yet.
+
+* A CM replica with the CL slots at zero. In "both" the slot is internal,
+  so wipe cannot write a zero value for a CL slot. A slot output beside
+  ``cgen_acq_chip`` would let it.
+* CL searched as up to 75 planes in a narrow window around a known CM
+  phase, each plane seeking its own CL offset. Every plane then loads the
+  generator with a target up to 767,249 chips, and at one chip per clock a
+  seek near the end of the CL code takes 12.5 ms per plane.
+* The CL rollover at 1.5 s inside such a seek and in the report's phase.
+  The chip index already wraps at ``GEN_LEN``, but the reported code phase
+  of a plane is not yet defined.
+
+L5 I5 and Q5 with their overlays are generated today, and a short L5 job
+with ``N`` points over one 1 ms period runs as any other job on stream B.
