@@ -210,5 +210,5 @@ things from the acquisition generator that it does not give yet.
   The chip index already wraps at ``GEN_LEN``, but the reported code phase
   of a plane is not yet defined.
 
-L5 I5 and Q5 with their overlays are generated today, and a short L5 job
-with ``N`` points over one 1 ms period runs as any other job on stream B.
+The L5 I5 and Q5 codes and their overlays are generated as the section
+above shows, and need no change for segmented jobs.
