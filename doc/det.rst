@@ -333,8 +333,8 @@ j < S - 1 sends ``det_wb_eof`` alone. ``det_passes_done`` counts the frames
 with plane ``PLANES`` - 1, bin B - 1, the last kept row and j = S - 1.
 The dump sends, per plane and bin, window indices c = 0 to R × H - 1 with
 the words of the job's detector. The peak zone of a cell holds the kept
-cells of its plane with |b - b0| ≤ EB whose code phases a are within EP
-points, circularly modulo S × H.
+cells of its plane whose bins differ from its own by at most EB and whose
+code phases a are within EP points, circularly modulo S × H.
 
 There are at most 16,384 kept cells, half the short-code limit, because
 every cell then owns one 64-bit word in each store. Cell
