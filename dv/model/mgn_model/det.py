@@ -44,6 +44,7 @@ class DetConfig:
     code_slip: int
     sub_slip: int
     passes: int = 1
+    pcdd_real: int = 0
 
     @property
     def n(self):
@@ -73,7 +74,7 @@ class DetConfig:
             win_start=window & 0xFFFF,
             win_len=(window >> 16) & 0xFFFF,
             detector=(ctrl >> 5) & 0x7,
-            ref_exp=signed(scale & 0x3F, 6),
+            ref_exp=signed(scale & 0xFF, 8),
             prev_exp=signed((scale >> 8) & 0x3F, 6),
             stat_shift=(scale >> 16) & 0x3F,
             rot_first=signed(rot & 0xFFFF, 16),
@@ -81,6 +82,7 @@ class DetConfig:
             code_slip=signed(words[15], 32),
             sub_slip=signed(words[31], 32),
             passes=passes & 0xFFFF,
+            pcdd_real=(ctrl >> 11) & 1,
         )
 
 
@@ -151,6 +153,9 @@ class Grid:
         cfg = self.cfg
         if cfg.mode == MODE_PCND:
             return sr.copy()
+        if cfg.mode == MODE_PCDD and cfg.pcdd_real:
+            # real part offset by 2^31, so it reaches the peak search as an unsigned value
+            return sr + (1 << 31)
         power = (sr * sr).astype(np.uint64) + (si * si).astype(np.uint64)
         if cfg.mode == MODE_COH:
             return np.minimum(power >> np.uint64(cfg.stat_shift), np.uint64(MASK32)).astype(np.int64)

@@ -22,6 +22,7 @@ FIELDS = {
     "dump": (0, 8, 1),
     "excise": (0, 9, 1),
     "segment": (0, 10, 1),
+    "pcdd_real": (0, 11, 1),
     "log2n": (0, 12, 4),
     "tag": (0, 24, 8),
     "nrot": (1, 0, 8),
@@ -104,7 +105,7 @@ def freq_word(hz, rate_hz):
 
 
 def det_scale(ref_exp=0, prev_exp=0, stat_shift=0):
-    return (ref_exp & 0x3F) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16)
+    return (ref_exp & 0xFF) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16)
 
 
 # grid scaling targets, in bits of the sums
@@ -131,24 +132,23 @@ def default_det_scale(detector, n, samples_per_block, passes):
     """DET_SCALE that puts the noise of every sum well inside its word.
 
     The PCND noise mean sits near 2^24 and the PCDD and coherent noise rms near 2^20 and
-    2^16, which leaves room for strong signals. Long PCND jobs want a REF_EXP above 31,
-    and there the clamp eats into that room.
+    2^16, which leaves room for strong signals.
     """
     level = noise_bits(n, samples_per_block)
     passes_bits = math.log2(max(passes, 1))
 
-    def clamp(value):
-        return min(31, max(-32, int(round(value))))
+    def clamp(value, bits):
+        return min((1 << (bits - 1)) - 1, max(-(1 << (bits - 1)), int(round(value))))
 
     if detector == DET_COH:
-        ref_exp = clamp(level + passes_bits / 2.0 - COH_NOISE_BITS)
+        ref_exp = clamp(level + passes_bits / 2.0 - COH_NOISE_BITS, 8)
         power_bits = 2.0 * (level - ref_exp) + 1.0 + passes_bits
         return det_scale(ref_exp, 0, min(63, max(0, int(round(power_bits - COH_STAT_NOISE_BITS)))))
     if detector == DET_PCDD:
-        prev_exp = clamp(math.ceil(level) - PREV_NOISE_BITS)
-        ref_exp = clamp(2.0 * level + 0.5 + math.log2(max(passes - 1, 1)) / 2.0 - PCDD_NOISE_BITS)
+        prev_exp = clamp(math.ceil(level) - PREV_NOISE_BITS, 6)
+        ref_exp = clamp(2.0 * level + 0.5 + math.log2(max(passes - 1, 1)) / 2.0 - PCDD_NOISE_BITS, 8)
         return det_scale(ref_exp, prev_exp, 0)
-    return det_scale(clamp(2.0 * level + 1.0 + passes_bits - PCND_NOISE_MEAN_BITS), 0, 0)
+    return det_scale(clamp(2.0 * level + 1.0 + passes_bits - PCND_NOISE_MEAN_BITS, 8), 0, 0)
 
 
 def scale_word(forward, inverse):
@@ -191,6 +191,7 @@ class Job:
     scale: int = None
     det_scale: int = None
     thresh_db: float = 0.0
+    pcdd_real: bool = False
     dump: bool = False
     dump_addr: int = 0
     excl_points: int = 2
@@ -235,6 +236,7 @@ class Job:
             "band": self.band,
             "rate": self.rate,
             "detector": self.detector,
+            "pcdd_real": int(self.pcdd_real),
             "dump": int(self.dump),
             "log2n": self.log2n,
             "tag": self.tag,

@@ -136,11 +136,17 @@ def data_block(desc, i_codes, q_codes, p, h, s):
         if written.any():
             largest = max(largest, int(np.max(np.abs(value_re[written]))), int(np.max(np.abs(value_im[written]))))
 
-    shift = 14 - (largest.bit_length() - 1) if largest >= 1 else 0
+    # leading one in bit 13; a block that reaches bit 14 is halved, rounding half up
+    if largest >= 1 << 14:
+        shift = -1
+        out_re, out_im = (value_re + 1) >> 1, (value_im + 1) >> 1
+    else:
+        shift = 13 - (largest.bit_length() - 1) if largest >= 1 else 0
+        out_re, out_im = value_re << shift, value_im << shift
     return Block(
         kind=1,
-        re=value_re << shift,
-        im=value_im << shift,
+        re=out_re,
+        im=out_im,
         exp=-shift,
         pass_index=p,
         plane=h,

@@ -57,5 +57,17 @@ def test_normalization_uses_largest_written_value():
     desc = firmware.pack(fields)
     codes = np.full(2000, 0b01, dtype=np.int64)
     block = wipe.data_block(desc, codes, np.zeros(2000, dtype=np.int64), 0, 0, 0)
-    assert block.exp <= 0 and np.abs(block.re).max() < 32768
-    assert np.abs(block.re).max() >= 16384 or np.abs(block.im).max() >= 16384
+    largest = max(np.abs(block.re).max(), np.abs(block.im).max())
+    assert block.exp <= 0 and 8192 <= largest < 16384
+
+
+def test_block_reaching_bit_14_is_halved():
+    # about four samples a point, folded 20 times, reaches the store's clamp
+    spp = 1000 << 24
+    fields = dict(EXAMPLE, p=20, passes=1, planes=1, nsub=1, carr_freq=0, sub_freq=0, carr_rate=0, carr_phase=0,
+                  spp=spp, point_rate=firmware.nearest(256 << 52, spp))
+    desc = firmware.pack(fields)
+    codes = np.full(40000, 0b01, dtype=np.int64)
+    block = wipe.data_block(desc, codes, codes, 0, 0, 0)
+    assert block.exp == 1
+    assert max(np.abs(block.re).max(), np.abs(block.im).max()) <= 16384
