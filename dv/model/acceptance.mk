@@ -7,3 +7,13 @@ ACCEPT_ARGS ?=
 
 acceptance:
 	python3 dv/model/acceptance.py --jobs $(ACCEPT_JOBS) $(ACCEPT_ARGS)
+
+# Acceptance case 1 at full length on the RTL under Verilator (by hand, about two hours)
+ACCEPT_RTL_DIR ?= $(BUILD)/acceptance-rtl
+ACCEPT_RTL_ARGS ?=
+
+.PHONY: acceptance-rtl
+acceptance-rtl:
+	python3 dv/tests/top/accept_rtl.py prepare --out $(ACCEPT_RTL_DIR)/stimulus $(ACCEPT_RTL_ARGS)
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(ACCEPT_RTL_DIR) \
+	  --modules test_top_accept --env MGN_ACCEPT_DIR=$(ACCEPT_RTL_DIR)/stimulus

@@ -19,6 +19,8 @@ SEARCH_HZ = 4000.0
 SEEDS = 10
 REQUIRED_SHARE = 0.9
 NOISE_TRIALS = 6
+# share of noise-only searches allowed to reach the threshold
+FALSE_ALARM = 0.01
 PASSES = 1000
 THRESH_DB = 8.0
 
@@ -176,11 +178,22 @@ def self_check():
     return run_streamed(desc, i_codes, q_codes) == job.run(desc, i_codes, q_codes).report
 
 
+def threshold_for(noise_psnrs, rate):
+    """Lowest Q8.8 threshold that at most rate x trials of the noise-only PSNRs reach."""
+    ordered = sorted(noise_psnrs, reverse=True)
+    allowed = int(math.floor(rate * len(ordered)))
+    if allowed >= len(ordered):
+        return min(ordered)
+    return ordered[allowed] + 1.0 / 256.0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seeds", type=int, default=SEEDS)
     parser.add_argument("--passes", type=int, default=PASSES)
     parser.add_argument("--noise-trials", type=int, default=NOISE_TRIALS, help="trials without a signal")
+    parser.add_argument("--false-alarm", type=float, default=FALSE_ALARM,
+                        help="share of noise-only trials allowed to reach the threshold it derives")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args()
     started = time.time()
@@ -221,6 +234,15 @@ def main():
     print(f"right cell in {detected} of {args.seeds} (need {required}), {declared} of them above "
           f"THRESH {THRESH_DB} dB; {alarms} of {args.noise_trials} noise-only trials above THRESH; "
           f"{time.time() - started:.0f} s: {'PASS' if ok else 'FAIL'}")
+    noise = [r["psnr"] for r in results if not r["signal"]]
+    if noise:
+        threshold = threshold_for(noise, args.false_alarm)
+        alarms = sum(psnr >= threshold for psnr in noise)
+        found = sum(r["detected"] and r["psnr"] >= threshold for r in results if r["signal"])
+        print(f"threshold for a false-alarm rate of {args.false_alarm:g}: {threshold:.3f} dB "
+              f"(0x{round(threshold * 256):04x}); {alarms} of {len(noise)} noise-only trials reach it "
+              f"({alarms / len(noise):.3f}); right cell at or above it in {found} of {args.seeds} seeds "
+              f"({found / max(args.seeds, 1):.2f})")
     return 0 if ok else 1
 
 

@@ -7,9 +7,11 @@ COVERAGE_MIN ?= 90
 # that its values select, so they are left out of the totals.
 COVERAGE_EXCLUDE ?= rtl/fft/mgn_fft_twiddle_rom.v,rtl/pk/mgn_pk_log2_rom.v,rtl/fe/mgn_fe_sine_rom.v,rtl/wipe/mgn_wipe_cos.v
 top_COVER_MODULES ?= $(top_MODULES)
+# random short-code jobs in the coverage run (the simulator's own run keeps one)
+COVERAGE_RANDOM_JOBS ?= 30
 
 .PHONY: coverage-top
 coverage-top:
 	python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(COVERAGE_TOP_DIR) \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules $(top_COVER_MODULES) \
-	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN)
+	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) --env MGN_RANDOM_JOBS=$(COVERAGE_RANDOM_JOBS)

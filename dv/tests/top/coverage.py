@@ -73,6 +73,11 @@ def results_ok(path):
     return bool(cases) and not failed
 
 
+def extra_env(items):
+    """KEY=VALUE arguments as a dict."""
+    return dict(item.partition("=")[::2] for item in items)
+
+
 def run_tests(runner, args, build, test_dir, coverage_dat, results, root):
     """Run the cocotb modules; a simulator that stops early still leaves its coverage data."""
     try:
@@ -86,9 +91,8 @@ def run_tests(runner, args, build, test_dir, coverage_dat, results, root):
             seed=args.seed,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}",
                       f"+verilator+coverage+file+{coverage_dat}"],
-            extra_env={"MGN_ROOT": str(root), "MGN_BUILD_DIR": str(test_dir),
-                       "MGN_COCOTB_CLOCKS": "1",
-                       "PYTHONPATH": os.pathsep.join(sys.path)},
+            extra_env=dict(extra_env(args.env), MGN_ROOT=str(root), MGN_BUILD_DIR=str(test_dir),
+                           MGN_COCOTB_CLOCKS="1", PYTHONPATH=os.pathsep.join(sys.path)),
             log_file=build / "sim.log",
         )
     except RuntimeError as error:
@@ -103,6 +107,7 @@ def main():
     parser.add_argument("--toplevel", default="mgn_tb")
     parser.add_argument("--modules", required=True, help="comma-separated cocotb test modules")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--env", action="append", default=[], help="KEY=VALUE passed to the tests")
     parser.add_argument("--include", default="rtl/", help="report files under this path")
     parser.add_argument("--exclude", default="", help="comma-separated files left out of the totals")
     parser.add_argument("--min", type=float, default=0.0, help="fail below this line or branch percentage")

@@ -171,14 +171,19 @@ async def prefilter_orders(tb):
 
 @cocotb.test()
 async def random_jobs(tb):
-    """Random valid short-code jobs on a fixed seed, each bit-exact to the model (three with MGN_LONG=1)."""
+    """Random valid short-code jobs on a fixed seed, each bit-exact to the model.
+
+    One job by default, three with MGN_LONG=1, and MGN_RANDOM_JOBS sets the count
+    (the coverage run asks for 30).
+    """
     rng = random.Random(seed() * 104729)
     bench = JobBench(tb)
     long_run = os.environ.get("MGN_LONG") == "1"
+    count = int(os.environ.get("MGN_RANDOM_JOBS", "3" if long_run else "1"))
     await bench.capture([satellite(code=127, cn0=50.0, doppler=rng.uniform(-2000.0, 2000.0),
-                                   code_phase=rng.uniform(0, 127))], samples=100000 if long_run else 36000,
+                                   code_phase=rng.uniform(0, 127))], samples=100000 if count > 1 else 36000,
                         rng_seed=seed() + 5)
-    for _ in range(3 if long_run else 1):
+    for index in range(count):
         log2n = rng.choice([8, 9])
         nrot = rng.choice([1, 2, 4, 8])
         win_len = rng.choice([0, rng.randint(1, 1 << log2n)])
@@ -189,5 +194,5 @@ async def random_jobs(tb):
                       p=rng.choice([1, 2]), win_start=rng.randrange(1 << log2n), win_len=win_len,
                       detector=rng.choice([model_fw.DET_COH, model_fw.DET_PCND, model_fw.DET_PCDD]),
                       excl_points=rng.randint(1, 4), dump=True, det_scale=scale)
-        tb._log.info("random job %s", fields)
+        tb._log.info("random job %d of %d: %s", index + 1, count, fields)
         await bench.run(job(code=127, **fields), offset=rng.randrange(2000))

@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""Run top-bench test modules under Verilator, for runs too long for the simulator."""
+import argparse
+import os
+import pathlib
+import sys
+import time
+
+from coverage import results_ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--files", default="dv/tb/tb.f")
+    parser.add_argument("--toplevel", default="mgn_tb")
+    parser.add_argument("--modules", required=True, help="comma-separated cocotb test modules")
+    parser.add_argument("--testcase", default=None, help="comma-separated test names, all when left out")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--env", action="append", default=[], help="KEY=VALUE passed to the tests")
+    parser.add_argument("--skip-build", action="store_true")
+    args = parser.parse_args()
+
+    root = pathlib.Path(args.root).resolve()
+    build = pathlib.Path(args.build_dir).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    os.chdir(root)
+    for folder in ("dv/model", "dv/tests/common", "dv/tests/top"):
+        sys.path.insert(0, str(root / folder))
+
+    from cocotb_tools.runner import get_runner
+
+    runner = get_runner("verilator")
+    started = time.time()
+    if not args.skip_build:
+        runner.build(
+            # Assertions stay off here: they cost a fifth of the speed, and the
+            # same checkers run in every test of the simulator and the coverage run.
+            build_args=["-f", args.files, "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                        "--x-assign", "unique", "--x-initial", "unique", "+define+MGN_TB_COCOTB_CLOCKS",
+                        "-O3", "--output-split", "20000", "--output-split-cfuncs", "5000", "-j", "4"],
+            hdl_toplevel=args.toplevel,
+            build_dir=build / "obj",
+            cwd=root,
+            timescale=("1ns", "1ps"),
+            log_file=build / "build.log",
+        )
+    built = time.time()
+
+    test_dir = build / "run"
+    test_dir.mkdir(exist_ok=True)
+    results = build / "results.xml"
+    results.unlink(missing_ok=True)
+    extra_env = {"MGN_ROOT": str(root), "MGN_BUILD_DIR": str(test_dir), "MGN_COCOTB_CLOCKS": "1",
+                 "PYTHONPATH": os.pathsep.join(sys.path)}
+    for item in args.env:
+        key, _, value = item.partition("=")
+        extra_env[key] = value
+    try:
+        runner.test(
+            test_module=args.modules.split(","),
+            testcase=args.testcase.split(",") if args.testcase else None,
+            hdl_toplevel=args.toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build / "obj",
+            test_dir=test_dir,
+            results_xml=str(results),
+            seed=args.seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
+            extra_env=extra_env,
+            log_file=build / "sim.log",
+        )
+    except RuntimeError as error:
+        print(f"FAIL: the simulation under Verilator ended with an error ({error})")
+    finished = time.time()
+    print(f"build {built - started:.0f} s, run {finished - built:.0f} s")
+    return 0 if results_ok(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
