@@ -54,15 +54,6 @@ def signal_point(setup, stream):
     return int(points[np.argmax(grids["coherent"][0, SIGNAL_BIN])])
 
 
-def dump_grid(run, setup, signed_halves):
-    words = np.array(run.dump, dtype=np.uint64).reshape(1, -1, setup.n)
-    low = (words & np.uint64(0xFFFFFFFF)).astype(np.int64)
-    if not signed_halves:
-        return low, None
-    high = (words >> np.uint64(32)).astype(np.int64)
-    return np.where(low >= 1 << 31, low - (1 << 32), low), np.where(high >= 1 << 31, high - (1 << 32), high)
-
-
 def layer_trial(task):
     """One C/A job on both layers. PSNR in dB at the peak, and the linear ratio at the signal's cell."""
     seed, drift = task
@@ -83,26 +74,19 @@ def layer_trial(task):
         out[("float", name, "peak")] = floatmodel.psnr(grid, points, fjob.n, *excl)[0]
         out[("float", name, "cell")] = floatmodel.psnr(grid, points, fjob.n, *excl, cell)[2]
 
-    # bit-accurate layer: one engine run feeds both detectors
+    # bit-accurate layer: one engine run feeds PCND and both PCDD statistics, each
+    # judged on the block's own write-back values and its report's PSNR
     engine = job.engine(desc, i_codes, q_codes)
-    for detector in (firmware.DET_PCND, firmware.DET_PCDD):
-        words = dataclasses.replace(setup, detector=detector).descriptor()
+    for name, detector, pcdd_real in (("pcnd", firmware.DET_PCND, False), ("pcdd", firmware.DET_PCDD, False),
+                                      ("pcdd_real", firmware.DET_PCDD, True)):
+        words = dataclasses.replace(setup, detector=detector, pcdd_real=pcdd_real).descriptor()
         run = job.accumulate(words, engine)
         report = firmware.report_fields(run.report)
-        if detector == firmware.DET_PCND:
-            names = {"pcnd": dump_grid(run, setup, False)[0]}
-        else:
-            real, imag = dump_grid(run, setup, True)
-            names = {"pcdd": det.isqrt_array((real * real + imag * imag).astype(np.uint64)).astype(np.int64),
-                     "pcdd_real": real}
-        for name, grid in names.items():
-            if name != "pcdd_real":
-                out[("bit", name, "peak")] = report["psnr"] / 256.0
-                out[("grid_sat", name)] = report["grid_sat_count"]
-                out[("fft_sat", name)] = report["fft_sat_count"]
-            else:
-                out[("bit", name, "peak")] = floatmodel.psnr(grid, points, fjob.n, *excl)[0]
-            out[("bit", name, "cell")] = floatmodel.psnr(grid, points, fjob.n, *excl, cell)[2]
+        grid = run.grid.statistics(run.grid.sr, run.grid.si)
+        out[("bit", name, "peak")] = report["psnr"] / 256.0
+        out[("grid_sat", name)] = report["grid_sat_count"]
+        out[("fft_sat", name)] = report["fft_sat_count"]
+        out[("bit", name, "cell")] = floatmodel.psnr(grid, points, fjob.n, *excl, cell)[2]
     return drift, out
 
 
@@ -142,18 +126,16 @@ def layers(pool, trials):
     ok = True
     worst = 0.0
     for drift in DRIFTS:
-        for name, label, judged in (("pcnd", "PCND", True), ("pcdd", "PCDD |sum|", True),
-                                    ("pcdd_real", "PCDD Re{sum}", False)):
+        for name, label in (("pcnd", "PCND"), ("pcdd", "PCDD |sum|"), ("pcdd_real", "PCDD Re{sum}")):
             floating = float(np.mean([r[("float", name, "peak")] for r in runs[drift]]))
             bit = float(np.mean([r[("bit", name, "peak")] for r in runs[drift]]))
             grid_sat = sum(r.get(("grid_sat", name), 0) for r in runs[drift])
             fft_sat = sum(r.get(("fft_sat", name), 0) for r in runs[drift])
             miss = abs(bit - floating) > LAYER_TOLERANCE_DB
-            if judged:
-                ok &= not miss
-                worst = max(worst, abs(bit - floating))
-            flag = "  MISS" if judged and miss else ("" if judged else "  (not judged)")
-            sat_text = f"{grid_sat:9d} {fft_sat:8d}" if name != "pcdd_real" else f"{'':>18}"
+            ok &= not miss
+            worst = max(worst, abs(bit - floating))
+            flag = "  MISS" if miss else ""
+            sat_text = f"{grid_sat:9d} {fft_sat:8d}"
             print(f"  {drift:5.0f} Hz/s {label:>16} {floating:9.2f} {bit:8.2f} {bit - floating:8.2f} {sat_text}{flag}")
     print(f"  largest difference {worst:.2f} dB (target {LAYER_TOLERANCE_DB} dB): {'PASS' if ok else 'FAIL'}")
 

@@ -7,11 +7,11 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors
+top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling
 top_COVER_MODULES := $(top_ALL_MODULES)
 
 # The other module groups are separate simulations so that they run side by side.
-TOP_GROUPS := queue jobs corners perf review frontend errors
+TOP_GROUPS := queue jobs corners perf review frontend errors scaling
 .PHONY: $(addprefix test-top-,$(TOP_GROUPS))
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))

@@ -15,3 +15,11 @@ coverage-top:
 	python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(COVERAGE_TOP_DIR) \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules $(top_COVER_MODULES) \
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) --env MGN_RANDOM_JOBS=$(COVERAGE_RANDOM_JOBS)
+
+# Jobs of nearly 2,000 passes under Verilator without coverage (by hand, about 20 minutes)
+LONG_TOP_DIR := $(BUILD)/long/top
+
+.PHONY: test-top-long
+test-top-long:
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(LONG_TOP_DIR) --files $(top_FILES) \
+	  --toplevel $(top_TOP) --modules test_top_long
