@@ -31,9 +31,10 @@ writes. Every access is answered in the second cycle after the request.
        at once.
    * - ``0x004 + 128c``
      - ``STATUS0 to STATUS23``
-     - RO, W1C
+     - W1C
      - 0
-     - [1:0] ``STATE``: 0 ``IDLE``, 1 ``SEEK``, 2 ``ARMED``, 3 ``RUN``.
+     - Bits 8 to 11 clear when written with one, the others are read only.
+       [1:0] ``STATE``: 0 ``IDLE``, 1 ``SEEK``, 2 ``ARMED``, 3 ``RUN``.
        [2] ``BITSYNC``. [7:3] ``BIT_EDGE``. [8] ``OVERRUN`` (W1C). [9]
        ``MISSED`` (W1C), a start was missed. [10] ``REFUSED`` (W1C), a
        start or hand-off was refused. [11] ``GAP`` (W1C). [15:12] ``GEN``,

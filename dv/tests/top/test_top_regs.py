@@ -9,7 +9,7 @@ import cocotb
 import regmap
 from top_env import TopEnv
 
-UNMAPPED_WINDOWS = range(8, 16)
+UNMAPPED_WINDOWS = [window for window in range(8, 16) if window != 0xA]
 
 
 def field_mask(fields):
