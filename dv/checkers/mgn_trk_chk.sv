@@ -88,7 +88,9 @@ module mgn_trk_lane_chk (
     input logic        corr_close_s1,
     input logic        ev_dump,
     input logic [ 2:0] pend,
-    input logic [ 1:0] ev_slot_corr
+    input logic [ 1:0] ev_slot_corr,
+    input logic        seek_busy,
+    input logic [ 1:0] seek_slot
 );
 
   localparam logic [1:0] RUN = 2'd3;
@@ -122,6 +124,11 @@ module mgn_trk_lane_chk (
   close_after_send :
   assert property (ev_dump |-> !pend[ev_slot_corr])
   else $error("mgn_trk_lane: dump closed while the previous one was still pending");
+
+  // the seek engine only ever works for a channel that waits for it
+  seek_for_seeking_channel :
+  assert property (seek_busy |-> state[seek_slot*2+:2] == 2'd1)
+  else $error("mgn_trk_lane: seek engine busy for slot %0d, which is not seeking", seek_slot);
 
   // NCO phases move only with a sample of their own channel or a start
   genvar ch;
@@ -187,5 +194,7 @@ bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
     .corr_close_s1(corr_close_s1),
     .ev_dump      (ev_dump),
     .pend         (pend),
-    .ev_slot_corr (u_corr.corr_slot_s4)
+    .ev_slot_corr (u_corr.corr_slot_s4),
+    .seek_busy    (u_cgen.seek_busy),
+    .seek_slot    (u_cgen.seek_slot_q)
 );

@@ -78,25 +78,30 @@ module mgn_cgen_lane (
   // register read
   always @(*) begin
     case (cfg_rd_word)
-      3'd0:    cfg_rd_data = cfg_ctrl_q[cfg_rd_slot];
-      3'd1:    cfg_rd_data = {12'd0, cfg_len_q[cfg_rd_slot]};
-      3'd2:    cfg_rd_data = {5'd0, cfg_g1_taps_q[cfg_rd_slot]};
-      3'd3:    cfg_rd_data = {5'd0, cfg_g1_init_q[cfg_rd_slot]};
-      3'd4:    cfg_rd_data = {5'd0, cfg_g2_taps_q[cfg_rd_slot]};
-      3'd5:    cfg_rd_data = {5'd0, cfg_g2_init_q[cfg_rd_slot]};
-      3'd6:    cfg_rd_data = {12'd0, cfg_g1_reset_q[cfg_rd_slot]};
-      default: cfg_rd_data = {12'd0, cfg_overlay_q[cfg_rd_slot]};
+      3'd0:    cfg_rd_data = `TRK_PICK3(cfg_ctrl_q, cfg_rd_slot);
+      3'd1:    cfg_rd_data = {12'd0, `TRK_PICK3(cfg_len_q, cfg_rd_slot)};
+      3'd2:    cfg_rd_data = {5'd0, `TRK_PICK3(cfg_g1_taps_q, cfg_rd_slot)};
+      3'd3:    cfg_rd_data = {5'd0, `TRK_PICK3(cfg_g1_init_q, cfg_rd_slot)};
+      3'd4:    cfg_rd_data = {5'd0, `TRK_PICK3(cfg_g2_taps_q, cfg_rd_slot)};
+      3'd5:    cfg_rd_data = {5'd0, `TRK_PICK3(cfg_g2_init_q, cfg_rd_slot)};
+      3'd6:    cfg_rd_data = {12'd0, `TRK_PICK3(cfg_g1_reset_q, cfg_rd_slot)};
+      default: cfg_rd_data = {12'd0, `TRK_PICK3(cfg_overlay_q, cfg_rd_slot)};
     endcase
   end
 
   // seek engine and its arbitration
   wire seek_busy;
-  wire seek_start = !seek_busy && (req_pend_q != 3'd0);
-  wire [1:0] seek_pick = req_pend_q[0] ? 2'd0 : (req_pend_q[1] ? 2'd1 : 2'd2);
+  // a request cancelled in this cycle is not started
+  wire [2:0] seek_cancel_mask = seek_cancel ? (3'b001 << seek_cancel_slot) : 3'b000;
+  wire [2:0] seek_ready = req_pend_q & ~seek_cancel_mask;
+  wire seek_start = !seek_busy && (seek_ready != 3'd0);
+  wire [1:0] seek_pick = seek_ready[0] ? 2'd0 : (seek_ready[1] ? 2'd1 : 2'd2);
   wire [1:0] seek_cfg_slot = seek_start ? seek_pick : seek_slot_q;
+  wire [19:0] seek_epoch_steps = (seek_cfg_slot == 2'd0) ? cfg_epoch_steps[19:0] :
+      ((seek_cfg_slot == 2'd1) ? cfg_epoch_steps[39:20] : cfg_epoch_steps[59:40]);
   wire seek_abort = seek_cancel && seek_busy && (seek_cancel_slot == seek_slot_q);
 
-  wire [31:0] seek_ctrl = cfg_ctrl_q[seek_cfg_slot];
+  wire [31:0] seek_ctrl = `TRK_PICK3(cfg_ctrl_q, seek_cfg_slot);
   wire [26:0] seek_out_g1;
   wire [26:0] seek_out_g2;
   wire [19:0] seek_out_index;
@@ -116,21 +121,21 @@ module mgn_cgen_lane (
       .cfg_l2c_sel       (seek_ctrl[TRK_GEN_L2C_LSB+:2]),
       .cfg_g1_len        (seek_ctrl[MGN_GEN_G1_LEN_LSB+:5]),
       .cfg_g2_len        (seek_ctrl[MGN_GEN_G2_LEN_LSB+:5]),
-      .cfg_g1_taps       (cfg_g1_taps_q[seek_cfg_slot]),
-      .cfg_g1_init       (cfg_g1_init_q[seek_cfg_slot]),
-      .cfg_g2_taps       (cfg_g2_taps_q[seek_cfg_slot]),
-      .cfg_g2_init       (cfg_g2_init_q[seek_cfg_slot]),
-      .cfg_code_last     (cfg_len_q[seek_cfg_slot]),
-      .cfg_g1_reset      (cfg_g1_reset_q[seek_cfg_slot]),
+      .cfg_g1_taps       (`TRK_PICK3(cfg_g1_taps_q, seek_cfg_slot)),
+      .cfg_g1_init       (`TRK_PICK3(cfg_g1_init_q, seek_cfg_slot)),
+      .cfg_g2_taps       (`TRK_PICK3(cfg_g2_taps_q, seek_cfg_slot)),
+      .cfg_g2_init       (`TRK_PICK3(cfg_g2_init_q, seek_cfg_slot)),
+      .cfg_code_last     (`TRK_PICK3(cfg_len_q, seek_cfg_slot)),
+      .cfg_g1_reset      (`TRK_PICK3(cfg_g1_reset_q, seek_cfg_slot)),
       .cfg_ovl_en        (seek_ctrl[MGN_GEN_OVL_EN]),
       .cfg_ovl_len       (seek_ctrl[MGN_GEN_OVL_LEN_LSB+:5]),
-      .cfg_overlay       (cfg_overlay_q[seek_cfg_slot]),
-      .cfg_epoch_steps   (cfg_epoch_steps[seek_cfg_slot*20+:20]),
+      .cfg_overlay       (`TRK_PICK3(cfg_overlay_q, seek_cfg_slot)),
+      .cfg_epoch_steps   (seek_epoch_steps),
       .seek_start        (seek_start),
-      .seek_chip         (req_chip_q[seek_pick]),
-      .seek_period       (req_period_q[seek_pick]),
-      .seek_pilot        (pilot_q[seek_pick]),
-      .seek_slot_sel     (slot_sel_q[seek_pick]),
+      .seek_chip         (`TRK_PICK3(req_chip_q, seek_pick)),
+      .seek_period       (`TRK_PICK3(req_period_q, seek_pick)),
+      .seek_pilot        (`TRK_PICK3(pilot_q, seek_pick)),
+      .seek_slot_sel     (`TRK_PICK3(slot_sel_q, seek_pick)),
       .seek_cancel       (seek_abort),
       .seek_busy         (seek_busy),
       .seek_done         (seek_finished),
@@ -150,8 +155,10 @@ module mgn_cgen_lane (
   assign seek_done_slot = seek_slot_q;
 
   // run step of the current slot
-  wire [31:0] run_ctrl = cfg_ctrl_q[run_slot];
-  wire [19:0] run_code_last = cfg_len_q[run_slot];
+  wire [31:0] run_ctrl = `TRK_PICK3(cfg_ctrl_q, run_slot);
+  wire [19:0] run_epoch_steps = (run_slot == 2'd0) ? cfg_epoch_steps[19:0] :
+      ((run_slot == 2'd1) ? cfg_epoch_steps[39:20] : cfg_epoch_steps[59:40]);
+  wire [19:0] run_code_last = `TRK_PICK3(cfg_len_q, run_slot);
   wire [4:0] run_ovl_len = run_ctrl[MGN_GEN_OVL_LEN_LSB+:5];
   wire step_chip;
   wire step_ovl;
@@ -169,21 +176,21 @@ module mgn_cgen_lane (
       .cfg_l2c_sel   (run_ctrl[TRK_GEN_L2C_LSB+:2]),
       .cfg_g1_len    (run_ctrl[MGN_GEN_G1_LEN_LSB+:5]),
       .cfg_g2_len    (run_ctrl[MGN_GEN_G2_LEN_LSB+:5]),
-      .cfg_g1_taps   (cfg_g1_taps_q[run_slot]),
-      .cfg_g1_init   (cfg_g1_init_q[run_slot]),
-      .cfg_g2_taps   (cfg_g2_taps_q[run_slot]),
-      .cfg_g2_init   (cfg_g2_init_q[run_slot]),
+      .cfg_g1_taps   (`TRK_PICK3(cfg_g1_taps_q, run_slot)),
+      .cfg_g1_init   (`TRK_PICK3(cfg_g1_init_q, run_slot)),
+      .cfg_g2_taps   (`TRK_PICK3(cfg_g2_taps_q, run_slot)),
+      .cfg_g2_init   (`TRK_PICK3(cfg_g2_init_q, run_slot)),
       .cfg_code_last (run_code_last),
-      .cfg_g1_reset  (cfg_g1_reset_q[run_slot]),
+      .cfg_g1_reset  (`TRK_PICK3(cfg_g1_reset_q, run_slot)),
       .cfg_ovl_en    (run_ctrl[MGN_GEN_OVL_EN]),
       .cfg_ovl_len   (run_ovl_len),
-      .cfg_overlay   (cfg_overlay_q[run_slot]),
-      .state_g1      (gen_g1_q[run_slot]),
-      .state_g2      (gen_g2_q[run_slot]),
-      .state_index   (gen_index_q[run_slot]),
-      .state_g1_count(gen_g1_count_q[run_slot]),
-      .state_slot    (gen_slot_q[run_slot]),
-      .state_period  (gen_period_q[run_slot]),
+      .cfg_overlay   (`TRK_PICK3(cfg_overlay_q, run_slot)),
+      .state_g1      (`TRK_PICK3(gen_g1_q, run_slot)),
+      .state_g2      (`TRK_PICK3(gen_g2_q, run_slot)),
+      .state_index   (`TRK_PICK3(gen_index_q, run_slot)),
+      .state_g1_count(`TRK_PICK3(gen_g1_count_q, run_slot)),
+      .state_slot    (`TRK_PICK3(gen_slot_q, run_slot)),
+      .state_period  (`TRK_PICK3(gen_period_q, run_slot)),
       .chip          (step_chip),
       .ovl           (step_ovl),
       .pair_mode     (step_pair),
@@ -196,14 +203,23 @@ module mgn_cgen_lane (
       .wrap          (step_wrap_unused)
   );
 
-  wire run_zero = step_pair && ((slot_sel_q[run_slot] == SLOT_CM && gen_slot_q[run_slot]) ||
-      (slot_sel_q[run_slot] == SLOT_CL && !gen_slot_q[run_slot]));
-  wire [1:0] run_replica = {run_zero, step_chip ^ (pilot_q[run_slot] && step_ovl)};
+  wire run_zero = step_pair && ((
+  `TRK_PICK3(slot_sel_q, run_slot)
+  == SLOT_CM &&
+  `TRK_PICK3(gen_slot_q, run_slot)
+  ) || (
+  `TRK_PICK3(slot_sel_q, run_slot)
+  == SLOT_CL && !
+  `TRK_PICK3(gen_slot_q, run_slot)
+  ));
+  wire [1:0] run_replica = {run_zero, step_chip ^ (`TRK_PICK3(pilot_q, run_slot) && step_ovl)};
+
+  wire [9:0] run_hist_now = `TRK_PICK3(hist_q, run_slot);
 
   // prompt position step
-  wire [19:0] prompt_index = prompt_index_q[run_slot];
-  wire prompt_slot = prompt_slot_q[run_slot];
-  wire [4:0] prompt_period = prompt_period_q[run_slot];
+  wire [19:0] prompt_index = `TRK_PICK3(prompt_index_q, run_slot);
+  wire prompt_slot = `TRK_PICK3(prompt_slot_q, run_slot);
+  wire [4:0] prompt_period = `TRK_PICK3(prompt_period_q, run_slot);
   wire prompt_next_index = !step_pair || prompt_slot;
   wire prompt_wrap = prompt_next_index && (prompt_index == run_code_last);
   wire [4:0] prompt_period_inc = prompt_period + 5'd1;
@@ -214,8 +230,8 @@ module mgn_cgen_lane (
   wire prompt_slot_next = step_pair && !prompt_slot && !prompt_wrap;
 
   // epoch count
-  wire [20:0] epoch_inc = epoch_q[run_slot] + 21'd1;
-  wire epoch_zero = prompt_wrap || (epoch_inc == {1'b0, cfg_epoch_steps[run_slot*20+:20]});
+  wire [20:0] epoch_inc = `TRK_PICK3(epoch_q, run_slot) + 21'd1;
+  wire epoch_zero = prompt_wrap || (epoch_inc == {1'b0, run_epoch_steps});
 
   integer ch;
 
@@ -291,7 +307,7 @@ module mgn_cgen_lane (
         gen_g1_count_q[run_slot]  <= step_g1_count;
         gen_slot_q[run_slot]      <= step_slot;
         gen_period_q[run_slot]    <= step_period;
-        hist_q[run_slot]          <= {hist_q[run_slot][7:0], run_replica};
+        hist_q[run_slot]          <= {run_hist_now[7:0], run_replica};
         prompt_index_q[run_slot]  <= prompt_index_next;
         prompt_slot_q[run_slot]   <= prompt_slot_next;
         prompt_period_q[run_slot] <= prompt_period_next;
@@ -316,10 +332,10 @@ module mgn_cgen_lane (
     end
   end
 
-  assign run_hist        = hist_q[run_slot];
-  assign run_index       = prompt_index_q[run_slot];
-  assign run_prompt_slot = prompt_slot_q[run_slot];
-  assign run_period      = prompt_period_q[run_slot];
-  assign run_epoch_begin = epoch_flag_q[run_slot];
+  assign run_hist        = run_hist_now;
+  assign run_index       = `TRK_PICK3(prompt_index_q, run_slot);
+  assign run_prompt_slot = `TRK_PICK3(prompt_slot_q, run_slot);
+  assign run_period      = `TRK_PICK3(prompt_period_q, run_slot);
+  assign run_epoch_begin = `TRK_PICK3(epoch_flag_q, run_slot);
 
 endmodule

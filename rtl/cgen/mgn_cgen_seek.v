@@ -167,8 +167,50 @@ module mgn_cgen_seek (
     end
   end
 
-  wire [2:0] walk_link = (seek_state_q == SEEK_WALK) ? walk_take : 3'd1;
-  wire [2:0] walk_arrive_link = walk_take - 3'd1;
+  wire    [            2:0] walk_link = (seek_state_q == SEEK_WALK) ? walk_take : 3'd1;
+  wire    [            2:0] walk_arrive_link = walk_take - 3'd1;
+
+  // chain state that the cycle ends in, and the epoch count at the arrival
+  reg     [           26:0] walk_g1;
+  reg     [           26:0] walk_g2;
+  reg     [           19:0] walk_index;
+  reg     [           19:0] walk_g1_count;
+  reg                       walk_slot;
+  reg     [            4:0] walk_period;
+  reg     [            9:0] walk_hist;
+  reg     [TRK_EPOCH_W-1:0] walk_epoch;
+  reg                       walk_wrapped;
+  reg     [TRK_EPOCH_W-1:0] walk_epoch_at;
+  integer                   pick_link;
+
+  always @(*) begin
+    walk_g1       = chain_g1[0+:27];
+    walk_g2       = chain_g2[0+:27];
+    walk_index    = chain_index[0+:20];
+    walk_g1_count = chain_g1_count[0+:20];
+    walk_slot     = chain_slot[0];
+    walk_period   = chain_period[0+:5];
+    walk_hist     = chain_hist[0+:10];
+    walk_epoch    = chain_epoch[0+:TRK_EPOCH_W];
+    walk_wrapped  = chain_wrapped[0];
+    walk_epoch_at = chain_epoch[0+:TRK_EPOCH_W];
+    for (pick_link = 1; pick_link <= RATE; pick_link = pick_link + 1) begin
+      if (walk_link == pick_link[2:0]) begin
+        walk_g1       = chain_g1[pick_link*27+:27];
+        walk_g2       = chain_g2[pick_link*27+:27];
+        walk_index    = chain_index[pick_link*20+:20];
+        walk_g1_count = chain_g1_count[pick_link*20+:20];
+        walk_slot     = chain_slot[pick_link];
+        walk_period   = chain_period[pick_link*5+:5];
+        walk_hist     = chain_hist[pick_link*10+:10];
+        walk_epoch    = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
+        walk_wrapped  = chain_wrapped[pick_link];
+      end
+      if (walk_arrive_link == pick_link[2:0]) begin
+        walk_epoch_at = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
+      end
+    end
+  end
 
   // start values
   wire start_pair = (cfg_mode == MGN_GEN_CMCL) && (cfg_l2c_sel == 2'd0);
@@ -220,15 +262,15 @@ module mgn_cgen_seek (
       seek_slot_sel_q      <= seek_slot_sel;
     end else begin
       if (walk_step) begin
-        seek_hist_q     <= chain_hist[walk_link*10+:10];
-        seek_g1_q       <= chain_g1[walk_link*27+:27];
-        seek_g2_q       <= chain_g2[walk_link*27+:27];
-        seek_index_q    <= chain_index[walk_link*20+:20];
-        seek_g1_count_q <= chain_g1_count[walk_link*20+:20];
-        seek_slot_q     <= chain_slot[walk_link];
-        seek_period_q   <= chain_period[walk_link*5+:5];
-        seek_epoch_q    <= chain_epoch[walk_link*TRK_EPOCH_W+:TRK_EPOCH_W];
-        seek_wrapped_q  <= chain_wrapped[walk_link];
+        seek_hist_q     <= walk_hist;
+        seek_g1_q       <= walk_g1;
+        seek_g2_q       <= walk_g2;
+        seek_index_q    <= walk_index;
+        seek_g1_count_q <= walk_g1_count;
+        seek_slot_q     <= walk_slot;
+        seek_period_q   <= walk_period;
+        seek_epoch_q    <= walk_epoch;
+        seek_wrapped_q  <= walk_wrapped;
       end
 
       case (seek_state_q)
@@ -236,7 +278,7 @@ module mgn_cgen_seek (
           if (walk_arrive) begin
             seek_state_q    <= SEEK_TAIL;
             seek_tail_q     <= TAIL_STEPS;
-            seek_epoch_at_q <= chain_epoch[walk_arrive_link*TRK_EPOCH_W+:TRK_EPOCH_W];
+            seek_epoch_at_q <= walk_epoch_at;
           end
         end
         SEEK_TAIL: begin

@@ -26,12 +26,12 @@ module mgn_cgen_step (
     output reg         chip,
     output wire        ovl,
     output wire        pair_mode,
-    output reg  [26:0] next_g1,
-    output reg  [26:0] next_g2,
-    output reg  [19:0] next_index,
-    output reg  [19:0] next_g1_count,
-    output reg         next_slot,
-    output reg  [ 4:0] next_period,
+    output wire [26:0] next_g1,
+    output wire [26:0] next_g2,
+    output wire [19:0] next_index,
+    output wire [19:0] next_g1_count,
+    output wire        next_slot,
+    output wire [ 4:0] next_period,
     output wire        wrap
 );
 
@@ -84,37 +84,16 @@ module mgn_cgen_step (
   wire [PERIOD_W-1:0] step_period_inc = state_period + 1'b1;
   wire step_period_wrap = (step_period_inc >= cfg_ovl_len);
 
-  always @(*) begin
-    next_g1       = state_g1;
-    next_g2       = state_g2;
-    next_index    = state_index;
-    next_g1_count = state_g1_count;
-    next_slot     = state_slot;
-    next_period   = state_period;
-    if (step_wrap) begin
-      next_g1       = cfg_g1_init;
-      next_g2       = cfg_g2_init;
-      next_index    = {INDEX_W{1'b0}};
-      next_g1_count = {INDEX_W{1'b0}};
-      next_slot     = 1'b0;
-      next_period   = step_period_wrap ? {PERIOD_W{1'b0}} : step_period_inc;
-    end else begin
-      if (step_g1_short) begin
-        next_g1       = cfg_g1_init;
-        next_g1_count = {INDEX_W{1'b0}};
-      end else if (step_shift_g1) begin
-        next_g1       = step_g1_shifted;
-        next_g1_count = step_g1_count_inc;
-      end
-      if (step_shift_g2) begin
-        next_g2 = step_g2_shifted;
-      end
-      if (step_next_index) begin
-        next_index = state_index + 1'b1;
-      end
-      next_slot = step_pair && !state_slot;
-    end
-  end
+  assign next_g1 = (step_wrap || step_g1_short) ? cfg_g1_init :
+      (step_shift_g1 ? step_g1_shifted : state_g1);
+  assign next_g2 = step_wrap ? cfg_g2_init : (step_shift_g2 ? step_g2_shifted : state_g2);
+  assign next_index = step_wrap ? {INDEX_W{1'b0}} :
+      (step_next_index ? state_index + 1'b1 : state_index);
+  assign next_g1_count = (step_wrap || step_g1_short) ? {INDEX_W{1'b0}} :
+      (step_shift_g1 ? step_g1_count_inc : state_g1_count);
+  assign next_slot = !step_wrap && step_pair && !state_slot;
+  assign next_period = !step_wrap ? state_period :
+      (step_period_wrap ? {PERIOD_W{1'b0}} : step_period_inc);
 
   // chip select
   always @(*) begin

@@ -1,5 +1,5 @@
 // Tracking unit widths, states, register offsets and field positions.
-// Included inside module bodies after mgn_defs.vh; localparams only.
+// Included inside module bodies after mgn_defs.vh: localparams and two read macros.
 
 // lane shape
 localparam integer TRK_SLOT_W = 2;
@@ -138,3 +138,13 @@ localparam integer TRK_IRQ_BITS = 6;
 localparam [1:0] TRK_HO_OK = 2'd0;
 localparam [1:0] TRK_HO_BUSY = 2'd1;
 localparam [1:0] TRK_HO_MISSED = 2'd2;
+
+// Reads of the three-entry per-channel arrays (and the six-entry bank
+// arrays) name every index value, so that an index of 3 (or 6, 7), which the
+// slot counters never produce, still reads a defined entry.
+`ifndef MGN_TRK_PICK
+`define MGN_TRK_PICK
+`define TRK_PICK3(array, index) ((index) == 2'd0 ? array[0] : ((index) == 2'd1 ? array[1] : array[2]))
+`define TRK_PICK6(array, index) ((index) == 3'd0 ? array[0] : ((index) == 3'd1 ? array[1] : \
+    ((index) == 3'd2 ? array[2] : ((index) == 3'd3 ? array[3] : ((index) == 3'd4 ? array[4] : array[5])))))
+`endif

@@ -220,6 +220,8 @@ module mgn_trk (
       .trk_irq        (trk_irq)
   );
 
+  wire [63:0] chan_state_wide = {16'd0, chan_state};
+
   // firmware commands wait one cycle, and longer while a hand-off arrives
   reg         fw_valid_q;
   reg  [ 4:0] fw_ch_q;
@@ -230,7 +232,7 @@ module mgn_trk (
   reg  [31:0] fw_carr_q;
 
   wire        fw_apply = fw_valid_q && !lpa_ho_valid;
-  wire        fw_idle = (chan_state[fw_ch_q*2+:2] == TRK_IDLE);
+  wire        fw_idle = (chan_state_wide[fw_ch_q*2+:2] == TRK_IDLE);
   wire        fw_start = fw_apply && fw_op_q == TRK_OP_START && fw_idle;
   wire        fw_refuse = fw_apply && fw_op_q == TRK_OP_START && !fw_idle;
   wire        fw_stop = fw_apply && fw_op_q == TRK_OP_STOP;
@@ -269,7 +271,7 @@ module mgn_trk (
 
   wire ho_in_range = (lpa_ho_ch <= CHANNEL_LAST);
   wire ho_accept = lpa_ho_valid && ho_in_range && !ho_pend_q &&
-      (chan_state[lpa_ho_ch*2+:2] == TRK_IDLE);
+      (chan_state_wide[lpa_ho_ch*2+:2] == TRK_IDLE);
   wire ho_refuse = lpa_ho_valid && !ho_accept;
 
   wire [7:0] lane_ev_start;

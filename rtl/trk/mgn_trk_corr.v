@@ -62,6 +62,7 @@ module mgn_trk_corr (
   reg signed [2:0] tap_step;
   reg [2:0] tap_index;
   integer tap;
+  wire [15:0] tap_hist_wide = {6'd0, corr_hist_s1};
 
   always @(*) begin
     tap_rep_s1 = {2 * TRK_TAPS{1'b0}};
@@ -77,7 +78,7 @@ module mgn_trk_corr (
       tap_step = tap_sum[10:8];
       unused_fraction = tap_sum[7:0];
       tap_index = 3'd2 - tap_step;
-      tap_rep_s1[2*tap+:2] = corr_hist_s1[2*tap_index+:2];
+      tap_rep_s1[2*tap+:2] = tap_hist_wide[2*tap_index+:2];
     end
   end
 
@@ -172,12 +173,15 @@ module mgn_trk_corr (
   reg [LANE_CH-1:0] pend_q;
   reg [TRK_SEQ_W-1:0] count_q[0:LANE_CH-1];
 
+  wire [3:0] bank_wide = {1'b0, bank_q};
+  wire [3:0] unread_wide = {1'b0, unread_q};
+
   // accumulate
-  wire acc_bank = bank_q[corr_slot_s4];
+  wire acc_bank = bank_wide[corr_slot_s4];
   wire acc_target_bank = corr_close_s4 ? !acc_bank : acc_bank;
   wire [2:0] acc_target = {corr_slot_s4, 1'b0} + {2'b00, acc_target_bank};
   wire [2:0] acc_closed = {corr_slot_s4, 1'b0} + {2'b00, acc_bank};
-  wire [SUMS_W-1:0] acc_old = acc_q[acc_target];
+  wire [SUMS_W-1:0] acc_old = `TRK_PICK6(acc_q, acc_target);
   wire acc_base_zero = corr_fresh_s4 || corr_close_s4;
   reg [SUMS_W-1:0] acc_new;
   reg signed [MGN_CORR_W-1:0] acc_add_i;
@@ -212,8 +216,8 @@ module mgn_trk_corr (
   // close bookkeeping
   wire close_now = corr_valid_s4 && corr_close_s4;
   wire close_read = mark_read && (mark_slot == corr_slot_s4);
-  wire close_overrun = close_now && unread_q[corr_slot_s4] && !close_read;
-  wire [TRK_SEQ_W-1:0] close_seq = count_q[corr_slot_s4] + 1'b1;
+  wire close_overrun = close_now && unread_wide[corr_slot_s4] && !close_read;
+  wire [TRK_SEQ_W-1:0] close_seq = `TRK_PICK3(count_q, corr_slot_s4) + 1'b1;
 
   integer ch;
   integer bank;
@@ -253,19 +257,20 @@ module mgn_trk_corr (
         freq_q[corr_slot_s4]   <= corr_freq_s4;
         unread_q[corr_slot_s4] <= 1'b1;
         pend_q[corr_slot_s4]   <= 1'b1;
-        if (close_overrun && ovr_q[corr_slot_s4] != {TRK_OVR_W{1'b1}}) begin
-          ovr_q[corr_slot_s4] <= ovr_q[corr_slot_s4] + 1'b1;
+        if (close_overrun && `TRK_PICK3(ovr_q, corr_slot_s4) != {TRK_OVR_W{1'b1}}) begin
+          ovr_q[corr_slot_s4] <= `TRK_PICK3(ovr_q, corr_slot_s4) + 1'b1;
         end
       end
     end
   end
 
   // views of the closed bank
-  wire [2:0] view_bank = {view_slot, 1'b0} + {2'b00, !bank_q[view_slot]};
-  wire [2:0] rd_bank = {rd_slot, 1'b0} + {2'b00, !bank_q[rd_slot]};
-  wire [SUMS_W-1:0] rd_sums = acc_q[rd_bank];
-  wire [META_W-1:0] rd_meta = meta_q[rd_bank];
+  wire [2:0] view_bank = {view_slot, 1'b0} + {2'b00, !bank_wide[view_slot]};
+  wire [2:0] rd_bank = {rd_slot, 1'b0} + {2'b00, !bank_wide[rd_slot]};
+  wire [SUMS_W-1:0] rd_sums = `TRK_PICK6(acc_q, rd_bank);
+  wire [META_W-1:0] rd_meta = `TRK_PICK6(meta_q, rd_bank);
   wire [4:0] rd_sum_index = rd_word - TRK_W_SUM_FIRST;
+  wire [32*MGN_CORR_W-1:0] rd_sums_wide = {{(32 - TRK_SUMS) * MGN_CORR_W{1'b0}}, rd_sums};
 
   always @(*) begin
     case (rd_word)
@@ -275,7 +280,7 @@ module mgn_trk_corr (
           rd_meta[META_MS_LSB+:5],
           rd_meta[META_FLAGS_LSB+:4],
           rd_meta[META_GEN_LSB+:4],
-          seq_q[rd_bank]
+          `TRK_PICK6(seq_q, rd_bank)
         };
       end
       TRK_W_DUMP_TICK_LO: rd_data = rd_meta[META_TICK_LSB+:32];
@@ -284,7 +289,7 @@ module mgn_trk_corr (
       end
       default: begin
         if (rd_word >= TRK_W_SUM_FIRST && rd_word <= TRK_W_SUM_LAST) begin
-          rd_data = rd_sums[rd_sum_index*MGN_CORR_W+:MGN_CORR_W];
+          rd_data = rd_sums_wide[rd_sum_index*MGN_CORR_W+:MGN_CORR_W];
         end else begin
           rd_data = 32'd0;
         end
@@ -292,10 +297,10 @@ module mgn_trk_corr (
     endcase
   end
 
-  assign view_sums    = acc_q[view_bank];
-  assign view_meta    = meta_q[view_bank];
-  assign view_freq    = freq_q[view_slot];
-  assign rd_ovr_count = ovr_q[rd_slot];
+  assign view_sums    = `TRK_PICK6(acc_q, view_bank);
+  assign view_meta    = `TRK_PICK6(meta_q, view_bank);
+  assign view_freq    = `TRK_PICK3(freq_q, view_slot);
+  assign rd_ovr_count = `TRK_PICK3(ovr_q, rd_slot);
   assign pend         = pend_q;
   assign unread       = unread_q;
   assign ev_close     = close_now;

@@ -76,40 +76,40 @@ module mgn_trk_lane (
   localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
 
   // registers and state of three channels
-  reg  [31:0] ctrl_q                          [0:LANE_CH-1];
-  reg  [31:0] carr_freq_q                     [0:LANE_CH-1];
-  reg  [31:0] code_freq_q                     [0:LANE_CH-1];
-  reg  [19:0] epoch_steps_q                   [0:LANE_CH-1];
-  reg  [31:0] spacing_q                       [0:LANE_CH-1];
-  reg  [19:0] data_bits_q                     [0:LANE_CH-1];
-  reg  [31:0] freq_tick_q                     [0:LANE_CH-1];
-  reg         fresh_q                         [0:LANE_CH-1];
-  reg  [ 1:0] state_q                         [0:LANE_CH-1];
-  reg  [ 3:0] gen_q                           [0:LANE_CH-1];
-  reg         stream_q                        [0:LANE_CH-1];
-  reg         pilot_q                         [0:LANE_CH-1];
-  reg  [ 4:0] rd_q                            [0:LANE_CH-1];
-  reg  [47:0] start_tick_q                    [0:LANE_CH-1];
-  reg  [47:0] stop_tick_q                     [0:LANE_CH-1];
-  reg         stop_armed_q                    [0:LANE_CH-1];
-  reg         seek_done_q                     [0:LANE_CH-1];
-  reg  [63:0] carr_q                          [0:LANE_CH-1];
-  reg  [31:0] code_q                          [0:LANE_CH-1];
-  reg  [ 4:0] num_q                           [0:LANE_CH-1];
-  reg         bitsync_q                       [0:LANE_CH-1];
-  reg  [ 4:0] edge_q                          [0:LANE_CH-1];
-  reg         window_q                        [0:LANE_CH-1];
-  reg  [ 4:0] ms_q                            [0:LANE_CH-1];
-  reg  [19:0] data_copy_q                     [0:LANE_CH-1];
-  reg         data_wipe_q                     [0:LANE_CH-1];
-  reg         aligned_q                       [0:LANE_CH-1];
-  reg         gap_pend_q                      [0:LANE_CH-1];
-  reg  [ 3:0] dump_gen_q                      [0:LANE_CH-1];
-  reg  [47:0] last_tick_q                     [0:LANE_CH-1];
-  reg  [ 3:0] sticky_q                        [0:LANE_CH-1];
-  reg  [25:0] latch_chip_q                    [0:LANE_CH-1];
-  reg  [31:0] latch_code_q                    [0:LANE_CH-1];
-  reg  [63:0] latch_carr_q                    [0:LANE_CH-1];
+  reg  [31:0] ctrl_q                                      [0:LANE_CH-1];
+  reg  [31:0] carr_freq_q                                 [0:LANE_CH-1];
+  reg  [31:0] code_freq_q                                 [0:LANE_CH-1];
+  reg  [19:0] epoch_steps_q                               [0:LANE_CH-1];
+  reg  [31:0] spacing_q                                   [0:LANE_CH-1];
+  reg  [19:0] data_bits_q                                 [0:LANE_CH-1];
+  reg  [31:0] freq_tick_q                                 [0:LANE_CH-1];
+  reg         fresh_q                                     [0:LANE_CH-1];
+  reg  [ 1:0] state_q                                     [0:LANE_CH-1];
+  reg  [ 3:0] gen_q                                       [0:LANE_CH-1];
+  reg         stream_q                                    [0:LANE_CH-1];
+  reg         pilot_q                                     [0:LANE_CH-1];
+  reg  [ 4:0] rd_q                                        [0:LANE_CH-1];
+  reg  [47:0] start_tick_q                                [0:LANE_CH-1];
+  reg  [47:0] stop_tick_q                                 [0:LANE_CH-1];
+  reg         stop_armed_q                                [0:LANE_CH-1];
+  reg         seek_done_q                                 [0:LANE_CH-1];
+  reg  [63:0] carr_q                                      [0:LANE_CH-1];
+  reg  [31:0] code_q                                      [0:LANE_CH-1];
+  reg  [ 4:0] num_q                                       [0:LANE_CH-1];
+  reg         bitsync_q                                   [0:LANE_CH-1];
+  reg  [ 4:0] edge_q                                      [0:LANE_CH-1];
+  reg         window_q                                    [0:LANE_CH-1];
+  reg  [ 4:0] ms_q                                        [0:LANE_CH-1];
+  reg  [19:0] data_copy_q                                 [0:LANE_CH-1];
+  reg         data_wipe_q                                 [0:LANE_CH-1];
+  reg         aligned_q                                   [0:LANE_CH-1];
+  reg         gap_pend_q                                  [0:LANE_CH-1];
+  reg  [ 3:0] dump_gen_q                                  [0:LANE_CH-1];
+  reg  [47:0] last_tick_q                                 [0:LANE_CH-1];
+  reg  [ 3:0] sticky_q                                    [0:LANE_CH-1];
+  reg  [25:0] latch_chip_q                                [0:LANE_CH-1];
+  reg  [31:0] latch_code_q                                [0:LANE_CH-1];
+  reg  [63:0] latch_carr_q                                [0:LANE_CH-1];
   reg  [ 2:0] latch_valid_q;
   reg  [ 2:0] passed_q;
 
@@ -127,7 +127,7 @@ module mgn_trk_lane (
   reg         run_take;
   reg         run_step;
   reg         seek_cancel;
-  wire [31:0] start_ctrl = ctrl_q[start_slot];
+  wire [31:0] start_ctrl = `TRK_PICK3(ctrl_q, start_slot);
 
   mgn_cgen_lane u_cgen (
       .clk(clk),
@@ -162,11 +162,11 @@ module mgn_trk_lane (
   );
 
   // stream sample of the slot
-  wire                   s0_stream = stream_q[s0];
+  wire                   s0_stream = `TRK_PICK3(stream_q, s0);
   wire [            4:0] s0_wr = s0_stream ? buf_b_wr : buf_a_wr;
-  wire [            4:0] s0_waiting = s0_wr - rd_q[s0];
+  wire [            4:0] s0_waiting = s0_wr - `TRK_PICK3(rd_q, s0);
   wire                   s0_jump = (s0_waiting > TRK_BUF_DEPTH[4:0]);
-  wire [            4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : rd_q[s0];
+  wire [            4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : `TRK_PICK3(rd_q, s0);
   wire                   s0_avail = (s0_waiting != 5'd0);
   wire [          519:0] s0_buf = s0_stream ? buf_b : buf_a;
   wire [TRK_ENTRY_W-1:0] s0_entry = s0_buf[s0_rd[2:0]*TRK_ENTRY_W+:TRK_ENTRY_W];
@@ -176,13 +176,13 @@ module mgn_trk_lane (
   wire                   s0_gap_flag = s0_entry[64];
 
   // tick comparisons
-  wire                   s0_at_start = (s0_tick >= start_tick_q[s0]);
-  wire                   s0_at_stop = (s0_tick >= stop_tick_q[s0]);
+  wire                   s0_at_start = (s0_tick >= `TRK_PICK3(start_tick_q, s0));
+  wire                   s0_at_stop = (s0_tick >= `TRK_PICK3(stop_tick_q, s0));
   wire                   s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
   wire                   s0_past_epoch = epoch_arm && (s0_tick >= epoch_tick);
 
   // state machine of the slot
-  wire [            1:0] s0_state = state_q[s0];
+  wire [            1:0] s0_state = `TRK_PICK3(state_q, s0);
   reg  [            1:0] s0_state_next;
   reg                    s0_take;
   reg                    s0_missed;
@@ -198,11 +198,11 @@ module mgn_trk_lane (
     seek_cancel   = 1'b0;
     case (s0_state)
       TRK_SEEK: begin
-        if (stop_armed_q[s0]) begin
+        if (`TRK_PICK3(stop_armed_q, s0)) begin
           s0_state_next = TRK_IDLE;
           s0_abandon    = 1'b1;
           seek_cancel   = 1'b1;
-        end else if (s0_avail && s0_at_start && !seek_done_q[s0]) begin
+        end else if (s0_avail && s0_at_start && !`TRK_PICK3(seek_done_q, s0)) begin
           s0_state_next = TRK_IDLE;
           s0_abandon    = 1'b1;
           s0_missed     = 1'b1;
@@ -211,12 +211,12 @@ module mgn_trk_lane (
           s0_state_next = TRK_RUN;
           s0_take       = 1'b1;
           s0_started    = 1'b1;
-        end else if (seek_done_q[s0]) begin
+        end else if (`TRK_PICK3(seek_done_q, s0)) begin
           s0_state_next = TRK_ARMED;
         end
       end
       TRK_ARMED: begin
-        if (stop_armed_q[s0]) begin
+        if (`TRK_PICK3(stop_armed_q, s0)) begin
           s0_state_next = TRK_IDLE;
           s0_abandon    = 1'b1;
         end else if (s0_avail && s0_at_start) begin
@@ -226,7 +226,7 @@ module mgn_trk_lane (
         end
       end
       TRK_RUN: begin
-        if (s0_avail && stop_armed_q[s0] && s0_at_stop) begin
+        if (s0_avail && `TRK_PICK3(stop_armed_q, s0) && s0_at_stop) begin
           s0_state_next = TRK_IDLE;
         end else if (s0_avail) begin
           s0_take = 1'b1;
@@ -237,11 +237,12 @@ module mgn_trk_lane (
   end
 
   // NCO steps
-  wire [63:0] s0_carr = carr_q[s0];
-  wire [31:0] s0_carr_freq = carr_freq_q[s0];
-  wire [31:0] s0_code_freq = code_freq_q[s0];
+  wire [31:0] s0_code = `TRK_PICK3(code_q, s0);
+  wire [63:0] s0_carr = `TRK_PICK3(carr_q, s0);
+  wire [31:0] s0_carr_freq = `TRK_PICK3(carr_freq_q, s0);
+  wire [31:0] s0_code_freq = `TRK_PICK3(code_freq_q, s0);
   wire [63:0] s0_carr_next = s0_carr + {{32{s0_carr_freq[31]}}, s0_carr_freq};
-  wire [32:0] s0_code_sum = {1'b0, code_q[s0]} + {1'b0, s0_code_freq};
+  wire [32:0] s0_code_sum = {1'b0, s0_code} + {1'b0, s0_code_freq};
 
   always @(*) begin
     run_take = s0_take;
@@ -249,25 +250,39 @@ module mgn_trk_lane (
   end
 
   // epochs and dump boundaries
-  wire [31:0] s0_ctrl = ctrl_q[s0];
+  wire [31:0] s0_ctrl = `TRK_PICK3(ctrl_q, s0);
   wire [4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
   wire [ 4:0] s0_dump_ms = (s0_ms_field == 5'd0) ? 5'd1 :
       ((s0_ms_field > TRK_MS_MAX[4:0]) ? TRK_MS_MAX[4:0] : s0_ms_field);
   wire s0_first = (s0_state != TRK_RUN);
   wire s0_epoch = run_epoch_begin && !s0_first;
-  wire [ 4:0] s0_num_next = !s0_epoch ? num_q[s0] : ((num_q[s0] == MS_LAST) ? 5'd0 : num_q[s0] + 5'd1);
-  wire s0_edge = bitsync_q[s0] && (s0_num_next == edge_q[s0]);
-  wire [4:0] s0_ms_inc = ms_q[s0] + 5'd1;
-  wire s0_open = s0_epoch && !window_q[s0];
-  wire s0_close = s0_epoch && window_q[s0] && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
+  wire [4:0] s0_num_next = !s0_epoch ?
+  `TRK_PICK3(num_q, s0)
+  : ((
+  `TRK_PICK3(num_q, s0)
+  == MS_LAST) ? 5'd0 :
+  `TRK_PICK3(num_q, s0)
+  + 5'd1);
+  wire s0_edge = `TRK_PICK3(bitsync_q, s0) && (s0_num_next == `TRK_PICK3(edge_q, s0));
+  wire [4:0] s0_ms_inc = `TRK_PICK3(ms_q, s0) + 5'd1;
+  wire s0_open = s0_epoch && !`TRK_PICK3(window_q, s0);
+  wire s0_close = s0_epoch && `TRK_PICK3(window_q, s0) && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
   wire s0_new_dump = s0_open || s0_close;
-  wire s0_window = window_q[s0] || s0_open;
-  wire [4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : ms_q[s0]);
-  wire [19:0] s0_bits = s0_new_dump ? data_bits_q[s0] : data_copy_q[s0];
-  wire s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : data_wipe_q[s0];
+  wire s0_window = `TRK_PICK3(window_q, s0) || s0_open;
+  wire [4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : `TRK_PICK3(ms_q, s0));
+  wire [19:0] s0_bits = s0_new_dump ? `TRK_PICK3(data_bits_q, s0) : `TRK_PICK3(data_copy_q, s0);
+  wire [31:0] s0_bits_wide = {12'd0, s0_bits};
+  wire s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : `TRK_PICK3(data_wipe_q, s0);
   wire s0_gap = s0_gap_flag || s0_jump;
-  wire [3:0] s0_flags = {pilot_q[s0], data_wipe_q[s0], aligned_q[s0], gap_pend_q[s0]};
-  wire [65:0] s0_meta = {s0_num_next, last_tick_q[s0], s0_ms_inc, s0_flags, dump_gen_q[s0]};
+  wire [3:0] s0_flags = {
+    `TRK_PICK3(pilot_q, s0),
+    `TRK_PICK3(data_wipe_q, s0),
+    `TRK_PICK3(aligned_q, s0),
+    `TRK_PICK3(gap_pend_q, s0)
+  };
+  wire [65:0] s0_meta = {
+    s0_num_next, `TRK_PICK3(last_tick_q, s0), s0_ms_inc, s0_flags, `TRK_PICK3(dump_gen_q, s0)
+  };
 
   // pipeline into the wipe and the correlators
   reg corr_valid_s1;
@@ -285,7 +300,7 @@ module mgn_trk_lane (
   reg [7:0] wipe_q_s1;
   reg [5:0] wipe_index_s1;
 
-  wire [31:0] s0_spacing = spacing_q[s0];
+  wire [31:0] s0_spacing = `TRK_PICK3(spacing_q, s0);
   wire unused_spacing = ^{s0_spacing[31:25], s0_spacing[15:9]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -307,11 +322,11 @@ module mgn_trk_lane (
     end else begin
       corr_valid_s1  <= s0_take && s0_window;
       corr_slot_s1   <= s0;
-      corr_f8_s1     <= code_q[s0][31:24];
+      corr_f8_s1     <= s0_code[31:24];
       corr_hist_s1   <= run_hist;
       corr_el_s1     <= s0_spacing[TRK_SPACING_EL_LSB+:TRK_SPACING_W];
       corr_v_s1      <= s0_spacing[TRK_SPACING_V_LSB+:TRK_SPACING_W];
-      corr_negate_s1 <= s0_data_wipe && s0_bits[s0_ms_next];
+      corr_negate_s1 <= s0_data_wipe && s0_bits_wide[s0_ms_next];
       corr_fresh_s1  <= s0_take && s0_new_dump;
       corr_close_s1  <= s0_take && s0_close;
       corr_meta_s1   <= s0_meta;
@@ -377,31 +392,32 @@ module mgn_trk_lane (
   );
 
   // register read
+  wire [25:0] rd_latch_chip = `TRK_PICK3(latch_chip_q, rd_slot);
+  wire [63:0] rd_latch_carr = `TRK_PICK3(latch_carr_q, rd_slot);
   wire [31:0] rd_status = {
     corr_ovr_count,
-    gen_q[rd_slot],
-    sticky_q[rd_slot],
-    edge_q[rd_slot],
-    bitsync_q[rd_slot],
-    state_q[rd_slot]
+    `TRK_PICK3(gen_q, rd_slot),
+    `TRK_PICK3(sticky_q, rd_slot),
+    `TRK_PICK3(edge_q, rd_slot),
+    `TRK_PICK3(bitsync_q, rd_slot),
+    `TRK_PICK3(state_q, rd_slot)
   };
 
   always @(*) begin
     rd_data = 32'd0;
     case (rd_sel)
-      {1'b0, TRK_W_CTRL} : rd_data = ctrl_q[rd_slot];
+      {1'b0, TRK_W_CTRL} : rd_data = `TRK_PICK3(ctrl_q, rd_slot);
       {1'b0, TRK_W_STATUS} : rd_data = rd_status;
-      {1'b0, TRK_W_CARR_FREQ} : rd_data = carr_freq_q[rd_slot];
-      {1'b0, TRK_W_CODE_FREQ} : rd_data = code_freq_q[rd_slot];
-      {1'b0, TRK_W_EPOCH_STEPS} : rd_data = {12'd0, epoch_steps_q[rd_slot]};
-      {1'b0, TRK_W_SPACING} : rd_data = spacing_q[rd_slot];
-      {1'b0, TRK_W_DATA_BITS} : rd_data = {12'd0, data_bits_q[rd_slot]};
-      {1'b0, TRK_W_FREQ_TICK} : rd_data = freq_tick_q[rd_slot];
-      TRK_SEL_LATCH_CHIP:
-      rd_data = {3'd0, latch_chip_q[rd_slot][25:21], 3'd0, latch_chip_q[rd_slot][20:0]};
-      TRK_SEL_LATCH_CODE: rd_data = latch_code_q[rd_slot];
-      TRK_SEL_LATCH_CYCLES: rd_data = latch_carr_q[rd_slot][63:32];
-      TRK_SEL_LATCH_CARR: rd_data = latch_carr_q[rd_slot][31:0];
+      {1'b0, TRK_W_CARR_FREQ} : rd_data = `TRK_PICK3(carr_freq_q, rd_slot);
+      {1'b0, TRK_W_CODE_FREQ} : rd_data = `TRK_PICK3(code_freq_q, rd_slot);
+      {1'b0, TRK_W_EPOCH_STEPS} : rd_data = {12'd0, `TRK_PICK3(epoch_steps_q, rd_slot)};
+      {1'b0, TRK_W_SPACING} : rd_data = `TRK_PICK3(spacing_q, rd_slot);
+      {1'b0, TRK_W_DATA_BITS} : rd_data = {12'd0, `TRK_PICK3(data_bits_q, rd_slot)};
+      {1'b0, TRK_W_FREQ_TICK} : rd_data = `TRK_PICK3(freq_tick_q, rd_slot);
+      TRK_SEL_LATCH_CHIP: rd_data = {3'd0, rd_latch_chip[25:21], 3'd0, rd_latch_chip[20:0]};
+      TRK_SEL_LATCH_CODE: rd_data = `TRK_PICK3(latch_code_q, rd_slot);
+      TRK_SEL_LATCH_CYCLES: rd_data = rd_latch_carr[63:32];
+      TRK_SEL_LATCH_CARR: rd_data = rd_latch_carr[31:0];
       default: begin
         if (rd_sel >= {1'b0, TRK_W_GEN_CTRL} && rd_sel <= {1'b0, TRK_W_OVERLAY}) begin
           rd_data = cgen_rd_data;
@@ -483,26 +499,26 @@ module mgn_trk_lane (
         window_q[s0]    <= s0_window;
         ms_q[s0]        <= s0_ms_next;
         if (s0_new_dump) begin
-          data_copy_q[s0] <= data_bits_q[s0];
+          data_copy_q[s0] <= `TRK_PICK3(data_bits_q, s0);
           data_wipe_q[s0] <= s0_ctrl[TRK_CTRL_DATA];
           aligned_q[s0]   <= s0_edge;
-          dump_gen_q[s0]  <= gen_q[s0];
+          dump_gen_q[s0]  <= `TRK_PICK3(gen_q, s0);
         end
         if (s0_close) begin
           gap_pend_q[s0] <= s0_gap;
         end else begin
-          gap_pend_q[s0] <= gap_pend_q[s0] || s0_gap;
+          gap_pend_q[s0] <= `TRK_PICK3(gap_pend_q, s0) || s0_gap;
         end
         if (s0_gap) begin
           sticky_q[s0][TRK_ST_GAP-TRK_ST_OVERRUN] <= 1'b1;
         end
-        if (fresh_q[s0]) begin
+        if (`TRK_PICK3(fresh_q, s0)) begin
           fresh_q[s0]     <= 1'b0;
           freq_tick_q[s0] <= s0_tick[31:0];
         end
         if (s0_at_epoch) begin
           latch_chip_q[s0]  <= {run_period, run_prompt_slot, run_index};
-          latch_code_q[s0]  <= code_q[s0];
+          latch_code_q[s0]  <= s0_code;
           latch_carr_q[s0]  <= s0_carr;
           latch_valid_q[s0] <= 1'b1;
         end
@@ -526,7 +542,7 @@ module mgn_trk_lane (
       end
 
       // frequency words: loop-assist update, then hand-off, then firmware
-      if (nco_valid && nco_gen == gen_q[nco_slot]) begin
+      if (nco_valid && nco_gen == `TRK_PICK3(gen_q, nco_slot)) begin
         carr_freq_q[nco_slot] <= nco_carr_freq;
         code_freq_q[nco_slot] <= nco_code_freq;
         fresh_q[nco_slot]     <= 1'b1;
@@ -542,7 +558,9 @@ module mgn_trk_lane (
         case (wr_word)
           TRK_W_CTRL:        ctrl_q[wr_slot] <= wr_data & TRK_CTRL_MASK;
           TRK_W_STATUS: begin
-            sticky_q[wr_slot] <= sticky_q[wr_slot] & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
+            sticky_q[wr_slot] <=
+            `TRK_PICK3(sticky_q, wr_slot)
+            & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
           end
           TRK_W_CARR_FREQ: begin
             carr_freq_q[wr_slot] <= wr_data;
@@ -560,7 +578,7 @@ module mgn_trk_lane (
       end
 
       // commands
-      if (stop_valid && state_q[stop_slot] != TRK_IDLE) begin
+      if (stop_valid && `TRK_PICK3(state_q, stop_slot) != TRK_IDLE) begin
         stop_tick_q[stop_slot]  <= stop_tick;
         stop_armed_q[stop_slot] <= 1'b1;
       end

@@ -102,6 +102,7 @@ module mgn_trk_regs (
   end
 
   // decode
+  wire [63:0] chan_state_wide = {16'd0, chan_state};
   wire dec_page = (req_addr_q < TRK_REG_COMMON);
   wire [4:0] dec_page_ch = req_addr_q[11:7];
   wire [4:0] dec_word = req_addr_q[6:2];
@@ -112,7 +113,7 @@ module mgn_trk_regs (
   wire [4:0] dec_ch = dec_page ? dec_page_ch : dec_array_ch;
   wire [2:0] dec_lane = lane_of(dec_ch);
   wire [1:0] dec_slot = slot_of(dec_ch);
-  wire [1:0] dec_state = chan_state[dec_ch*2+:2];
+  wire [1:0] dec_state = chan_state_wide[dec_ch*2+:2];
   wire dec_gen_word = (dec_word >= TRK_W_GEN_CTRL) && (dec_word <= TRK_W_OVERLAY);
   wire dec_page_rw = (dec_word <= TRK_W_DATA_BITS);
   wire dec_page_hit = (dec_word <= TRK_W_SUM_LAST);
