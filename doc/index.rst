@@ -11,6 +11,8 @@ Mindelo-GNSS baseband
    fe
    snap
    cgen
+   trk
+   lpa
    wipe
    fft
    det

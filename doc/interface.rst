@@ -709,3 +709,5 @@ Unit registers
 .. include:: regs/fft.rst
 .. include:: regs/det.rst
 .. include:: regs/pk.rst
+.. include:: regs/trk.rst
+.. include:: regs/lpa.rst
