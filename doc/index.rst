@@ -15,6 +15,7 @@ Mindelo-GNSS baseband
    fft
    det
    pk
+   gpc
    ctl
    model
    verification

@@ -626,7 +626,85 @@ pair into the next ring entry. Fields not listed are zero.
      - Tone t frequency latched at job start, as ``CARR_FREQ``
    * - 28 to 31
      - 64
-     - Confirmation results of GPCDD and MCDD jobs (see Confirmation)
+     - Confirmation results of GPCDD and MCDD jobs (see Confirmation below)
+
+Confirmation
+------------
+
+GPCDD and MCDD jobs (DETECTOR 3 and 4) run like PCND jobs in the grid and
+add the confirmation results that :doc:`gpc` specifies. ``STAT``, ``K``,
+``PHASE``, ``NEXT``, ``MARGIN``, ``CENTRE``, ``LOWER``, ``UPPER`` and the
+flags are defined there. The job's best candidate is the one with data
+and the largest ``STAT``, the lowest candidate number on a tie.
+
+Report words 28 to 31 describe the best candidate. They are zero for other
+detectors, for a GPCDD or MCDD job in which no candidate had data, and
+for an aborted job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Word
+     - Bits
+     - Field
+   * - 28
+     - [63:0]
+     - ``STAT`` of the best candidate
+   * - 29
+     - [12:0]
+     - Point a of the best candidate
+   * -
+     - [22:16]
+     - Its bin
+   * -
+     - [28:24]
+     - Its plane
+   * -
+     - [37:32]
+     - Its candidate number
+   * -
+     - [44:40]
+     - ``K``
+   * -
+     - [52:48]
+     - ``PHASE`` (MCDD)
+   * -
+     - [56]
+     - ``VALID``: some candidate had data
+   * -
+     - [57]
+     - ``AMB_LO`` (GPCDD)
+   * -
+     - [58]
+     - ``AMB_HI`` (GPCDD)
+   * -
+     - [59]
+     - ``LAG_SAT``: a lag sum of the job saturated
+   * -
+     - [60]
+     - ``DFT_SAT``: a DFT output of the job saturated
+   * -
+     - [63:61]
+     - The job's DETECTOR, 3 or 4
+   * - 30
+     - [31:0]
+     - GPCDD: ``LOWER`` of the best candidate
+   * -
+     - [63:32]
+     - GPCDD: ``UPPER`` of the best candidate
+   * -
+     - [63:0]
+     - MCDD: ``NEXT`` of the best candidate
+   * - 31
+     - [31:0]
+     - GPCDD: ``CENTRE`` of the best candidate
+   * -
+     - [38:32]
+     - GPCDD: candidates with data, 0 to 64
+   * -
+     - [63:0]
+     - MCDD: ``MARGIN`` of the best candidate
 
 Unit registers
 --------------
@@ -639,3 +717,4 @@ Unit registers
 .. include:: regs/fft.rst
 .. include:: regs/det.rst
 .. include:: regs/pk.rst
+.. include:: regs/gpc.rst

@@ -374,6 +374,23 @@
 #define MGN_PK_RPT_LO 0x010u
 #define MGN_PK_RPT_HI 0x014u
 
+/* gpc window */
+#define MGN_GPC_STATUS 0x000u
+#define MGN_GPC_STATUS_RESET 0x00000001u
+#define MGN_GPC_CTRL 0x004u
+#define MGN_GPC_STALLS 0x008u
+#define MGN_GPC_TAPPED 0x00Cu
+#define MGN_GPC_RES_SEL 0x010u
+#define MGN_GPC_RES_INFO 0x014u
+#define MGN_GPC_RES_STAT_LO 0x018u
+#define MGN_GPC_RES_STAT_HI 0x01Cu
+#define MGN_GPC_RES_NEXT_LO 0x020u
+#define MGN_GPC_RES_NEXT_HI 0x024u
+#define MGN_GPC_RES_CENTRE 0x028u
+#define MGN_GPC_RES_LOWER 0x02Cu
+#define MGN_GPC_RES_UPPER 0x030u
+#define MGN_GPC_CAND(n) (0x100u + 4u * (uint32_t)(n))
+
 /* end of generated unit windows */
 
 #endif
