@@ -182,8 +182,8 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DETECTOR`` above 4
    * - 11
      - ``UNSUPPORTED``
-     - ``DETECTOR`` is GPCDD (3) or MCDD (4), or ``EXCISE`` or ``SEGMENT``
-       is set. These need units that this release does not contain.
+     - ``EXCISE`` or ``SEGMENT`` is set. These need units that this
+       release does not contain.
    * - 12
      - ``GEN``
      - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or
@@ -194,6 +194,17 @@ Refusal codes in ``PUSH_RESULT.REASON``:
    * - 14
      - ``DUMP_ADDR``
      - ``DUMP`` is set and ``DUMP_ADDR`` is not 8-byte aligned
+   * - 15
+     - ``BRANCHES``
+     - GPCDD with ``GPC_M`` below 2, above 16 or above ``PASSES``
+   * - 16
+     - ``CANDS``
+     - GPCDD with ``CAND_N`` 0 or above 64, or MCDD with ``CAND_N`` 0 or
+       above 4
+   * - 17
+     - ``OVERLAY``
+     - MCDD with ``OVL_LEN`` other than 10 and 20, or with ``P`` other
+       than 1
 
 When several checks fail, the one listed first is reported. For example, a
 descriptor with ``NROT`` = 0 and ``RATE`` = 3 gives ``BINS``.

@@ -50,6 +50,8 @@ module mgn_ctl_check (
   wire [         4:0] g2_len;
   wire [         4:0] ovl_len;
   wire [        16:0] points_n;
+  wire [         4:0] gpc_m;
+  wire [         6:0] cand_n;
 
   reg                 stage1_q;
   reg                 stage2_q;
@@ -69,6 +71,9 @@ module mgn_ctl_check (
   reg                 gen_bad_s1;
   reg                 rot_bad_s1;
   reg                 dump_bad_s1;
+  reg                 branches_bad_s1;
+  reg                 cands_bad_s1;
+  reg                 overlay_bad_s1;
   reg  [  AREA_W-1:0] area_s2;
 
   wire [ CELLS_W-1:0] cells_s2;
@@ -97,6 +102,9 @@ module mgn_ctl_check (
   assign g2_len = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_G2_LEN_LSB+:5];
   assign ovl_len = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_OVL_LEN_LSB+:5];
 
+  assign gpc_m = ctl_stage_desc[32*MGN_DW_PASS+MGN_PASS_GPC_M_LSB+:5];
+  assign cand_n = ctl_stage_desc[32*MGN_DW_THRESH+MGN_THRESH_CAND_N_LSB+:7];
+
   assign points_n = 17'd1 << log2n;
 
   // stage 1: field ranges, bins
@@ -119,6 +127,9 @@ module mgn_ctl_check (
       gen_bad_s1       <= 1'b0;
       rot_bad_s1       <= 1'b0;
       dump_bad_s1      <= 1'b0;
+      branches_bad_s1  <= 1'b0;
+      cands_bad_s1     <= 1'b0;
+      overlay_bad_s1   <= 1'b0;
     end else begin
       stage1_q <= ctl_push_start;
       if (ctl_push_start) begin
@@ -134,12 +145,18 @@ module mgn_ctl_check (
         window_bad_s1 <= ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
         rate_bad_s1 <= (rate == 2'd3);
         detector_bad_s1 <= (detector > MGN_DET_MCDD);
-        unsupported_s1 <= (detector == MGN_DET_GPCDD) | (detector == MGN_DET_MCDD) |
-            excise | segment;
+        unsupported_s1 <= excise | segment;
         gen_bad_s1 <= (gen_mode == 2'd3) | (g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
             (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX) | (ovl_len > OVL_LEN_MAX);
         rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);
         dump_bad_s1 <= dump & (dump_addr_low != 3'd0);
+        branches_bad_s1 <= (detector == MGN_DET_GPCDD) &
+            ((gpc_m < 5'd2) | (gpc_m > MGN_GPC_M_MAX[4:0]) | ({11'd0, gpc_m} > passes));
+        cands_bad_s1 <= ((detector == MGN_DET_GPCDD) &
+            ((cand_n == 7'd0) | (cand_n > MGN_CANDS_MAX[6:0]))) |
+            ((detector == MGN_DET_MCDD) & ((cand_n == 7'd0) | (cand_n > MGN_NH_CANDS_MAX[6:0])));
+        overlay_bad_s1 <= (detector == MGN_DET_MCDD) &
+            (((ovl_len != 5'd10) & (ovl_len != 5'd20)) | (prefilt != 5'd1));
       end
     end
   end
@@ -183,6 +200,9 @@ module mgn_ctl_check (
         else if (gen_bad_s1) ctl_check_reason <= MGN_REF_GEN;
         else if (rot_bad_s1) ctl_check_reason <= MGN_REF_ROT;
         else if (dump_bad_s1) ctl_check_reason <= MGN_REF_DUMP_ADDR;
+        else if (branches_bad_s1) ctl_check_reason <= MGN_REF_BRANCHES;
+        else if (cands_bad_s1) ctl_check_reason <= MGN_REF_CANDS;
+        else if (overlay_bad_s1) ctl_check_reason <= MGN_REF_OVERLAY;
         else ctl_check_reason <= MGN_REF_NONE;
       end
     end

@@ -89,6 +89,9 @@ REF = {
     "GEN": 12,
     "ROT": 13,
     "DUMP_ADDR": 14,
+    "BRANCHES": 15,
+    "CANDS": 16,
+    "OVERLAY": 17,
 }
 
 ST = {"OK": 0, "ABORTED": 1, "LAPPED": 2, "NODATA": 3, "GAP": 4, "CONFIG": 5}
@@ -144,6 +147,7 @@ DESC_FIELDS = {
     "ROT_STEP": (2, 16, 16),
     "PASSES": (3, 0, 16),
     "P": (3, 16, 5),
+    "GPC_M": (3, 24, 5),
     "WIN_START": (4, 0, 16),
     "WIN_LEN": (4, 16, 16),
     "GEN_MODE": (16, 0, 2),
@@ -151,6 +155,8 @@ DESC_FIELDS = {
     "G2_LEN": (16, 9, 5),
     "OVL_LEN": (16, 14, 5),
     "OVL_EN": (16, 19, 1),
+    "CAND_N": (28, 16, 7),
+    "CAND_SRC": (28, 23, 1),
     "DUMP_ADDR": (29, 0, 32),
 }
 
@@ -165,6 +171,7 @@ def make_desc(**fields):
             words[word] = (0x5A000000 | (word << 16) | (values["TAG"] << 4)) & MASK32
     for name, value in values.items():
         word, lsb, width = DESC_FIELDS[name]
+        words[word] &= ~(((1 << width) - 1) << lsb) & MASK32
         words[word] |= (value & ((1 << width) - 1)) << lsb
     return words
 
