@@ -318,21 +318,11 @@ specifies under Confirmation.
 Descriptor checks
 -----------------
 
-A push is refused, after the checks that :doc:`ctl` lists, with:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Reason
-     - Condition
-   * - ``BRANCHES`` (15)
-     - GPCDD with ``GPC_M`` below 2, above 16 or above ``PASSES``
-   * - ``CANDS`` (16)
-     - GPCDD with ``CAND_N`` 0 or above 64, or MCDD with ``CAND_N`` 0 or
-       above 4
-   * - ``OVERLAY`` (17)
-     - MCDD with ``OVL_LEN`` other than 10 and 20, or with ``P`` other
-       than 1
+A GPCDD or MCDD descriptor is refused at push with ``BRANCHES``,
+``CANDS`` or ``OVERLAY`` when its branch count, candidate count, overlay
+length or fold is out of range, as the refusal table of the control
+registers lists. An MCDD job must have ``P`` = 1 and ``OVL_LEN`` of 10 or
+20.
 
 Sequence, abort and timing
 --------------------------

@@ -3,6 +3,7 @@
 
 // Every module includes the whole shared definitions file and uses only some of it.
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'GPC_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
@@ -30,6 +31,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
 
 // Placeholder bodies of units not built yet take their ports unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/mgn_trk.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v"

@@ -234,6 +234,22 @@ module mgn_top (
   wire                              det_dump_last;
   wire                              ctl_dump_ready;
   wire                              det_done;
+  wire [                    1599:0] gpc_cand_table;
+  wire [                    1599:0] det_tap_cands;
+  wire                              det_tap_valid;
+  wire [                       5:0] det_tap_cand;
+  wire [                       3:0] det_tap_pass;
+  wire [                      15:0] det_tap_re;
+  wire [                      15:0] det_tap_im;
+  wire                              det_tap_ctr_valid;
+  wire [                       5:0] det_tap_ctr_cand;
+  wire                              det_tap_lo_valid;
+  wire [                       5:0] det_tap_lo_cand;
+  wire                              det_tap_hi_valid;
+  wire [                       5:0] det_tap_hi_cand;
+  wire [                      31:0] det_tap_stat;
+  wire                              gpc_tap_ready;
+  wire [                     463:0] pk_peak_list;
   wire [                      31:0] det_sat_count;
   wire                              det_acc_done;
   wire [                      15:0] det_passes_done;
@@ -555,7 +571,23 @@ module mgn_top (
       .det_dump_last    (det_dump_last),
       .ctl_dump_ready   (ctl_dump_ready),
       .det_done         (det_done),
-      .det_sat_count    (det_sat_count)
+      .det_sat_count    (det_sat_count),
+      .gpc_cand_table   (gpc_cand_table),
+      .pk_peak_list     (pk_peak_list),
+      .gpc_tap_ready    (gpc_tap_ready),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat)
   );
 
   mgn_pk u_pk (
@@ -593,7 +625,8 @@ module mgn_top (
       .pk_zone_point  (pk_zone_point),
       .pk_done        (pk_done),
       .ctl_rpt_idx    (ctl_rpt_idx),
-      .pk_rpt_word    (pk_rpt_word)
+      .pk_rpt_word    (pk_rpt_word),
+      .pk_peak_list   (pk_peak_list)
   );
 
   mgn_icm u_icm (
@@ -628,24 +661,39 @@ module mgn_top (
   );
 
   mgn_gpc u_gpc (
-      .clk_core     (clk_core),
-      .core_rst_n   (core_rst_n),
-      .ctl_rb_req   (ctl_rb_req_gpc),
-      .ctl_rb_write (ctl_rb_write),
-      .ctl_rb_addr  (ctl_rb_addr),
-      .ctl_rb_wdata (ctl_rb_wdata),
-      .gpc_rb_ack   (gpc_rb_ack),
-      .gpc_rb_rdata (gpc_rb_rdata),
-      .gpc_rb_err   (gpc_rb_err),
-      .ctl_job_start(ctl_job_start),
-      .ctl_job_desc (ctl_job_desc),
-      .ctl_job_seq  (ctl_job_seq),
-      .ctl_job_abort(ctl_job_abort),
-      .gpc_idle     (gpc_idle),
-      .det_done     (det_done),
-      .gpc_done     (gpc_done),
-      .ctl_rpt_idx  (ctl_rpt_idx),
-      .gpc_rpt_word (gpc_rpt_word)
+      .clk_core         (clk_core),
+      .core_rst_n       (core_rst_n),
+      .ctl_rb_req       (ctl_rb_req_gpc),
+      .ctl_rb_write     (ctl_rb_write),
+      .ctl_rb_addr      (ctl_rb_addr),
+      .ctl_rb_wdata     (ctl_rb_wdata),
+      .gpc_rb_ack       (gpc_rb_ack),
+      .gpc_rb_rdata     (gpc_rb_rdata),
+      .gpc_rb_err       (gpc_rb_err),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_seq      (ctl_job_seq),
+      .ctl_job_abort    (ctl_job_abort),
+      .gpc_idle         (gpc_idle),
+      .det_done         (det_done),
+      .gpc_done         (gpc_done),
+      .gpc_cand_table   (gpc_cand_table),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat),
+      .gpc_tap_ready    (gpc_tap_ready),
+      .ctl_rpt_idx      (ctl_rpt_idx),
+      .gpc_rpt_word     (gpc_rpt_word)
   );
 
   mgn_trk u_trk (

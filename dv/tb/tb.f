@@ -8,6 +8,7 @@ dv/checkers/mgn_wipe_chk.sv
 dv/checkers/mgn_fft_chk.sv
 dv/checkers/mgn_det_chk.sv
 dv/checkers/mgn_pk_chk.sv
+dv/checkers/mgn_gpc_chk.sv
 dv/checkers/mgn_ctl_chk.sv
 dv/checkers/mgn_top_chk.sv
 dv/tb/mgn_tb_player.sv

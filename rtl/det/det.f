@@ -7,4 +7,5 @@ rtl/det/mgn_det_accum.v
 rtl/det/mgn_det_sqrt.v
 rtl/det/mgn_det_stat.v
 rtl/det/mgn_det_scan.v
+rtl/det/mgn_det_tap.v
 rtl/det/mgn_det.v

@@ -65,7 +65,25 @@ module mgn_det (
     input  wire        ctl_dump_ready,
 
     output reg        det_done,
-    output reg [31:0] det_sat_count
+    output reg [31:0] det_sat_count,
+
+    // confirmation candidate tap
+    input  wire [1599:0] gpc_cand_table,
+    input  wire [ 463:0] pk_peak_list,
+    input  wire          gpc_tap_ready,
+    output wire [1599:0] det_tap_cands,
+    output wire          det_tap_valid,
+    output wire [   5:0] det_tap_cand,
+    output wire [   3:0] det_tap_pass,
+    output wire [  15:0] det_tap_re,
+    output wire [  15:0] det_tap_im,
+    output wire          det_tap_ctr_valid,
+    output wire [   5:0] det_tap_ctr_cand,
+    output wire          det_tap_lo_valid,
+    output wire [   5:0] det_tap_lo_cand,
+    output wire          det_tap_hi_valid,
+    output wire [   5:0] det_tap_hi_cand,
+    output wire [  31:0] det_tap_stat
 );
 
   `include "mgn_defs.vh"
@@ -279,7 +297,7 @@ module mgn_det (
   wire squash = ctl_job_abort;
 
   assign det_idle        = state == ST_IDLE && !scan_busy;
-  assign det_frame_ready = (state == ST_IDLE || state == ST_ACCUM) && !scan_busy;
+  assign det_frame_ready = (state == ST_IDLE || state == ST_ACCUM) && !scan_busy && gpc_tap_ready;
 
   wire dump_start = state == ST_DRAIN && stat_last && cfg_dump && !ctl_job_abort;
   wire zone_start = state == ST_ZONE_WAIT && zone_req_q && !zone_none_q && !scan_busy &&
@@ -490,6 +508,49 @@ module mgn_det (
       .out_pass       (acc_pass),
       .out_final      (acc_final),
       .out_sat_count  (acc_sat_count)
+  );
+
+  // confirmation candidate tap
+  mgn_det_tap u_tap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_abort    (ctl_job_abort),
+      .gpc_cand_table   (gpc_cand_table),
+      .pk_peak_list     (pk_peak_list),
+      .cfg_point_mask   (cfg_point_mask),
+      .cfg_win_start    (cfg_win_start),
+      .cfg_win_len      (cfg_win_len),
+      .cfg_prev_exp     (cfg_prev_exp),
+      .in_valid         (delay_valid[CELL_DELAY-1]),
+      .in_re            (delayed[0+:16]),
+      .in_im            (delayed[16+:16]),
+      .in_index         (delayed[32+:13]),
+      .in_offset        (frame_offset),
+      .in_exp           (frame_tag[23+:6]),
+      .in_pass          (frame_tag[0+:11]),
+      .in_plane         (frame_tag[11+:5]),
+      .in_bin           (frame_tag[16+:7]),
+      .wb_valid         (det_wb_valid),
+      .wb_value         (det_wb_value),
+      .wb_point         (det_wb_point),
+      .wb_bin           (det_wb_bin),
+      .wb_plane         (det_wb_plane),
+      .wb_final         (det_wb_final),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat)
   );
 
   // scans

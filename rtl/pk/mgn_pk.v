@@ -46,7 +46,10 @@ module mgn_pk (
     // report
     output reg         pk_done,
     input  wire [ 4:0] ctl_rpt_idx,
-    output reg  [63:0] pk_rpt_word
+    output reg  [63:0] pk_rpt_word,
+
+    // peak list for confirmation candidates
+    output wire [463:0] pk_peak_list
 );
 
   `include "mgn_defs.vh"
@@ -154,6 +157,8 @@ module mgn_pk (
   // peak list over the final passes
   wire [              3:0] peak_count;
   wire [PEAKS*ENTRY_W-1:0] peak_entries;
+
+  assign pk_peak_list = peak_entries;
 
   mgn_pk_list u_list (
       .clk            (clk),

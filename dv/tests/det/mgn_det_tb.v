@@ -74,6 +74,22 @@ module mgn_det_tb (
   wire [ 6:0] unit_zone_bin;
   wire [12:0] unit_zone_point;
 
+  // confirmation tap: no candidates, frame issue never held
+  wire [ 463:0] pk_peak_list;
+  wire [1599:0] tap_cands;
+  wire          tap_valid;
+  wire [   5:0] tap_cand;
+  wire [   3:0] tap_pass;
+  wire [  15:0] tap_re;
+  wire [  15:0] tap_im;
+  wire          tap_ctr_valid;
+  wire [   5:0] tap_ctr_cand;
+  wire          tap_lo_valid;
+  wire [   5:0] tap_lo_cand;
+  wire          tap_hi_valid;
+  wire [   5:0] tap_hi_cand;
+  wire [  31:0] tap_stat;
+
   mgn_det u_det (
       .clk_core         (clk_core),
       .core_rst_n       (core_rst_n),
@@ -122,7 +138,23 @@ module mgn_det_tb (
       .det_dump_last    (det_dump_last),
       .ctl_dump_ready   (ctl_dump_ready),
       .det_done         (det_done),
-      .det_sat_count    (det_sat_count)
+      .det_sat_count    (det_sat_count),
+      .gpc_cand_table   (1600'd0),
+      .pk_peak_list     (pk_peak_list),
+      .gpc_tap_ready    (1'b1),
+      .det_tap_cands    (tap_cands),
+      .det_tap_valid    (tap_valid),
+      .det_tap_cand     (tap_cand),
+      .det_tap_pass     (tap_pass),
+      .det_tap_re       (tap_re),
+      .det_tap_im       (tap_im),
+      .det_tap_ctr_valid(tap_ctr_valid),
+      .det_tap_ctr_cand (tap_ctr_cand),
+      .det_tap_lo_valid (tap_lo_valid),
+      .det_tap_lo_cand  (tap_lo_cand),
+      .det_tap_hi_valid (tap_hi_valid),
+      .det_tap_hi_cand  (tap_hi_cand),
+      .det_tap_stat     (tap_stat)
   );
 
   mgn_pk u_pk (
@@ -160,7 +192,8 @@ module mgn_det_tb (
       .pk_zone_point  (unit_zone_point),
       .pk_done        (pk_done),
       .ctl_rpt_idx    (ctl_rpt_idx),
-      .pk_rpt_word    (pk_rpt_word)
+      .pk_rpt_word    (pk_rpt_word),
+      .pk_peak_list   (pk_peak_list)
   );
 
 endmodule

@@ -1,0 +1,3 @@
+-f rtl/lib/lib.f
+-f rtl/gpc/gpc.f
+dv/checkers/mgn_gpc_chk.sv
