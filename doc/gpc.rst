@@ -257,7 +257,8 @@ lag products are summed over the residues first::
   Cφ(m) = sum over q = 0 .. L-1 of D_i,q(m) × s(q + φ) × s(q + φ - m)
   x(m - 1) = satS(rs(Cφ(m), -4), 32)        m = 1 .. 19
 
-with every index of s taken modulo L (non-negative). Then a 32-point DFT
+with every index of s taken modulo L (non-negative). A clip of x sets
+``DFT_SAT`` like a clip of the DFT outputs. Then a 32-point DFT
 across the lags, zero-padded from 19, gives Xφ(k) for k = 0 to 31 with the
 twiddles W(j k mod 32) and the same Ur, Ui and P(k) as GPCDD. The phase
 score is SCOREφ = max P(k), with Kφ the smallest k reaching it. Taking the
@@ -307,7 +308,8 @@ are read in the register window by writing the candidate number to
      - As above
      - 0
 
-A candidate without data has every result zero.
+A candidate without data has every result zero, including its grid
+statistics and the flags that say which cells were seen.
 
 Report words
 ~~~~~~~~~~~~
@@ -331,8 +333,8 @@ A job with another detector leaves the tap off, and ``gpc_done`` follows
 ``det_done`` by two cycles. A GPCDD or MCDD job runs these steps:
 
 #. At ``ctl_job_start`` the tap latches its candidates and ``mgn_gpc`` its
-   fields, then clears the histories and lag sums (1,024 entries for
-   GPCDD, 1,520 for MCDD, one a cycle) while the FIFO collects outputs.
+   fields, then clears all 2,048 lag sums and 1,024 history entries, one
+   of each a cycle, while the FIFO collects outputs.
 #. Centre outputs are taken from the FIFO in order. A candidate whose
    previous output is still in the multiply-accumulate pipeline waits for
    it.

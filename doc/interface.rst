@@ -683,7 +683,7 @@ for an aborted job.
      - ``LAG_SAT``: a lag sum of the job saturated
    * -
      - [60]
-     - ``DFT_SAT``: a DFT output of the job saturated
+     - ``DFT_SAT``: a DFT input or output of the job saturated
    * -
      - [63:61]
      - The job's DETECTOR, 3 or 4

@@ -452,12 +452,17 @@ module mgn_gpc (
   end
 
   // register window
-  wire [31:0] sel_centre = seen_centre[reg_res_sel] ? stat_centre[reg_res_sel] : 32'd0;
-  wire [31:0] sel_lower = seen_lower[reg_res_sel] ? stat_lower[reg_res_sel] : 32'd0;
-  wire [31:0] sel_upper = seen_upper[reg_res_sel] ? stat_upper[reg_res_sel] : 32'd0;
+  // a candidate without data shows no grid statistics either
+  wire sel_data = cand_data[reg_res_sel];
+  wire [2:0] sel_seen = {
+    seen_upper[reg_res_sel], seen_lower[reg_res_sel], seen_centre[reg_res_sel]
+  } & {3{sel_data}};
+  wire [31:0] sel_centre = sel_seen[0] ? stat_centre[reg_res_sel] : 32'd0;
+  wire [31:0] sel_lower = sel_seen[1] ? stat_lower[reg_res_sel] : 32'd0;
+  wire [31:0] sel_upper = sel_seen[2] ? stat_upper[reg_res_sel] : 32'd0;
   wire [1:0] sel_ambiguity = {
-    !cfg_nh && seen_upper[reg_res_sel] && seen_centre[reg_res_sel] && sel_upper > sel_centre,
-    !cfg_nh && seen_lower[reg_res_sel] && seen_centre[reg_res_sel] && sel_lower > sel_centre
+    !cfg_nh && sel_seen[2] && sel_seen[0] && sel_upper > sel_centre,
+    !cfg_nh && sel_seen[1] && sel_seen[0] && sel_lower > sel_centre
   };
 
   mgn_gpc_regs u_regs (
@@ -480,10 +485,10 @@ module mgn_gpc (
       .result_dft_sat(dft_sat),
       .stall_count   (stall_count),
       .tap_count     (tap_count),
-      .sel_data      (cand_data[reg_res_sel]),
+      .sel_data      (sel_data),
       .sel_amb_lo    (sel_ambiguity[0]),
       .sel_amb_hi    (sel_ambiguity[1]),
-      .sel_seen      ({seen_upper[reg_res_sel], seen_lower[reg_res_sel], seen_centre[reg_res_sel]}),
+      .sel_seen      (sel_seen),
       .sel_centre    (sel_centre),
       .sel_lower     (sel_lower),
       .sel_upper     (sel_upper),

@@ -317,10 +317,10 @@ module mgn_gpc_comb (
 
   wire signed [36:0] nh_re = (sum_re + NH_HALF) >>> GPC_NH_SHIFT;
   wire signed [36:0] nh_im = (sum_im + NH_HALF) >>> GPC_NH_SHIFT;
-  wire [31:0] clip_re = (nh_re[36:31] == {6{nh_re[31]}}) ? nh_re[31:0] :
-      (nh_re[36] ? 32'h8000_0000 : 32'h7FFF_FFFF);
-  wire [31:0] clip_im = (nh_im[36:31] == {6{nh_im[31]}}) ? nh_im[31:0] :
-      (nh_im[36] ? 32'h8000_0000 : 32'h7FFF_FFFF);
+  wire nh_re_fits = nh_re[36:31] == {6{nh_re[31]}};
+  wire nh_im_fits = nh_im[36:31] == {6{nh_im[31]}};
+  wire [31:0] clip_re = nh_re_fits ? nh_re[31:0] : (nh_re[36] ? 32'h8000_0000 : 32'h7FFF_FFFF);
+  wire [31:0] clip_im = nh_im_fits ? nh_im[31:0] : (nh_im[36] ? 32'h8000_0000 : 32'h7FFF_FFFF);
 
   integer b;
 
@@ -361,6 +361,9 @@ module mgn_gpc_comb (
         dft_sat    <= 1'b0;
       end else if (!flush) begin
         if (state == ST_WAIT && dft_done && dft_clipped) begin
+          dft_sat <= 1'b1;
+        end
+        if (sum_valid && cfg_nh && !(nh_re_fits && nh_im_fits)) begin
           dft_sat <= 1'b1;
         end
         if (state == ST_STORE) begin

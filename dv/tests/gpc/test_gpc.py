@@ -182,7 +182,7 @@ async def check_candidates(bench, ref, cells, stats):
         centre = await bench.read(REG_RES_CENTRE)
         lower = await bench.read(REG_RES_LOWER)
         upper = await bench.read(REG_RES_UPPER)
-        seen = stats.get(cand, {})
+        seen = stats.get(cand, {}) if cand in ref.data else {}
         want_centre, want_lower, want_upper = seen.get("ctr", 0), seen.get("lo", 0), seen.get("hi", 0)
         if cand in ref.data:
             want = ref.combine(cand)
@@ -239,7 +239,7 @@ async def gpcdd_job(dut):
             value = signal(rng, pass_index, 9000 if cand != 3 else 20000, turns[cand], rng.random() * 0)
             ref.output(cand, pass_index, value)
             await bench.tap(cand, pass_index, value)
-    stats = {0: {"ctr": 5000, "lo": 4000, "hi": 6000}, 2: {"ctr": 800, "hi": 700}, 3: {"lo": 90}}
+    stats = {0: {"ctr": 5000, "lo": 4000, "hi": 6000}, 1: {"lo": 77}, 2: {"ctr": 800, "hi": 700}, 3: {"lo": 90}}
     for cand, roles in stats.items():
         for role, value in roles.items():
             await bench.stats(**{{"ctr": "centre", "lo": "lower", "hi": "upper"}[role]: cand}, value=value)
