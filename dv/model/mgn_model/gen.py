@@ -41,11 +41,18 @@ class Satellite:
 
 @dataclass
 class Tone:
-    """CW interference, power in dB relative to the noise power of the stream."""
+    """CW interference, power in dB relative to the noise power of the stream.
+
+    The frequency moves by ``drift`` Hz/s, and the tone is present from ``start`` to
+    ``stop`` seconds when these are given.
+    """
 
     freq: float
     power_db: float
     phase: float = 0.0
+    drift: float = 0.0
+    start: float = None
+    stop: float = None
 
 
 @dataclass
@@ -102,7 +109,13 @@ def baseband(stream, count, rng, start=0):
         x += satellite_baseband(sat, t, stream.if_hz, stream.rate)
     for tone in stream.tones:
         amplitude = np.sqrt(2.0 * 10.0 ** (tone.power_db / 10.0))
-        x += amplitude * np.exp(2j * np.pi * np.mod(tone.phase + (stream.if_hz + tone.freq) * t, 1.0))
+        cycles = tone.phase + (stream.if_hz + tone.freq) * t + 0.5 * tone.drift * t * t
+        on = np.ones(count, dtype=bool)
+        if tone.start is not None:
+            on &= t >= tone.start
+        if tone.stop is not None:
+            on &= t < tone.stop
+        x += np.where(on, amplitude * np.exp(2j * np.pi * np.mod(cycles, 1.0)), 0.0)
     return x
 
 
