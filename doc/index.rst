@@ -13,6 +13,7 @@ Mindelo-GNSS baseband
    cgen
    wipe
    fft
+   icm
    det
    pk
    ctl

@@ -639,3 +639,4 @@ Unit registers
 .. include:: regs/fft.rst
 .. include:: regs/det.rst
 .. include:: regs/pk.rst
+.. include:: regs/icm.rst

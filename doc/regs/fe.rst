@@ -6,7 +6,8 @@ list give ``pslverr`` on every access, and so does a write to an RO
 register. Reserved bits read zero and ignore writes. Every access takes one
 register bus cycle. Stream B has the same registers as stream A, 0x100
 higher. The behavior behind each field is described in the front-end design
-document.
+document. The notch settings and the notch frequencies are in the
+interference monitor window.
 
 .. list-table::
    :header-rows: 1

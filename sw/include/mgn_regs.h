@@ -374,6 +374,32 @@
 #define MGN_PK_RPT_LO 0x010u
 #define MGN_PK_RPT_HI 0x014u
 
+/* icm window */
+#define MGN_ICM_CTRL 0x000u
+#define MGN_ICM_STATUS 0x004u
+#define MGN_ICM_IRQ_EN 0x008u
+#define MGN_ICM_THRESH 0x00Cu
+#define MGN_ICM_THRESH_RESET 0x04000000u
+#define MGN_ICM_TONE_CFG 0x010u
+#define MGN_ICM_TONE_CFG_RESET 0x00000201u
+#define MGN_ICM_NOTCH_CFG 0x014u
+#define MGN_ICM_NOTCH_CFG_RESET 0x000000C6u
+#define MGN_ICM_EXC_CFG 0x018u
+#define MGN_ICM_EXC_CFG_RESET 0x00100180u
+#define MGN_ICM_SNAP_TICK_LO 0x01Cu
+#define MGN_ICM_SNAP_TICK_HI 0x020u
+#define MGN_ICM_CMD 0x024u
+#define MGN_ICM_SWEEP_COUNT 0x028u
+#define MGN_ICM_SWEEP_INFO 0x02Cu
+#define MGN_ICM_A_TONE_FREQ(n) (0x100u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_TONE_POWER(n) (0x104u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_TONE_INFO(n) (0x108u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_NOTCH_FREQ(n) (0x10Cu + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_FREQ(n) (0x140u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_POWER(n) (0x144u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_INFO(n) (0x148u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_NOTCH_FREQ(n) (0x14Cu + 16u * (uint32_t)(n))
+
 /* end of generated unit windows */
 
 #endif
