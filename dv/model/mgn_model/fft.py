@@ -275,12 +275,18 @@ def inverse_frame(signal, code, rot, log2n, scale):
     return InverseFrame(result.re, result.im, idx, exp, e_out, result.saturations + count + clamp, rot)
 
 
-def forward_frames(blocks_re, blocks_im, block_exps, log2n, scale):
-    """forward_frame() for several blocks at once (one block per row)."""
+def forward_frames(blocks_re, blocks_im, block_exps, log2n, scale, excised=None):
+    """forward_frame() for several blocks at once (one block per row).
+
+    Natural indices set in ``excised`` are stored as zero and count as zero in the maximum.
+    """
     schedule = scale & 0xFFFF
     out_re, out_im, saturations = frames(blocks_re, blocks_im, log2n, schedule, inverse=False)
     index = bit_reverse(np.arange(1 << log2n), log2n)
     x_re, x_im = out_re[:, index], out_im[:, index]
+    if excised is not None:
+        x_re = np.where(excised, 0, x_re)
+        x_im = np.where(excised, 0, x_im)
     folded = np.bitwise_or.reduce((x_re ^ (x_re >> 15)) | (x_im ^ (x_im >> 15)), axis=1)
     halvings = schedule_halvings(schedule, log2n)
     spectra = []

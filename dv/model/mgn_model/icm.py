@@ -1,11 +1,25 @@
 """Interference monitor: MCDD lag products, tone spectrum, tone table and excision ranges."""
+from dataclasses import dataclass, field
+
 import numpy as np
 
 from . import cgen, floatmodel
+from .firmware import unpack
 
 LAGS = 1022
 SPECTRUM_POINTS = 1024
 TONES = 4
+GROUPS = 64
+GROUP_LAGS = 16
+DELAY = 1024
+MASK32 = (1 << 32) - 1
+
+# register defaults
+THRESH_RESET = 0x04000000
+MATCH_RESET = 1
+AGE_MAX_RESET = 2
+EXC_HALF_RESET = 0x0180
+EXC_MAX_RESET = 0x0010
 
 
 # floating-point layer
@@ -95,3 +109,249 @@ def excised_run(desc, samples, zero_bins, l2c_sel=cgen.L2C_BOTH, detectors=("pcn
     points = (job.win_start + np.arange(window)) % job.n
     grids = {"pcnd": power, "coherent": np.abs(coherent) ** 2}
     return {name: grids[name][:, :, points] for name in detectors}, points, job
+
+
+# bit-accurate layer
+
+def _round_away(values):
+    return (np.sign(values) * np.floor(np.abs(values) + 0.5)).astype(np.int64)
+
+
+TWIDDLE_C = _round_away(32767.0 * np.cos(2.0 * np.pi * np.arange(512) / 1024.0))
+TWIDDLE_S = _round_away(32767.0 * np.sin(2.0 * np.pi * np.arange(512) / 1024.0))
+
+
+def clamp_log2k(log2k):
+    return min(13, max(10, log2k))
+
+
+def sweep_length(log2k):
+    k = 1 << clamp_log2k(log2k)
+    return DELAY + GROUPS * (k + GROUP_LAGS)
+
+
+def lag_sums(x_re, x_im, log2k):
+    """Omega(m) for m = 0 .. 1023, each group on its own K samples, exact."""
+    k = 1 << clamp_log2k(log2k)
+    x_re = np.asarray(x_re, dtype=np.int64)
+    x_im = np.asarray(x_im, dtype=np.int64)
+    if len(x_re) < sweep_length(log2k):
+        raise ValueError("too few samples for one sweep")
+    omega_re = np.zeros(SPECTRUM_POINTS, dtype=np.int64)
+    omega_im = np.zeros(SPECTRUM_POINTS, dtype=np.int64)
+    for g in range(GROUPS):
+        first = DELAY + g * (k + GROUP_LAGS) + GROUP_LAGS
+        n = np.arange(first, first + k)
+        for m in range(GROUP_LAGS * g, GROUP_LAGS * (g + 1)):
+            yr, yi = x_re[n - m], x_im[n - m]
+            xr, xi = x_re[n], x_im[n]
+            omega_re[m] = int(np.sum(xr * yr + xi * yi))
+            omega_im[m] = int(np.sum(xi * yr - xr * yi))
+    return omega_re, omega_im
+
+
+def normalize(omega_re, omega_im):
+    """16-bit FFT input z and the shift s."""
+    used = slice(1, LAGS + 1)
+    folded = np.bitwise_or.reduce(np.concatenate([omega_re[used] ^ (omega_re[used] >> 31),
+                                                  omega_im[used] ^ (omega_im[used] >> 31)]))
+    shift = max(0, int(folded).bit_length() - 15)
+    z_re = np.zeros(SPECTRUM_POINTS, dtype=np.int64)
+    z_im = np.zeros(SPECTRUM_POINTS, dtype=np.int64)
+    z_re[used] = omega_re[used] >> shift
+    z_im[used] = omega_im[used] >> shift
+    return z_re, z_im, shift
+
+
+def _rnd(x):
+    return np.clip((x + (1 << 14)) >> 15, -32768, 32767)
+
+
+def spectrum(z_re, z_im):
+    """In-place radix-2 DIF FFT of the lag store; returns Y by bin (natural order)."""
+    y_re = np.array(z_re, dtype=np.int64)
+    y_im = np.array(z_im, dtype=np.int64)
+    for stage in range(10):
+        half = 512 >> stage
+        base = np.arange(0, SPECTRUM_POINTS, 2 * half)
+        i = np.arange(half)
+        top = (base[:, None] + i[None, :]).ravel()
+        bottom = top + half
+        e = np.tile(i << stage, len(base))
+        a_re, a_im, c_re, c_im = y_re[top], y_im[top], y_re[bottom], y_im[bottom]
+        d_re, d_im = (a_re - c_re) >> 1, (a_im - c_im) >> 1
+        y_re[top], y_im[top] = (a_re + c_re) >> 1, (a_im + c_im) >> 1
+        wc, ws = TWIDDLE_C[e], TWIDDLE_S[e]
+        y_re[bottom] = _rnd(d_re * wc + d_im * ws)
+        y_im[bottom] = _rnd(d_im * wc - d_re * ws)
+    position = np.arange(SPECTRUM_POINTS)
+    reversed_position = np.array([int(f"{p:010b}"[::-1], 2) for p in position])
+    out_re = np.empty_like(y_re)
+    out_im = np.empty_like(y_im)
+    out_re[reversed_position] = y_re
+    out_im[reversed_position] = y_im
+    return out_re, out_im
+
+
+def powers(y_re, y_im):
+    return (y_re * y_re + y_im * y_im).astype(np.int64)
+
+
+def peaks(power, threshold):
+    """Up to four peaks (bin, power), strongest first, lower bin first on equal power."""
+    left = np.roll(power, 1)
+    right = np.roll(power, -1)
+    found = np.nonzero((power > threshold) & (power > left) & (power >= right))[0]
+    listed = []
+    for b in found.tolist():
+        value = int(power[b])
+        if len(listed) == TONES and value <= listed[-1][1]:
+            continue
+        position = len(listed)
+        while position > 0 and listed[position - 1][1] < value:
+            position -= 1
+        listed.insert(position, (b, value))
+        del listed[TONES:]
+    return listed
+
+
+@dataclass
+class Sweep:
+    shift: int
+    peaks: list
+    power: np.ndarray
+    omega_re: np.ndarray
+    omega_im: np.ndarray
+
+
+def sweep(x_re, x_im, log2k, threshold=THRESH_RESET):
+    """One sweep of the monitor on samples from n = 0."""
+    omega_re, omega_im = lag_sums(x_re, x_im, log2k)
+    z_re, z_im, shift = normalize(omega_re, omega_im)
+    power = powers(*spectrum(z_re, z_im))
+    return Sweep(shift, peaks(power, threshold), power, omega_re, omega_im)
+
+
+def bin_freq(b):
+    """Table frequency of a bin: bin x 2^22 as 32-bit two's complement."""
+    return (b << 22) & MASK32
+
+
+@dataclass
+class Entry:
+    valid: bool = False
+    bin: int = 0
+    freq: int = 0
+    power: int = 0
+    age: int = 0
+
+
+@dataclass
+class ToneTable:
+    match: int = MATCH_RESET
+    age_max: int = AGE_MAX_RESET
+    entries: list = field(default_factory=lambda: [Entry() for _ in range(TONES)])
+
+    def clear(self):
+        for entry in self.entries:
+            entry.valid = False
+
+    def update(self, found):
+        """Update from one sweep's peaks; returns (new, lost, seeded entries)."""
+        touched = set()
+        new = lost = False
+        seeded = []
+        for b, power in found:
+            target = None
+            for t, entry in enumerate(self.entries):
+                distance = min((b - entry.bin) % SPECTRUM_POINTS, (entry.bin - b) % SPECTRUM_POINTS)
+                if entry.valid and t not in touched and distance <= self.match:
+                    target = t
+                    break
+            if target is not None:
+                entry = self.entries[target]
+                entry.bin, entry.freq, entry.power, entry.age = b, bin_freq(b), power, 0
+                touched.add(target)
+                continue
+            free = [t for t, entry in enumerate(self.entries) if not entry.valid]
+            if free:
+                target = free[0]
+                new = True
+            else:
+                others = [t for t in range(TONES) if t not in touched]
+                if not others:
+                    continue
+                weakest = min(others, key=lambda t: (self.entries[t].power, t))
+                if power <= self.entries[weakest].power:
+                    continue
+                target = weakest
+                new = lost = True
+            self.entries[target] = Entry(True, b, bin_freq(b), power, 0)
+            touched.add(target)
+            seeded.append(target)
+        for t, entry in enumerate(self.entries):
+            if entry.valid and t not in touched:
+                entry.age = min(entry.age + 1, 255)
+                if entry.age > self.age_max:
+                    entry.valid = False
+                    lost = True
+        return new, lost, seeded
+
+
+def _signed(value, bits=32):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def excision_ranges(desc, tones, half=EXC_HALF_RESET, widest=EXC_MAX_RESET):
+    """Excision range of each tone entry (valid, freq word) and report words 24 to 27."""
+    n = 1 << unpack(desc, "log2n")
+    excise = unpack(desc, "excise")
+    period = unpack(desc, "spp") >> 16
+    carr_rate = unpack(desc, "carr_rate", signed=True)
+    sub_freq = unpack(desc, "sub_freq", signed=True)
+    span = unpack(desc, "passes") * unpack(desc, "p") + (unpack(desc, "planes") - 1) * unpack(desc, "hoff")
+    drift_a = min(abs(carr_rate) * period >> 16, MASK32)
+    drift_b = min(drift_a * period >> 24, MASK32)
+    widen = min(drift_b * span >> 16, 0xFFFF)
+    sub = (abs(sub_freq) * period >> 32) * (unpack(desc, "nsub") - 1)
+    ranges, words = [], []
+    for valid, freq in tones:
+        d = _signed(freq - unpack(desc, "carr_freq"))
+        centre = (abs(d) * period >> 32) * (1 if d >= 0 else -1)
+        low = centre - half - (widen if carr_rate > 0 else 0) - (sub if sub_freq > 0 else 0)
+        high = centre + half + (widen if carr_rate < 0 else 0) + (sub if sub_freq < 0 else 0)
+        first = (low + 255) // 256
+        last = high // 256
+        width = last - first + 1
+        applied = bool(excise and valid and 1 <= width <= widest)
+        ranges.append((first % n, width) if applied else None)
+        if not excise:
+            words.append(0)
+        elif applied:
+            words.append(first % n | (last % n) << 16 | 1 << 31 | (freq & MASK32) << 32)
+        else:
+            words.append((freq & MASK32) << 32)
+    return ranges, words
+
+
+def excision_mask(ranges, n):
+    mask = np.zeros(n, dtype=bool)
+    k = np.arange(n)
+    for entry in ranges:
+        if entry is not None:
+            first, width = entry
+            mask |= (k - first) % n < width
+    return mask
+
+
+def excised_job(desc, i_codes, q_codes, tones, half=EXC_HALF_RESET, widest=EXC_MAX_RESET, l2c_sel=cgen.L2C_BOTH):
+    """Bit-accurate job with excision: the job result with report words 24 to 27."""
+    from . import job
+
+    ranges, words = excision_ranges(desc, tones, half, widest)
+    mask = excision_mask(ranges, 1 << unpack(desc, "log2n")) if unpack(desc, "excise") else None
+    result = job.accumulate(desc, job.engine(desc, i_codes, q_codes, l2c_sel, excised=mask))
+    result.report[24:28] = words
+    result.excision = ranges
+    return result

@@ -37,8 +37,11 @@ def generator(desc, l2c_sel=cgen.L2C_BOTH):
     return cgen.Generator({name: unpack(desc, name) for name in GENERATOR_FIELDS}, l2c_sel)
 
 
-def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH):
-    """Wipe blocks and every inverse frame of a job in output order, as (block, bin, frame)."""
+def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, excised=None):
+    """Wipe blocks and every inverse frame of a job in output order, as (block, bin, frame).
+
+    ``excised`` marks the signal spectrum bins that excision zeroes.
+    """
     log2n = unpack(desc, "log2n")
     scale = unpack(desc, "scale")
     nrot = unpack(desc, "nrot")
@@ -58,7 +61,7 @@ def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH):
         chunk = data[first : first + batch]
         signals = fft.forward_frames(
             np.stack([block.re for block in chunk]), np.stack([block.im for block in chunk]),
-            [block.exp for block in chunk], log2n, scale,
+            [block.exp for block in chunk], log2n, scale, excised,
         )
         sat += sum(signal.saturations for signal in signals)
         rows = [(i, rot) for i in range(len(chunk)) for rot in rotations]
