@@ -11,3 +11,8 @@ model-test:
 
 stats:
 	python3 $(MODEL_DIR)/stats.py all --jobs $(MODEL_JOBS) $(STATS_ARGS)
+
+# GPCDD layers and loss on the bit-accurate model (by hand, about 15 min on eight processes)
+.PHONY: stats-confirm
+stats-confirm:
+	python3 $(MODEL_DIR)/confirm_runs.py layers --jobs $(MODEL_JOBS) $(STATS_ARGS)

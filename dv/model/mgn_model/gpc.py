@@ -326,9 +326,13 @@ class Confirmation:
         self.roles = {name: np.zeros(count, dtype=np.int64) for name in ("centre", "lower", "upper")}
         self.role_seen = {name: np.zeros(count, dtype=bool) for name in ("centre", "lower", "upper")}
         self.role_index = {"centre": {}, "lower": {}, "upper": {}}
+        grouped = {}
         for cell, i in self.tap_index.items():
             plane, b, point = cell
             self.role_index["centre"].setdefault(cell, i)
+            grouped.setdefault((plane, b), []).append((i, point))
+        self.by_frame = {key: (np.array([i for i, _ in items], dtype=np.int64),
+                               np.array([a for _, a in items], dtype=np.int64)) for key, items in grouped.items()}
         for i, cell in enumerate(self.candidates):
             if cell is None:
                 continue
@@ -342,26 +346,23 @@ class Confirmation:
     def frame(self, re, im, idx, exp, p, plane, b, offset):
         """Centre outputs of one engine frame (cells in stream order, natural index idx)."""
         cfg = self.cfg
-        wanted = [(i, point) for (h, bb, point), i in self.tap_index.items() if h == plane and bb == b]
-        if not wanted:
+        wanted = self.by_frame.get((plane, b))
+        if wanted is None:
             return
-        idx = np.asarray(idx, dtype=np.int64)
+        cands, points = wanted
+        keep = (points - cfg.win_start) % cfg.n < cfg.window
+        if not np.any(keep):
+            return
+        cands, points = cands[keep], points[keep]
         position = np.empty(cfg.n, dtype=np.int64)
-        position[idx] = np.arange(len(idx))
-        cands, values_re, values_im = [], [], []
-        for i, point in sorted(wanted, key=lambda item: position[(item[1] + offset) % cfg.n]):
-            if (point - cfg.win_start) % cfg.n >= cfg.window:
-                continue
-            k = (point + offset) % cfg.n
-            cands.append(i)
-            values_re.append(int(re[position[k]]))
-            values_im.append(int(im[position[k]]))
-        if not cands:
-            return
+        position[np.asarray(idx, dtype=np.int64)] = np.arange(len(idx))
+        where = position[(points + offset) % cfg.n]
+        order = np.argsort(where, kind="stable")
+        cands, where = cands[order], where[order]
         shift = exp - cfg.prev_exp
-        vr = np.clip(det.rs_array(np.array(values_re, dtype=np.int64), shift), -32768, 32767)
-        vi = np.clip(det.rs_array(np.array(values_im, dtype=np.int64), shift), -32768, 32767)
-        self.outputs(np.array(cands), vr, vi, p)
+        vr = np.clip(det.rs_array(np.asarray(re, dtype=np.int64)[where], shift), -32768, 32767)
+        vi = np.clip(det.rs_array(np.asarray(im, dtype=np.int64)[where], shift), -32768, 32767)
+        self.outputs(cands, vr, vi, p)
 
     def outputs(self, cands, vr, vi, p):
         """Lag products of centre outputs y(p) of the given candidates."""

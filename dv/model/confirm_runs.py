@@ -1,0 +1,303 @@
+#!/usr/bin/env python3
+"""GPCDD and tone-excision targets on the bit-accurate model: layers, loss, acceptance cases 2 and 5."""
+import argparse
+import dataclasses
+import multiprocessing
+import pathlib
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+from mgn_model import cgen, codes, firmware, floatmodel, gen, gpc, icm, job, scenario  # noqa: E402
+from stats import db, signal_point  # noqa: E402
+
+DRIFTS = (0.0, 25.0, 50.0, 100.0, 300.0)
+LAYER_TOLERANCE_DB = 0.5
+LOSS_TOLERANCE_DB = 0.5
+
+# C/A at 2.046 Msps, 2048 points, 1 ms, 400 passes, three 1 kHz bins, as the PCND and PCDD runs
+LAYER_CN0 = 25.0
+LAYER_PASSES = 400
+LAYER_BRANCHES = 10
+LAYER_LAG_SHIFT = 2
+SIGNAL_BIN = 1
+
+# acceptance case 2: GPCDD fine frequency at 16 dB-Hz over 1 s
+FINE_CN0 = 16.0
+FINE_PASSES = 1000
+FINE_BRANCHES = 16
+FINE_LAG_SHIFT = 4
+FINE_SEEDS = 20
+FINE_RESIDUAL_HZ = 400.0
+FINE_POINTS = 10
+FINE_PRN = 11
+REQUIRED_SHARE = 0.9
+
+# acceptance case 5: a tone on a C/A spectral line, found by a sweep and excised
+TONE_PRN = 3
+TONE_CN0 = 38.0
+TONE_POWER_DB = 0.0
+TONE_LINE_KHZ = (150, -230, 310, 75, -402)
+TONE_PASSES = 20
+TONE_LOG2K = 11
+TONE_SEEDS = 10
+# snapshot levels are small, so a sweep of 2^11 samples a group wants a lower threshold than the reset value
+TONE_THRESH = 1 << 18
+# The 2-bit snapshot loses SNR to a tone of the noise power, whatever excision does
+# afterwards, so the mean over seeds may sit this far below the tone-free PSNR.
+TONE_MARGIN_DB = 1.5
+
+
+def gpcdd_setup(passes, branches, prn=1, **fields):
+    setup, code, chip_rate = scenario.ca_job(prn, passes=passes, detector=firmware.DET_GPCDD, nrot=3,
+                                             rot_first=-1, **fields)
+    setup.det_scale = gpc.det_scale(setup)
+    return setup, code, chip_rate
+
+
+def all_cells(setup):
+    return [(0, b, a) for b in range(3) for a in range(setup.n)]
+
+
+def stat_grid(values, setup):
+    return np.asarray(values, dtype=np.float64).reshape(1, 3, setup.n)
+
+
+def layer_trial(task):
+    """One GPCDD job on both layers, the statistic on every cell of the three bins."""
+    seed, drift = task
+    setup, code, chip_rate = gpcdd_setup(LAYER_PASSES, LAYER_BRANCHES, dump=True)
+    rng = np.random.default_rng(seed)
+    stream, _ = scenario.signal(setup, code, chip_rate, rng, LAYER_CN0, drift=drift)
+    point = signal_point(dataclasses.replace(setup, detector=firmware.DET_PCND), stream)
+    cells = all_cells(setup)
+    desc = gpc.with_fields(setup.descriptor(), gpc_m=LAYER_BRANCHES, cand_n=64)
+    i_codes, q_codes, samples = floatmodel.snapshot_samples(stream, desc, rng)
+    points = np.arange(setup.n)
+    excl = (setup.excl_points, setup.excl_bins)
+    cell = (0, SIGNAL_BIN, point)
+    out = {}
+
+    # floating-point layer: the same DFT across branches, in float64
+    y = gpc.all_cell_outputs(desc, samples)[:, 0].reshape(LAYER_PASSES, -1)
+    sums = gpc.lag_sums(y, LAYER_BRANCHES)
+    power = np.abs(gpc.branch_spectrum(sums)) ** 2
+    out[("float", "peak")] = floatmodel.psnr(stat_grid(power.max(axis=0), setup), points, setup.n, *excl)[0]
+    real = stat_grid(sums.sum(axis=0).real, setup)
+    out[("float", "real")] = floatmodel.psnr(real, points, setup.n, *excl, cell)[2]
+    pcnd = stat_grid(np.sum(np.abs(y) ** 2, axis=0), setup)
+    out[("float", "pcnd")] = floatmodel.psnr(pcnd, points, setup.n, *excl, cell)[2]
+
+    # bit-accurate layer: the unit's arithmetic on every cell, not only 64
+    engine = job.engine(desc, i_codes, q_codes)
+    result = job.accumulate(desc, engine, keep_writebacks=True)
+    cfg = gpc.GpcConfig.from_descriptor(desc, LAYER_LAG_SHIFT)
+    unit = gpc.Confirmation(cfg, cells)
+    for block, b, frame in engine.frames:
+        unit.frame(frame.re, frame.im, frame.idx, frame.exp, block.pass_index, block.plane, b,
+                   gpc.det.offset(gpc.det.DetConfig.from_descriptor(desc), b, block.pass_index))
+    results = unit.finish()
+    stats = stat_grid([r.stat for r in results], setup)
+    out[("bit", "peak")] = floatmodel.psnr(stats, points, setup.n, *excl)[0]
+    real = stat_grid(unit.sum_re.sum(axis=1), setup)
+    out[("bit", "real")] = floatmodel.psnr(real, points, setup.n, *excl, cell)[2]
+    grid = np.array(result.dump, dtype=np.float64).reshape(1, 3, setup.n)
+    out[("bit", "pcnd")] = floatmodel.psnr(grid, points, setup.n, *excl, cell)[2]
+    out["sat"] = (unit.lag_sat, unit.dft_sat, result.det_sat_count)
+    return drift, out
+
+
+def layers(pool, trials):
+    started = time.time()
+    tasks = [(seed, drift) for drift in DRIFTS for seed in range(trials)]
+    runs = {drift: [] for drift in DRIFTS}
+    for drift, out in pool.imap_unordered(layer_trial, tasks):
+        runs[drift].append(out)
+
+    print(f"GPCDD bit-accurate against floating-point layer: C/A, {LAYER_CN0:.0f} dB-Hz, 1 ms blocks, "
+          f"{LAYER_PASSES} passes, M = {LAYER_BRANCHES}, G = {LAYER_LAG_SHIFT}, every cell of three bins, "
+          f"{trials} trials per drift")
+    print(f"  {'drift':>9} {'float dB':>9} {'bit dB':>8} {'diff dB':>8} {'lag sat':>8} {'DFT sat':>8}")
+    ok = True
+    worst = 0.0
+    for drift in DRIFTS:
+        floating = float(np.mean([r[("float", "peak")] for r in runs[drift]]))
+        bit = float(np.mean([r[("bit", "peak")] for r in runs[drift]]))
+        lag_sat = sum(int(r["sat"][0]) for r in runs[drift])
+        dft_sat = sum(int(r["sat"][1]) for r in runs[drift])
+        miss = abs(bit - floating) > LAYER_TOLERANCE_DB
+        ok &= not miss
+        worst = max(worst, abs(bit - floating))
+        print(f"  {drift:5.0f} Hz/s {floating:9.2f} {bit:8.2f} {bit - floating:8.2f} {lag_sat:8d} {dft_sat:8d}"
+              f"{'  MISS' if miss else ''}")
+    print(f"  largest difference {worst:.2f} dB (target {LAYER_TOLERANCE_DB} dB): {'PASS' if ok else 'FAIL'}")
+
+    # loss against the document's factors, at the signal's cell of the drift-free runs
+    passes, branches = LAYER_PASSES, LAYER_BRANCHES
+    document_loss = db(gpc.loss_factor(branches, passes))
+    document_pcnd = db(np.sqrt(2.0 * passes))
+    zero = runs[0.0]
+    loss_ok = True
+    print(f"GPCDD loss at 0 Hz/s, document's statistic Re F(0) at the signal cell, M = {branches}, "
+          f"Nr = {passes}: document's L_GPCDD = {document_loss:.2f} dB")
+    for layer in ("bit", "float"):
+        gain = db(np.mean([r[(layer, "real")] for r in zero])) - db(np.mean([r[(layer, "pcnd")] for r in zero]))
+        loss = document_pcnd - gain
+        good = abs(loss - document_loss) <= LOSS_TOLERANCE_DB
+        if layer == "bit":
+            loss_ok = good
+        print(f"  {layer:>5}: gain over PCND {gain:.2f} dB, loss {loss:.2f} dB (PCND's document factor "
+              f"{document_pcnd:.2f} dB less the gain){'  judged ' + ('PASS' if good else 'FAIL') if layer == 'bit' else ''}")
+    print(f"  ({time.time() - started:.0f} s)")
+    return ok, loss_ok
+
+
+def fine_trial(seed):
+    """Acceptance case 2: 64 candidates around the true cell, GPCDD M = 16 over 1 s."""
+    rng = np.random.default_rng(seed)
+    setup, code, chip_rate = gpcdd_setup(FINE_PASSES, FINE_BRANCHES, prn=FINE_PRN)
+    setup.generator = cgen.ca_fields(FINE_PRN)
+    residual = float(rng.uniform(-FINE_RESIDUAL_HZ, FINE_RESIDUAL_HZ))
+    bits = rng.integers(0, 2, size=80)
+    stream, _ = scenario.signal(setup, code, chip_rate, rng, FINE_CN0, doppler=residual, data=bits,
+                                on_grid=False)
+    clean = dataclasses.replace(stream, noise=False)
+    point = signal_point(dataclasses.replace(setup, detector=firmware.DET_PCND, passes=1), clean)
+    cells = [(0, b, (point + d) % setup.n) for b in range(3) for d in range(-FINE_POINTS, FINE_POINTS + 1)]
+    cells.append((0, SIGNAL_BIN, (point + setup.n // 2) % setup.n))
+    desc = gpc.descriptor(setup, branches=FINE_BRANCHES, cand_n=len(cells))
+    i_codes, q_codes, _ = floatmodel.snapshot_samples(stream, desc, rng)
+    result = gpc.run(desc, i_codes, q_codes, FINE_LAG_SHIFT, table=[gpc.cand_word(*c) for c in cells])
+    w29 = result.report[29]
+    best_bin, best_point = w29 >> 16 & 0x7F, w29 & 0x1FFF
+    k = w29 >> 40 & 0x1F
+    block = 1023 / (1.023e6 * (1.0 + setup.carrier / gen.CARRIER_HZ[0]))
+    fine = (best_bin - SIGNAL_BIN) / block + gpc.fine_frequency(k, block)
+    if w29 >> 57 & 1 and gpc.signed_bin(k) > 0:
+        fine -= 1.0 / block
+    if w29 >> 58 & 1 and gpc.signed_bin(k) < 0:
+        fine += 1.0 / block
+    distance = min((best_point - point) % setup.n, (point - best_point) % setup.n)
+    right_cell = best_bin == SIGNAL_BIN and distance <= 1
+    resolution = 1.0 / (FINE_BRANCHES * block)
+    right_freq = right_cell and abs(fine - residual) <= resolution
+    return seed, residual, point, best_bin, best_point, float(fine), right_cell, right_freq, w29 >> 59 & 3
+
+
+def fine_frequency(pool, seeds):
+    started = time.time()
+    rows = sorted(pool.imap_unordered(fine_trial, range(seeds)))
+    print(f"Acceptance case 2: GPCDD fine frequency, C/A PRN {FINE_PRN} at {FINE_CN0:.0f} dB-Hz with data bits, "
+          f"{FINE_PASSES} passes of 1 ms, M = {FINE_BRANCHES}, 64 candidates (21 points by 3 bins and one far "
+          f"cell), residual within +-{FINE_RESIDUAL_HZ:.0f} Hz of the centre bin, {seeds} seeds")
+    print(f"  {'seed':>4} {'residual':>9} {'point':>6} {'best bin':>8} {'best point':>10} {'fine Hz':>8} "
+          f"{'cell':>5} {'freq':>5} {'sat':>4}")
+    for seed, residual, point, b, best, fine, cell, freq, sat in rows:
+        print(f"  {seed:4d} {residual:9.1f} {point:6d} {b:8d} {best:10d} {fine:8.1f} {str(cell):>5} "
+              f"{str(freq):>5} {sat:4d}")
+    hits = sum(1 for row in rows if row[7])
+    cells = sum(1 for row in rows if row[6])
+    ok = hits >= REQUIRED_SHARE * seeds
+    print(f"  right cell {cells} of {seeds}, right cell and fine frequency within 1/(M T) {hits} of {seeds} "
+          f"(needed {REQUIRED_SHARE:.0%}): {'PASS' if ok else 'FAIL'}")
+    print(f"  ({time.time() - started:.0f} s)")
+    return ok
+
+
+def tone_stream(setup, code, chip_rate, seed, with_tone):
+    rng = np.random.default_rng(seed)
+    tone_hz = TONE_LINE_KHZ[seed % len(TONE_LINE_KHZ)] * 1000.0
+    sat = gen.Satellite(code=code, chip_rate=chip_rate, cn0_dbhz=TONE_CN0, doppler=float(rng.uniform(-300, 300)),
+                        code_phase=float(rng.uniform(0, 1023)), carrier_phase=float(rng.random()))
+    tones = [gen.Tone(tone_hz, TONE_POWER_DB, phase=float(rng.random()))] if with_tone else []
+    return gen.Stream(rate=setup.rate_hz, satellites=[sat], tones=tones), tone_hz
+
+
+def tone_trial(seed):
+    """Acceptance case 5: sweep, tone table, excised job, against the same samples without the tone."""
+    setup, code, chip_rate = scenario.ca_job(TONE_PRN, passes=TONE_PASSES, detector=firmware.DET_PCND, nrot=3,
+                                             rot_first=-1, excl_points=3)
+    desc = setup.descriptor()
+    desc[0] |= 1 << 9
+    count = max(icm.sweep_length(TONE_LOG2K), floatmodel.wipe.samples_needed(desc) + 16)
+    codes_by_case = {}
+    for with_tone in (True, False):
+        stream, tone_hz = tone_stream(setup, code, chip_rate, seed, with_tone)
+        i_codes, q_codes, _ = gen.snapshot(stream, count, np.random.default_rng(seed + 77))
+        codes_by_case[with_tone] = (i_codes, q_codes)
+
+    # sweep on the snapshot samples, as reader 1 gives them (levels +-1 and +-3)
+    i_codes, q_codes = codes_by_case[True]
+    levels_re, levels_im = gen.snap_level(i_codes), gen.snap_level(q_codes)
+    sweep = icm.sweep(levels_re, levels_im, TONE_LOG2K, TONE_THRESH)
+    table = icm.ToneTable()
+    table.update(sweep.peaks)
+    tones = [(entry.valid, entry.freq) for entry in table.entries]
+    tone_bin = icm.frequency_bin(tone_hz, setup.rate_hz)
+    detected = any(entry.valid and min((entry.bin - tone_bin) % 1024, (tone_bin - entry.bin) % 1024) <= 1
+                   for entry in table.entries)
+
+    excised = icm.excised_job(desc, i_codes, q_codes, tones)
+    plain = job.run(desc, i_codes, q_codes)
+    clean = job.run(desc, *codes_by_case[False])
+    fields = {name: firmware.report_fields(r.report) for name, r in
+              (("excised", excised), ("plain", plain), ("clean", clean))}
+    centre = tone_hz / setup.rate_hz * 2046
+    covered = any(r is not None and (round(centre) - r[0]) % setup.n < r[1] for r in excised.excision)
+    peak = {name: (f["peaks"][0]["bin"], f["peaks"][0]["point"]) for name, f in fields.items()}
+    same_cell = peak["excised"] == peak["clean"]
+    psnr = {name: f["psnr"] / 256.0 for name, f in fields.items()}
+    return seed, tone_hz, detected, covered, peak, psnr, same_cell, sweep.shift, len(sweep.peaks)
+
+
+def tones(pool, seeds):
+    started = time.time()
+    rows = sorted(pool.imap_unordered(tone_trial, range(seeds)), key=lambda row: row[0])
+    print(f"Acceptance case 5: C/A PRN {TONE_PRN} at {TONE_CN0:.0f} dB-Hz, 2.046 Msps, 2048 points, "
+          f"{TONE_PASSES} PCND passes, a tone {TONE_POWER_DB:.0f} dB above the noise on a C/A line, sweep with "
+          f"K = 2^{TONE_LOG2K}, default thresholds, {seeds} seeds")
+    print(f"  {'seed':>4} {'tone kHz':>8} {'found':>5} {'covered':>7} {'clean cell':>11} {'excised cell':>12} "
+          f"{'tone cell':>11} {'clean dB':>8} {'excised':>8} {'tone dB':>8}")
+    ok = True
+    for seed, tone_hz, detected, covered, peak, psnr, same, shift, found in rows:
+        good = detected and covered and same
+        ok &= good
+        print(f"  {seed:4d} {tone_hz / 1e3:8.0f} {str(detected):>5} {str(covered):>7} {str(peak['clean']):>11} "
+              f"{str(peak['excised']):>12} {str(peak['plain']):>11} {psnr['clean']:8.2f} {psnr['excised']:8.2f} "
+              f"{psnr['plain']:8.2f}{'' if good else '  MISS'}")
+    loss = float(np.mean([row[5]["clean"] - row[5]["excised"] for row in rows]))
+    ok &= loss <= TONE_MARGIN_DB
+    print(f"  mean PSNR loss with the tone excised {loss:.2f} dB against the tone-free PSNR (margin "
+          f"{TONE_MARGIN_DB} dB)")
+    print(f"  every seed: tone found, its bin excised, the tone-free peak cell; mean loss within the margin: "
+          f"{'PASS' if ok else 'FAIL'}")
+    print(f"  ({time.time() - started:.0f} s)")
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("command", choices=("layers", "fine", "tones", "acceptance", "all"))
+    parser.add_argument("--trials", type=int, default=100)
+    parser.add_argument("--seeds", type=int, default=None)
+    parser.add_argument("--jobs", type=int, default=8)
+    args = parser.parse_args()
+
+    results = []
+    with multiprocessing.Pool(args.jobs) as pool:
+        if args.command in ("layers", "all"):
+            layer_ok, loss_ok = layers(pool, args.trials)
+            results += [("GPCDD layers", layer_ok), ("GPCDD loss", loss_ok)]
+        if args.command in ("fine", "acceptance", "all"):
+            results.append(("acceptance 2", fine_frequency(pool, args.seeds or FINE_SEEDS)))
+        if args.command in ("tones", "acceptance", "all"):
+            results.append(("acceptance 5", tones(pool, args.seeds or TONE_SEEDS)))
+    print("Summary: " + ", ".join(f"{name} {'PASS' if good else 'FAIL'}" for name, good in results))
+    return 0 if all(good for _, good in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
