@@ -31,12 +31,14 @@ cycles while the descriptor is checked and copied into the queue.
      - W1C
      - 0
      - [9:0] event bits as in the interrupt table. An event and a clearing
-       write on the same bit in one cycle leave the bit set.
+       write on the same bit in one cycle leave the bit set. [12:10] the
+       unit summaries ``ICM``, ``TRK`` and ``LPA``, read only, which follow
+       the units' own status and ignore a clearing write here.
    * - ``0x00C``
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0] enable per ``IRQ_STATUS`` bit
+     - [12:0] enable per ``IRQ_STATUS`` bit
    * - ``0x010``
      - ``QUEUE_STATUS``
      - RO
@@ -180,8 +182,8 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DETECTOR`` above 4
    * - 11
      - ``UNSUPPORTED``
-     - ``DETECTOR`` is GPCDD (3) or MCDD (4), or ``EXCISE`` or ``SEGMENT``
-       is set. These need units that this release does not contain.
+     - ``EXCISE`` or ``SEGMENT`` is set. These need units that this
+       release does not contain.
    * - 12
      - ``GEN``
      - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or
@@ -192,6 +194,17 @@ Refusal codes in ``PUSH_RESULT.REASON``:
    * - 14
      - ``DUMP_ADDR``
      - ``DUMP`` is set and ``DUMP_ADDR`` is not 8-byte aligned
+   * - 15
+     - ``BRANCHES``
+     - GPCDD with ``GPC_M`` below 2, above 16 or above ``PASSES``
+   * - 16
+     - ``CANDS``
+     - GPCDD with ``CAND_N`` 0 or above 64, or MCDD with ``CAND_N`` 0 or
+       above 4
+   * - 17
+     - ``OVERLAY``
+     - MCDD with ``OVL_LEN`` other than 10 and 20, or with ``P`` other
+       than 1
 
 When several checks fail, the one listed first is reported. For example, a
 descriptor with ``NROT`` = 0 and ``RATE`` = 3 gives ``BINS``.
