@@ -362,7 +362,7 @@ the FIFO.
        settings
    * - ``gap_rate_and_if_change``
      - Four IF writes at 20.46 Msps, a rate write to 4.092 Msps and an IF
-       write there. Each starts a new run with a gap flag within 10 ticks,
+       write there. Each starts a new run with a gap flag within 20 ticks,
        and no old-setting sample appears after the acknowledge cycle.
    * - ``overflow_drop_count``
      - ``clk_core`` stopped for 40 sample periods, the tick of every output

@@ -16,6 +16,7 @@ module mgn_fe_stream_chk (
 
   logic        seen_q;
   logic [47:0] last_tick_q;
+  logic [ 1:0] run_rate_q;
 
   always_ff @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -27,23 +28,30 @@ module mgn_fe_stream_chk (
     end
   end
 
+  // The sample shown in the acknowledge cycle of a rate write was made at the
+  // old rate, so the checks use the rate of the cycle before.
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) run_rate_q <= 2'd0;
+    else run_rate_q <= rate;
+  end
+
   default clocking @(posedge clk_core);
   endclocking
   default disable iff (!core_rst_n);
 
   // tick phase of decimated samples
   phase_4m :
-  assert property (out_valid && rate == Rate4M |-> out_tick % 5 == 4)
+  assert property (out_valid && run_rate_q == Rate4M |-> out_tick % 5 == 4)
   else $error("mgn_fe: 4.092 Msps sample on tick %0d", out_tick);
 
   phase_2m :
-  assert property (out_valid && rate == Rate2M |-> out_tick % 10 == 9)
+  assert property (out_valid && run_rate_q == Rate2M |-> out_tick % 10 == 9)
   else $error("mgn_fe: 2.046 Msps sample on tick %0d", out_tick);
 
   // spacing inside a run
   spacing :
   assert property (out_valid && !out_gap && seen_q |->
-      out_tick - last_tick_q == (rate == Rate20M ? 1 : rate == Rate4M ? 5 : 10))
+      out_tick - last_tick_q == (run_rate_q == Rate20M ? 1 : run_rate_q == Rate4M ? 5 : 10))
   else $error("mgn_fe: tick %0d follows %0d without a gap flag", out_tick, last_tick_q);
 
   ticks_rise :

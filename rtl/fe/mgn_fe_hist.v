@@ -24,14 +24,20 @@ module mgn_fe_hist (
   reg  [COUNT_W-1:0] readout_q_q   [0:BINS-1];
   reg  [COUNT_W-1:0] window_fill_q;
 
+  wire [COUNT_W-1:0] count_base_i  [0:BINS-1];
+  wire [COUNT_W-1:0] count_base_q  [0:BINS-1];
+  wire [COUNT_W-1:0] fill_base;
   wire               hist_on;
   wire               hist_count;
   wire               window_last;
   wire               window_copy;
 
+  // A restart counts the sample of its own cycle as the first of the new
+  // window, so the settings write that causes it loses no sample.
   assign hist_on     = (window != {COUNT_W{1'b0}});
-  assign hist_count  = sample_valid && hist_on && !restart;
-  assign window_last = (window_fill_q + 1'b1 == window);
+  assign hist_count  = sample_valid && hist_on;
+  assign fill_base   = restart ? {COUNT_W{1'b0}} : window_fill_q;
+  assign window_last = (fill_base + 1'b1 == window);
   assign window_copy = hist_count && window_last && !held;
 
   // working counts
@@ -43,16 +49,24 @@ module mgn_fe_hist (
         count_i_q[bin] <= {COUNT_W{1'b0}};
         count_q_q[bin] <= {COUNT_W{1'b0}};
       end
-    end else if (restart || (hist_count && window_last)) begin
+    end else if (hist_count && window_last) begin
       window_fill_q <= {COUNT_W{1'b0}};
       for (bin = 0; bin < BINS; bin = bin + 1) begin
         count_i_q[bin] <= {COUNT_W{1'b0}};
         count_q_q[bin] <= {COUNT_W{1'b0}};
       end
     end else if (hist_count) begin
-      window_fill_q <= window_fill_q + 1'b1;
-      count_i_q[bin_i] <= count_i_q[bin_i] + 1'b1;
-      count_q_q[bin_q] <= count_q_q[bin_q] + 1'b1;
+      window_fill_q <= fill_base + 1'b1;
+      for (bin = 0; bin < BINS; bin = bin + 1) begin
+        count_i_q[bin] <= count_base_i[bin] + {{(COUNT_W - 1) {1'b0}}, bin_i == bin[3:0]};
+        count_q_q[bin] <= count_base_q[bin] + {{(COUNT_W - 1) {1'b0}}, bin_q == bin[3:0]};
+      end
+    end else if (restart) begin
+      window_fill_q <= {COUNT_W{1'b0}};
+      for (bin = 0; bin < BINS; bin = bin + 1) begin
+        count_i_q[bin] <= {COUNT_W{1'b0}};
+        count_q_q[bin] <= {COUNT_W{1'b0}};
+      end
     end
   end
 
@@ -65,8 +79,8 @@ module mgn_fe_hist (
       end
     end else if (window_copy) begin
       for (bin = 0; bin < BINS; bin = bin + 1) begin
-        readout_i_q[bin] <= count_i_q[bin] + {{(COUNT_W - 1) {1'b0}}, bin_i == bin[3:0]};
-        readout_q_q[bin] <= count_q_q[bin] + {{(COUNT_W - 1) {1'b0}}, bin_q == bin[3:0]};
+        readout_i_q[bin] <= count_base_i[bin] + {{(COUNT_W - 1) {1'b0}}, bin_i == bin[3:0]};
+        readout_q_q[bin] <= count_base_q[bin] + {{(COUNT_W - 1) {1'b0}}, bin_q == bin[3:0]};
       end
     end
   end
@@ -88,6 +102,10 @@ module mgn_fe_hist (
 
   genvar index;
   generate
+    for (index = 0; index < BINS; index = index + 1) begin : g_base
+      assign count_base_i[index] = restart ? {COUNT_W{1'b0}} : count_i_q[index];
+      assign count_base_q[index] = restart ? {COUNT_W{1'b0}} : count_q_q[index];
+    end
     for (index = 0; index < BINS; index = index + 1) begin : g_readout
       assign readout[index*COUNT_W+:COUNT_W]        = readout_i_q[index];
       assign readout[(BINS+index)*COUNT_W+:COUNT_W] = readout_q_q[index];

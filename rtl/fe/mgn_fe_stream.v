@@ -2,8 +2,8 @@
 // half-band decimation and the 8-bit output, all on clk_core.
 // A restart (gap, missing sample or settings write) zeroes the NCO phase and
 // the decimator history before the next processed sample, and the first
-// output after it carries the gap flag. The notches will go between the rate
-// select and the output register.
+// output after it carries the gap flag. The output register is the notch
+// input, which mgn_icm also taps.
 module mgn_fe_stream (
     input  wire         clk,
     input  wire         rst_n,

@@ -83,6 +83,8 @@ class FeEnv:
         self.gap_events = {"a": [], "b": []}
         self.core_clock = None
         self.core_task = None
+        self.core_edges = 0
+        self.taps = {"a": [], "b": []}
 
     # clocks and resets
 
@@ -94,6 +96,7 @@ class FeEnv:
         dut.ctl_rb_write.value = 0
         dut.ctl_rb_addr.value = 0
         dut.ctl_rb_wdata.value = 0
+        self.notch_control()
         self.drive(Sample(), Sample())
         self.start_core_clock()
         await Timer(3700, unit="ps")
@@ -158,12 +161,29 @@ class FeEnv:
         for _ in range(extra_cycles):
             await FallingEdge(self.dut.clk_fe)
 
+    def notch_control(self, engage=0, seed=0, freq=None, freeze=0, shift=6, step=12):
+        """Drives the notch ports that mgn_icm drives in the top; freq lists eight frequencies."""
+        dut = self.dut
+        dut.icm_notch_engage.value = engage
+        dut.icm_notch_seed.value = seed
+        dut.icm_tone_freq.value = sum((f & 0xFFFFFFFF) << (32 * n) for n, f in enumerate(freq or [0] * 8))
+        dut.icm_notch_freeze.value = freeze
+        dut.icm_notch_shift.value = shift
+        dut.icm_notch_step.value = step
+
     # outputs
 
     async def core_monitor(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk_core)
+            self.core_edges += 1
+            for stream in ("a", "b"):
+                if int(getattr(dut, f"fe_{stream}_tap_valid").value):
+                    self.taps[stream].append((get_sim_time("ps"),
+                                              int(getattr(dut, f"fe_{stream}_tap_tick").value),
+                                              signed(getattr(dut, f"fe_{stream}_tap_i").value, 8),
+                                              signed(getattr(dut, f"fe_{stream}_tap_q").value, 8)))
             for stream in ("a", "b"):
                 if int(getattr(dut, f"fe_{stream}_out_valid").value):
                     self.outputs[stream].append(fe_ref.Output(
@@ -178,6 +198,7 @@ class FeEnv:
     def clear_outputs(self):
         self.outputs = {"a": [], "b": []}
         self.output_times = {"a": [], "b": []}
+        self.taps = {"a": [], "b": []}
 
     # register bus, driven between clk_core edges
 

@@ -1,10 +1,13 @@
-"""mgn_fe tests, expected values from fe_ref.py."""
+"""mgn_fe tests, expected values from fe_ref.py and notch_ref.py."""
+import math
+
 import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from mgn_watchdog import watchdog
 import fe_ref
+import notch_ref
 from fe_env import (CORE_PERIOD_PS, CTRL, DC_CTRL, DC_I, DROP_COUNT, GAP_COUNT, HIST_I, HIST_Q, HIST_WIN, IF_FREQ,
                     MISS_COUNT, OVF_COUNT, STATUS, STATUS_GAP, STATUS_HIST, STATUS_OVF, STREAM_BASE,
                     TICK_HI, TICK_LO, FeEnv, Sample, compare, counter_samples, ctrl_word,
@@ -378,7 +381,8 @@ async def gap_rate_and_if_change(dut):
             if [(o.tick, o.i, o.q, o.gap) for o in expected] == [(o.tick, o.i, o.q, o.gap) for o in run]:
                 matches.append(start_tick)
         assert matches, f"{label} matches no start"
-        assert previous_tick < matches[0] <= previous_tick + 10, (
+        # the samples inside the notch chain at the write are dropped too, about ten at 20.46 Msps
+        assert previous_tick < matches[0] <= previous_tick + 20, (
             f"{label} starts at tick {matches[0]}, previous run ended at {previous_tick}")
         previous_tick = run[-1].tick
     assert env.events["gap_a"] == len(plan) + 1
@@ -467,3 +471,131 @@ async def registers(dut):
     tick_after = await env.read(TICK_LO)
     assert tick_after > tick_before and await env.read(TICK_HI) == 0
     assert abs(tick_after - int(dut.fe_tick.value)) <= 1
+
+
+# histogram restart
+
+@cocotb.test()
+@watchdog(20_000, clock="clk_fe")
+async def hist_write_keeps_sample(dut):
+    """A HIST_WIN write loses no sample: the new window starts with the sample of the acknowledge cycle."""
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("b", fe_ref.RATE_20M)
+    window = 100
+    samples_b = counter_samples(0, 4000)
+    rng = seeded(80)
+    env.queue(random_samples(rng, 4000), samples_b)
+    for _ in range(100):
+        await FallingEdge(dut.clk_fe)
+    first_tick = first_tick_of(env.outputs["b"])
+
+    hits = 0
+    for trial in range(8):
+        # step the request through the phases of the entry rhythm
+        while not int(dut.entry_valid.value):
+            await FallingEdge(dut.clk_core)
+        for _ in range(trial % 4):
+            await FallingEdge(dut.clk_core)
+        dut.ctl_rb_req.value = 1
+        dut.ctl_rb_write.value = 1
+        dut.ctl_rb_addr.value = STREAM_BASE["b"] + HIST_WIN
+        dut.ctl_rb_wdata.value = window
+        await FallingEdge(dut.clk_core)
+        dut.ctl_rb_req.value = 0
+        dut.ctl_rb_write.value = 0
+        assert int(dut.fe_rb_ack.value) == 1
+        in_ack = int(dut.entry_valid.value)
+        start_tick = int(dut.entry_tick.value) + (0 if in_ack else 1)
+        hits += in_ack
+
+        for _ in range(window + 10):
+            await FallingEdge(dut.clk_fe)
+        assert (await env.read(STATUS)) & STATUS_HIST["b"], "window after the write did not complete"
+        first = start_tick - first_tick
+        expected = fe_ref.histogram(entries_from(samples_b[first:first + window], 0))[0]
+        got = [await env.read(STREAM_BASE["b"] + HIST_I + 4 * k) for k in range(16)]
+        assert sum(got) == window, f"trial {trial}: window holds {sum(got)} samples"
+        assert got == expected, (f"trial {trial}: window does not start at the acknowledge cycle "
+                                 f"(sample in it: {in_ack}), got {got}, expected {expected}")
+        await env.write(STATUS, STATUS_HIST["b"])
+    assert hits >= 2, f"only {hits} writes met a sample in their acknowledge cycle"
+
+
+# notches
+
+def chain_model(taps, engaged_from, seed, shift, step):
+    """Stream output of a chain whose notch 0 is seeded before tap number engaged_from."""
+    notch = notch_ref.Notch()
+    outputs = []
+    for n, (_, tick, i, q) in enumerate(taps):
+        u = (i << notch_ref.SHIFT_IN, q << notch_ref.SHIFT_IN)
+        engage = n >= engaged_from
+        y = notch.step(u, engage, shift=shift, step=step, seed=seed if n == engaged_from else None)
+        outputs.append((tick,) + notch_ref.output(y))
+    return outputs, notch.freq
+
+
+@cocotb.test()
+@watchdog(30_000, clock="clk_fe")
+async def notch_tap_and_bypass(dut):
+    """Disengaged notches pass the tap exactly, 29 cycles later; an engaged notch follows its model and removes a tone."""
+    rng = seeded(90)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_20M, freq=rng.randrange(1 << 32))
+    await env.configure("b", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
+    env.clear_outputs()
+    env.queue(random_samples(rng, 800), random_samples(rng, 800))
+    await env.wait_fed()
+    for stream in ("a", "b"):
+        taps = env.taps[stream]
+        outs = env.outputs[stream]
+        assert len(taps) > 100 and len(outs) == len(taps), f"stream {stream}: {len(taps)} taps, {len(outs)} outputs"
+        for tap, out, when in zip(taps, outs, env.output_times[stream]):
+            assert (tap[1], tap[2], tap[3]) == (out.tick, out.i, out.q), f"stream {stream}: output differs from tap"
+            assert when - tap[0] == 29 * CORE_PERIOD_PS, f"stream {stream}: tap to output {when - tap[0]} ps"
+
+    # a tone with a little noise on stream A, IF 0, DC removal off
+    await env.configure("a", fe_ref.RATE_20M, freq=0)
+    tone = 0.05
+    count = 3000
+    tone_samples = []
+    for n in range(count):
+        angle = 2 * math.pi * tone * n
+        code_i = max(-8, min(7, round(7 * math.cos(angle) - 0.5 + rng.uniform(-0.5, 0.5))))
+        code_q = max(-8, min(7, round(7 * math.sin(angle) - 0.5 + rng.uniform(-0.5, 0.5))))
+        tone_samples.append(Sample(1, code_i & 0xF, code_q & 0xF, 3))
+    shift, step = 5, 14
+    seed = int(tone * 2 ** 32) + (1 << 21)
+    env.clear_outputs()
+    env.queue(tone_samples, random_samples(rng, count))
+    for _ in range(400):
+        await FallingEdge(dut.clk_fe)
+    await FallingEdge(dut.clk_core)
+    env.notch_control(seed=1, freq=[seed] + [0] * 7, shift=shift, step=step)
+    await FallingEdge(dut.clk_core)
+    seed_time = get_sim_time("ps")
+    env.notch_control(engage=1, freq=[seed] + [0] * 7, shift=shift, step=step)
+    await env.wait_fed()
+    taps = env.taps["a"]
+    engaged_from = next(n for n, tap in enumerate(taps) if tap[0] >= seed_time)
+    expected, final_freq = chain_model(taps, engaged_from, seed, shift, step)
+    got = [(out.tick, out.i, out.q) for out in env.outputs["a"]]
+    assert len(got) == len(expected), f"{len(got)} outputs, model {len(expected)}"
+    for n, (g, e) in enumerate(zip(got, expected)):
+        assert g == e, f"output {n} ({n - engaged_from} after the seed) is {g}, model {e}"
+    reported = int(dut.fe_notch_freq.value) & 0xFFFFFFFF
+    assert reported == final_freq, f"notch frequency {reported:#x}, model {final_freq:#x}"
+
+    def tone_power(values):
+        total = sum(complex(i, q) * complex(math.cos(2 * math.pi * tone * k), -math.sin(2 * math.pi * tone * k))
+                    for k, (i, q) in enumerate(values))
+        return abs(total / len(values)) ** 2
+
+    tail = slice(len(taps) - 1000, len(taps))
+    before = tone_power([(t[2], t[3]) for t in taps[tail]])
+    after = tone_power([(g[1], g[2]) for g in got[tail]])
+    depth = 10 * math.log10(before / max(after, 1e-12))
+    dut._log.info("tone removed by %.1f dB, notch at %#x for a tone at %#x", depth, reported, int(tone * 2 ** 32))
+    assert depth > 20, f"notch removes only {depth:.1f} dB"
