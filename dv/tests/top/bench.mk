@@ -7,12 +7,17 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review
+top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_gpc,test_top_icm
 top_COVER_MODULES := $(top_ALL_MODULES)
 
 # The other module groups are separate simulations so that they run side by side.
-TOP_GROUPS := queue jobs corners perf review
+TOP_GROUPS := queue jobs corners perf review gpc icm
 .PHONY: $(addprefix test-top-,$(TOP_GROUPS))
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
+
+# By hand: the pass-time target with GPCDD on 64 candidates, a few minutes of simulation.
+.PHONY: test-top-gpc-perf
+test-top-gpc-perf: top_MODULES := test_top_gpc_perf
+test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)

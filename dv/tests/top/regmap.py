@@ -12,6 +12,8 @@ WINDOW_BASES = {
     "fft": 0x5000,
     "det": 0x6000,
     "pk": 0x7000,
+    "icm": 0x8000,
+    "gpc": 0x9000,
 }
 
 ACCESS_TYPES = ("RW", "RO", "WO", "W1C", "W1P")

@@ -1,0 +1,56 @@
+"""Pass-time target with GPCDD confirmation running: M = 16 on 64 candidates."""
+import cocotb
+import numpy as np
+
+import top_confirm
+from mgn_model import cgen as model_cgen
+from mgn_model import codes as model_codes
+from mgn_model import firmware as model_fw
+from mgn_model import gen as model_gen
+from mgn_model import gpc as model_gpc
+from test_top_jobs import seed
+from test_top_perf import CA_SAMPLES_PER_MS, PASS_TARGET_CYCLES, pass_times, wait_job_running
+
+PASSES = 8
+
+
+@cocotb.test()
+async def gpcdd_pass_time_target(tb):
+    """Eight 1 ms, 2048-point, 16-bin GPCDD passes with 64 candidates: every pass interval under 36,000 cycles."""
+    bench = top_confirm.ConfirmBench(tb)
+    await bench.capture([model_gen.Satellite(code=model_codes.ca(7), cn0_dbhz=45.0, doppler=1200.0,
+                                             code_phase=300.0)],
+                        samples=(PASSES + 1) * CA_SAMPLES_PER_MS, rng_seed=seed() + 60, wait_all=False)
+    env, fw = bench.env, bench.fw
+    await bench.stream.wait_captured(bench.t0 + 4 * CA_SAMPLES_PER_MS, timeout_cycles=2_000_000)
+
+    job = model_fw.Job(code_length=1023, rate=model_fw.RATE_20M, log2n=11, nrot=16, rot_first=-8, passes=PASSES,
+                       detector=model_fw.DET_GPCDD, tag=0xE3, generator=model_cgen.ca_fields(7))
+    job.det_scale = model_gpc.det_scale(job)
+    rng = np.random.default_rng(seed())
+    cells = [(0, int(b), int(a)) for b, a in zip(rng.integers(0, 16, 64), rng.integers(0, 2048, 64))]
+    await bench.load_table(cells)
+    await env.write("gpc", "CTRL", 4)
+    desc = model_gpc.with_fields(bench.place(job, 0), gpc_m=16, cand_n=64)
+    expected = model_gpc.run(desc, bench.codes_i, bench.codes_q, 4, table=bench.table)
+    result = await fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    await wait_job_running(env, result.seq, timeout_cycles=4000)
+    times = await pass_times(env, PASSES, 16, timeout_cycles=PASSES * 80000)
+    intervals = [int(value) for value in np.diff(times)]
+    (report,) = await fw.wait_reports(1, timeout_cycles=400000)
+    await fw.consume(1)
+    stalls = await env.read("gpc", "STALLS")
+    tb._log.info("GPCDD pass intervals %s cycles, worst %d, target under %d, tap stalls %d", intervals,
+                 max(intervals), PASS_TARGET_CYCLES, stalls)
+    (env.build_dir / "gpc_pass_time.txt").write_text(
+        f"intervals {intervals}\nworst {max(intervals)}\ntarget {PASS_TARGET_CYCLES}\nstalls {stalls}\n")
+    problems = []
+    words = list(expected.report)
+    words[0] |= result.seq | 0xE3 << 32
+    differing = [k for k, (a, b) in enumerate(zip(report.words, words)) if a != b]
+    if differing:
+        problems.append(f"report words {differing} differ from the model")
+    if max(intervals) >= PASS_TARGET_CYCLES:
+        problems.append(f"worst pass interval {max(intervals)} cycles")
+    assert not problems, "; ".join(problems)
