@@ -717,4 +717,5 @@ Unit registers
 .. include:: regs/fft.rst
 .. include:: regs/det.rst
 .. include:: regs/pk.rst
+.. include:: regs/icm.rst
 .. include:: regs/gpc.rst
