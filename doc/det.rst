@@ -276,7 +276,8 @@ A job runs through these steps: accumulate every frame up to the one with
 set, wait for ``pk_zone_req``, run the zone read-back unless
 ``pk_zone_none`` is set, then pulse ``det_done`` and go idle.
 ``det_frame_ready`` is low from the end of the job's last frame until
-``det_done`` and while a debug cell read runs, and high otherwise.
+``det_done``, while a debug cell read runs and while ``gpc_tap_ready`` is
+low, and high otherwise.
 ``det_idle`` is high when no job, debug read or abort clean-up is in
 progress.
 
@@ -350,5 +351,6 @@ middle of a frame and the register window. Three job-level tests run
 ``dv/checkers/mgn_det_chk.sv`` asserts that reads and writes of the stores
 never meet.
 
-Segmented jobs and the GPCDD candidate tap are not built, and the timing
-of the unit has only been estimated by a trial synthesis.
+Segmented jobs are not built, and the timing of the unit has only been
+estimated by a trial synthesis. The candidate tap of GPCDD and MCDD jobs
+(``mgn_det_tap``) is specified in :doc:`gpc` and tested with that unit.

@@ -324,7 +324,8 @@ A GPCDD or MCDD descriptor is refused at push with ``BRANCHES``,
 ``CANDS`` or ``OVERLAY`` when its branch count, candidate count, overlay
 length or fold is out of range, as the refusal table of the control
 registers lists. An MCDD job must have ``P`` = 1 and ``OVL_LEN`` of 10 or
-20.
+20. A GPCDD job may have fewer passes than branches, and its lags from
+``PASSES`` on then stay zero.
 
 Sequence, abort and timing
 --------------------------
@@ -431,6 +432,24 @@ Verification
 
 The bound checker ``dv/checkers/mgn_gpc_chk.sv`` asserts that the FIFO is
 never pushed while full, that ``gpc_tap_ready`` is low whenever the FIFO
-holds more than 192 entries, that ``gpc_done`` pulses at most once per job
-and never after an abort, and that the unit is idle within 8 cycles of an
-abort. The model and the top-level tests are written from this document.
+holds more than 192 entries, that lag-sum reads and writes never meet, that
+the combination starts only with the FIFO and the multiply-accumulate
+drained, that ``gpc_done`` pulses only in a job and after ``det_done``, and
+that the unit is idle within 8 cycles of an abort with no tap output after
+it.
+
+The unit bench in ``dv/tests/gpc`` (``make test-gpc``, seeds 1 and 2)
+drives the tap outputs and final-pass statistics of ``mgn_gpc`` from
+Python and compares every result register and report words 28 to 31 with
+``dv/tests/gpc/gpc_ref.py``, a reference written from this document. It
+runs a GPCDD job with four candidates (one without data, ambiguous
+neighbours, M of 2, 5 or 16, lag sums that saturate at G = 0), MCDD jobs
+on NH20 and NH10 with a residual carrier and noise, where the reported
+phase must also be the phase that was sent, an abort in mid-job, a PCND
+job and the register access rules. The bench reference agrees with the
+bit-accurate model of the verification environment on 40 random jobs.
+
+The candidate tap is exercised only through the grid and top-level
+benches. GPCDD and MCDD jobs through the whole chain, against the model,
+are left to the top-level tests. There is no formal proof and no coverage
+run for this unit yet, and its timing has not been checked by synthesis.

@@ -196,7 +196,7 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DUMP`` is set and ``DUMP_ADDR`` is not 8-byte aligned
    * - 15
      - ``BRANCHES``
-     - GPCDD with ``GPC_M`` below 2, above 16 or above ``PASSES``
+     - GPCDD with ``GPC_M`` below 2 or above 16
    * - 16
      - ``CANDS``
      - GPCDD with ``CAND_N`` 0 or above 64, or MCDD with ``CAND_N`` 0 or

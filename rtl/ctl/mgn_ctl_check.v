@@ -151,7 +151,7 @@ module mgn_ctl_check (
         rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);
         dump_bad_s1 <= dump & (dump_addr_low != 3'd0);
         branches_bad_s1 <= (detector == MGN_DET_GPCDD) &
-            ((gpc_m < 5'd2) | (gpc_m > MGN_GPC_M_MAX[4:0]) | ({11'd0, gpc_m} > passes));
+            ((gpc_m < 5'd2) | (gpc_m > MGN_GPC_M_MAX[4:0]));
         cands_bad_s1 <= ((detector == MGN_DET_GPCDD) &
             ((cand_n == 7'd0) | (cand_n > MGN_CANDS_MAX[6:0]))) |
             ((detector == MGN_DET_MCDD) & ((cand_n == 7'd0) | (cand_n > MGN_NH_CANDS_MAX[6:0])));

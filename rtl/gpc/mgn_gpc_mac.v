@@ -1,6 +1,6 @@
-// Lag products of the candidate outputs. Each output taken from the tap
-// FIFO is written into its candidate's history, and then one complex
-// multiply-accumulate per lag adds y(p) x conj(y(p - m)) into the lag sum.
+// Lag products of the candidate outputs. For each output taken from the tap
+// FIFO, one complex multiply-accumulate per lag adds y(p) x conj(y(p - m))
+// into the lag sum, and then the output goes into its candidate's history.
 // The lag sums sit in a single-port RAM, so reads go on even cycles and the
 // writes, five cycles later, on odd ones. At job start we clear both RAMs.
 module mgn_gpc_mac (
@@ -33,15 +33,16 @@ module mgn_gpc_mac (
 
   `include "mgn_gpc_defs.vh"
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_CLEAR = 2'd1;
-  localparam [1:0] ST_SETUP = 2'd2;
-  localparam [1:0] ST_RUN = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_CLEAR = 3'd1;
+  localparam [2:0] ST_SETUP = 3'd2;
+  localparam [2:0] ST_RUN = 3'd3;
+  localparam [2:0] ST_STORE = 3'd4;
 
   localparam [4:0] NH_LAGS = GPC_NH_LAGS[4:0];
   localparam [4:0] NH_HIST = GPC_NH_HIST[4:0];
 
-  reg [1:0] state;
+  reg [2:0] state;
   reg [11:0] clear_count;
   reg slot_phase;
 
@@ -94,8 +95,8 @@ module mgn_gpc_mac (
 
   // history RAM
   wire        hist_en = (state == ST_CLEAR && !clear_count[11] && clear_count[10] == 1'b0) ||
-      (state == ST_SETUP) || issue_read;
-  wire hist_we = (state == ST_CLEAR) || (state == ST_SETUP);
+      (state == ST_STORE) || issue_read;
+  wire hist_we = (state == ST_CLEAR) || (state == ST_STORE);
   reg [9:0] hist_addr;
   reg [31:0] hist_wdata;
   wire [31:0] hist_rdata;
@@ -104,7 +105,7 @@ module mgn_gpc_mac (
     if (state == ST_CLEAR) begin
       hist_addr  = clear_count[9:0];
       hist_wdata = 32'd0;
-    end else if (state == ST_SETUP) begin
+    end else if (state == ST_STORE) begin
       hist_addr  = cfg_nh ? {3'd0, entry_cand[1:0], entry_slot} : {entry_cand, entry_slot[3:0]};
       hist_wdata = {entry_im, entry_re};
     end else begin
@@ -213,9 +214,13 @@ module mgn_gpc_mac (
                 hist_slot <= {1'b0, hist_slot[3:0] - 4'd1};
               end
               if (lag_index == lag_last) begin
-                state <= ST_IDLE;
+                state <= ST_STORE;
               end
             end
+          end
+          // y(p) goes into the history only after the lag-16 read of the slot it replaces
+          ST_STORE: begin
+            state <= ST_IDLE;
           end
           default: state <= ST_IDLE;
         endcase

@@ -88,7 +88,7 @@ LIMIT_CASES = [
     ({"DETECTOR": 5}, "DETECTOR"),
     ({"DETECTOR": 3}, "BRANCHES"),
     ({"DETECTOR": 3, "GPC_M": 4, "CAND_N": 8}, "NONE"),
-    ({"DETECTOR": 3, "GPC_M": 5, "CAND_N": 8}, "BRANCHES"),
+    ({"DETECTOR": 3, "GPC_M": 16, "CAND_N": 8}, "NONE"),
     ({"DETECTOR": 3, "GPC_M": 1, "CAND_N": 8}, "BRANCHES"),
     ({"DETECTOR": 3, "GPC_M": 17, "PASSES": 20, "CAND_N": 8}, "BRANCHES"),
     ({"DETECTOR": 3, "GPC_M": 16, "PASSES": 20, "CAND_N": 64}, "NONE"),

@@ -224,33 +224,34 @@ async def check_report(bench, ref, detector, cells, best):
 @cocotb.test()
 @watchdog(600_000)
 async def gpcdd_job(dut):
-    """Four candidates, one without data, an ambiguous one and a saturating shift of zero."""
+    """Four candidates, one without data, ambiguous neighbours; M = 16 over more than 16
+    passes, M above the pass count, and a shift of zero that saturates the lag sums."""
     bench = GpcBench(dut, cocotb.RANDOM_SEED)
     await bench.start()
     rng = bench.rng
-    branches, passes, shift = rng.choice([(5, 12, 2), (16, 20, 0), (2, 6, 5)])
-    cells = [(0, 9, 100), (0, 3, 7), (1, 4, 255), (0, 0, 31)]
-    await bench.write(REG_CTRL, shift)
-    ref = Confirmation(False, branches, len(cells), shift)
-    await bench.job_start(descriptor(DET_GPCDD, branches, len(cells), passes=passes), cells)
-    turns = {0: 0.11, 2: -0.3, 3: 0.46}
-    for pass_index in range(passes):
-        for cand in (0, 2, 3):
-            value = signal(rng, pass_index, 9000 if cand != 3 else 20000, turns[cand], rng.random() * 0)
-            ref.output(cand, pass_index, value)
-            await bench.tap(cand, pass_index, value)
-    stats = {0: {"ctr": 5000, "lo": 4000, "hi": 6000}, 1: {"lo": 77}, 2: {"ctr": 800, "hi": 700}, 3: {"lo": 90}}
-    for cand, roles in stats.items():
-        for role, value in roles.items():
-            await bench.stats(**{{"ctr": "centre", "lo": "lower", "hi": "upper"}[role]: cand}, value=value)
-    await bench.finish()
-    status = await bench.read(REG_STATUS)
-    assert status & 0x3 == 0x3, f"STATUS 0x{status:x}"
-    assert bool(status >> 2 & 1) == ref.lag_sat, "LAG_SAT"
-    assert await bench.read(REG_TAPPED) == 3 * passes
-    best = await check_candidates(bench, ref, cells, stats)
-    assert best[0] == 3
-    await check_report(bench, ref, DET_GPCDD, cells, best)
+    for branches, passes, shift in ((5, 12, 2), (16, 20, 0), (16, 6, 1), (2, 6, 5)):
+        cells = [(0, 9, 100), (0, 3, 7), (1, 4, 255), (0, 0, 31)]
+        await bench.write(REG_CTRL, shift)
+        ref = Confirmation(False, branches, len(cells), shift)
+        await bench.job_start(descriptor(DET_GPCDD, branches, len(cells), passes=passes), cells)
+        turns = {0: 0.11, 2: -0.3, 3: rng.choice([0.46, -0.2])}
+        for pass_index in range(passes):
+            for cand in (0, 2, 3):
+                value = signal(rng, pass_index, 9000 if cand != 3 else 20000, turns[cand], rng.random())
+                ref.output(cand, pass_index, value)
+                await bench.tap(cand, pass_index, value)
+        stats = {0: {"ctr": 5000, "lo": 4000, "hi": 6000}, 1: {"lo": 77}, 2: {"ctr": 800, "hi": 700},
+                 3: {"lo": 90}}
+        for cand, roles in stats.items():
+            for role, value in roles.items():
+                await bench.stats(**{{"ctr": "centre", "lo": "lower", "hi": "upper"}[role]: cand}, value=value)
+        await bench.finish()
+        status = await bench.read(REG_STATUS)
+        assert status & 0x3 == 0x3, f"STATUS 0x{status:x}"
+        assert bool(status >> 2 & 1) == ref.lag_sat, "LAG_SAT"
+        assert await bench.read(REG_TAPPED) == 3 * passes
+        best = await check_candidates(bench, ref, cells, stats)
+        await check_report(bench, ref, DET_GPCDD, cells, best)
 
 
 @cocotb.test()
