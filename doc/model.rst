@@ -57,6 +57,12 @@ Modules
        report words
    * - ``floatmodel``
      - The floating-point layer and its PSNR estimate
+   * - ``gpc``
+     - Candidate tap, GPCDD lag sums and DFT combining, ambiguity flags,
+       MCDD overlay phase scoring and report words 28 to 31, in both layers
+   * - ``icm``
+     - Interference sweeps (lag sums, normalization, spectrum, peaks), tone
+       tables and excision ranges, in both layers
    * - ``scenario``
      - Ready-made signal and job pairs for tests and statistical runs
 
@@ -270,6 +276,38 @@ than the real part, and its gain over PCND is not the document's.
 For these checks the 255-chip test code runs at a chip rate that puts one
 period on exactly N samples, so the resampler adds no straddle loss.
 
+Confirmation and interference layers
+------------------------------------
+
+``gpc.run`` runs a GPCDD or MCDD job as ``job.run`` does and adds the
+confirmation unit. The tap takes the centre outputs of the latched
+candidates from the engine frames, scaled to the previous-output
+reference, and the lag sums, histories, DFT, flags and results follow the
+confirmation document step by step. Report words 28 to 31 come from the
+best candidate. The unit class takes any number of candidates, so the
+statistical runs can apply the unit's arithmetic to every cell of a grid.
+``gpc.descriptor`` fills ``GPC_M``, ``CAND_N`` and ``CAND_SRC``, and
+``gpc.det_scale`` sets ``PREV_EXP`` so that the tap outputs have a noise
+rms near 2^11.
+
+The floating-point GPCDD layer takes the coherent outputs of each cell per
+pass (``gpc.cell_outputs``), forms D(m) = Σ y(r)·conj(y(r − m)) for m = 1
+to M and combines them with a 16-point DFT across the branches, following
+*New Enhanced Sensitivity Detection Techniques for GPS L1 C/A and
+Modernized Signal Acquisition*, Section 3.5. The NH layer keeps the lag
+products per residue of the pass index, weights them with the overlay for
+every phase, sums over the residues and takes the largest bin of a
+zero-padded DFT across the lags (Chapter 6 of the same document).
+
+``icm.sweep`` is the monitor's sweep on integer samples: exact lag sums
+per group of 16 lags, the normalization shift, the in-place radix-2 FFT
+with its table and rounding, the power scan and the four-entry peak list.
+``icm.ToneTable`` applies the match, fill, replace and age rules, and
+``icm.excised_job`` computes the excision ranges of a descriptor and runs
+the job with those bins of every forward frame zeroed. The floating-point
+layer forms Ω(m) for m = 1 to 1022 and its FFT over the lag (Chapter 5 of
+the same document).
+
 Tests of the model
 ------------------
 
@@ -314,6 +352,19 @@ about 20 seconds.
    * - ``test_bitexact_vs_float.py``
      - Bit-accurate jobs against the floating-point layer: peak cell and
        PSNR within 0.5 dB
+   * - ``test_gpc_icm_float.py``
+     - Floating-point GPCDD fine frequency and its wrap, the GPCDD gain over
+       PCND against the loss factors, NH phase at every offset of NH10 and
+       NH20 at 0, 50 and 250 Hz, tone frequencies from the lag spectrum
+   * - ``test_gpc_bit.py``
+     - Twiddle table, lag sums with rounding and saturation, DFT against
+       NumPy, every DFT bin, ambiguity flags and repeated cells, NH phases,
+       report words, and a GPCDD job against the floating-point layer
+   * - ``test_icm_bit.py``
+     - Sweep length and groups, normalization, the FFT against NumPy, tone
+       bins, the four-peak list, the tone table rules, the excision example
+       of the engine document, rate and sub-offset widening, and a tone on a
+       C/A line excised
 
 Correlation engine bench
 ------------------------

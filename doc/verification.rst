@@ -339,6 +339,94 @@ Review cases (``test_top_review``)
 The 127-chip code has a rotation bin of 8,055 Hz, so this is the 500 Hz
 C/A case of the review scaled by the code period.
 
+Confirmation (``test_top_gpc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every job here plays the 127-chip code at 20.46 Msps, 256 points, and
+compares all 32 report words and, for every candidate, the result
+registers (``RES_INFO``, ``STAT``, ``NEXT``, the three grid statistics) and
+``STATUS`` and ``TAPPED`` with ``gpc.run``. Candidates are picked from the
+model's own PCND peaks of the same capture, so the signal cell, its bin
+neighbours and cells beside it are always among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``gpcdd_table_jobs``
+     - GPCDD from the candidate table with M = 2 on 1 candidate, M = 10 on
+       17 (two planes, a code-phase window with one candidate outside it,
+       a repeated cell, ``LAG_SHIFT`` 2) and M = 16 on 64 (``LAG_SHIFT``
+       3). The signal sits 0.6 of a rotation bin above a bin, so the fine
+       frequency wraps and ``AMB_HI`` is exercised.
+     - GPCDD, ambiguity
+   * - ``gpcdd_previous_peaks_and_abort``
+     - A PCND job, then GPCDD with ``CAND_SRC`` = 1 on its eight peaks, and
+       again on the peaks of that GPCDD job. A GPCDD job on 64 candidates is
+       aborted after 24 frames: the report is ``ABORTED`` with words 28 to
+       31 zero, the unit is idle and shows no valid result, and the next
+       GPCDD job is bit-exact.
+     - ``CAND_SRC``, abort
+   * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
+     - MCDD jobs of 40 passes that start on successive code periods of one
+       capture, so that each sees another overlay phase. NH20 at a 50 Hz
+       residual carrier on phases 1, 7 and 14, NH10 at 250 Hz on phases 4
+       and 9. The model's phase must be the signal's. ``MGN_LONG=1`` runs
+       every phase of both codes at 0, 50 and 250 Hz.
+     - COVER_R5, COVER_R19
+   * - ``mcdd_nh_transition_mid_block``
+     - The job starts half a code period late, so every block straddles an
+       NH20 bit edge. Bit-exact only, the phase is logged.
+     - NH transition mid-integration
+   * - ``gpcdd_pass_time_target`` (``test_top_gpc_perf``, by hand)
+     - The pass-time job of ``test_top_perf`` as GPCDD with M = 16 on 64
+       candidates: every pass interval under 36,000 cycles, the report
+       bit-exact, ``STALLS`` logged.
+     - Pass-time target with confirmation
+
+Interference (``test_top_icm``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sweeps use ``LOG2K`` = 10 (67,584 samples, 3.3 ms at 20.46 Msps). A
+snapshot sweep is compared in full: ``SWEEP_INFO`` (shift, peaks, source),
+the four tone entries (frequency, power, age, bin, valid) and the window
+reader 1 delivered (``RD1_COUNT`` and ``RD1_SIG`` against the samples the
+model used). Snapshot samples are small (±1 and ±3), so these sweeps run
+with ``THRESH`` at 2^18.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``snapshot_sweeps_two_and_four_tones``
+     - Two tones for the first sweep, four of different powers for the
+       second (the table matches the first two and fills two entries).
+     - Tones at several frequencies and powers
+   * - ``tap_sweep_and_notch_tracking``
+     - A sweep of the live notch input of stream A, started before the
+       first sample is played, bit-exact. The tone enters the table, its
+       notch is seeded and engaged, and while the tone drifts at 5 MHz/s
+       ``A_NOTCH_FREQ0`` must stay within 2 kHz of it and follow at least
+       half its movement.
+     - Notch tracking
+   * - ``tone_appears_and_vanishes``
+     - Three snapshot sweeps with ``AGE_MAX`` = 0: a steady tone, one that
+       starts during the second sweep and one that stops during the first.
+       Tables and the ``NEW_A`` and ``LOST_A`` bits after every sweep.
+     - Table updates
+   * - ``tone_on_spectral_line_excised``
+     - A tone on the 31st line of the 127-chip code. A sweep finds it, a
+       PCND job with ``EXCISE`` is bit-exact (report words 24 to 27
+       included), an applied range covers the tone's bin, and the peak is
+       the cell the model finds on the same samples without the tone.
+     - COVER_R4, tone on a spectral line
+
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -155,14 +155,15 @@ def layers(pool, trials):
     return ok, loss_ok
 
 
-def fine_trial(seed):
+def fine_trial(task):
     """Acceptance case 2: 64 candidates around the true cell, GPCDD M = 16 over 1 s."""
+    seed, cn0 = task
     rng = np.random.default_rng(seed)
     setup, code, chip_rate = gpcdd_setup(FINE_PASSES, FINE_BRANCHES, prn=FINE_PRN)
     setup.generator = cgen.ca_fields(FINE_PRN)
     residual = float(rng.uniform(-FINE_RESIDUAL_HZ, FINE_RESIDUAL_HZ))
     bits = rng.integers(0, 2, size=80)
-    stream, _ = scenario.signal(setup, code, chip_rate, rng, FINE_CN0, doppler=residual, data=bits,
+    stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0, doppler=residual, data=bits,
                                 on_grid=False)
     clean = dataclasses.replace(stream, noise=False)
     point = signal_point(dataclasses.replace(setup, detector=firmware.DET_PCND, passes=1), clean)
@@ -187,10 +188,10 @@ def fine_trial(seed):
     return seed, residual, point, best_bin, best_point, float(fine), right_cell, right_freq, w29 >> 59 & 3
 
 
-def fine_frequency(pool, seeds):
+def fine_frequency(pool, seeds, cn0=FINE_CN0):
     started = time.time()
-    rows = sorted(pool.imap_unordered(fine_trial, range(seeds)))
-    print(f"Acceptance case 2: GPCDD fine frequency, C/A PRN {FINE_PRN} at {FINE_CN0:.0f} dB-Hz with data bits, "
+    rows = sorted(pool.imap_unordered(fine_trial, [(seed, cn0) for seed in range(seeds)]))
+    print(f"Acceptance case 2: GPCDD fine frequency, C/A PRN {FINE_PRN} at {cn0:.0f} dB-Hz with data bits, "
           f"{FINE_PASSES} passes of 1 ms, M = {FINE_BRANCHES}, 64 candidates (21 points by 3 bins and one far "
           f"cell), residual within +-{FINE_RESIDUAL_HZ:.0f} Hz of the centre bin, {seeds} seeds")
     print(f"  {'seed':>4} {'residual':>9} {'point':>6} {'best bin':>8} {'best point':>10} {'fine Hz':>8} "
@@ -284,6 +285,7 @@ def main():
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("--seeds", type=int, default=None)
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--cn0", type=float, default=FINE_CN0, help="C/N0 of case 2; the case is judged at 16 dB-Hz")
     args = parser.parse_args()
 
     results = []
@@ -292,7 +294,7 @@ def main():
             layer_ok, loss_ok = layers(pool, args.trials)
             results += [("GPCDD layers", layer_ok), ("GPCDD loss", loss_ok)]
         if args.command in ("fine", "acceptance", "all"):
-            results.append(("acceptance 2", fine_frequency(pool, args.seeds or FINE_SEEDS)))
+            results.append(("acceptance 2", fine_frequency(pool, args.seeds or FINE_SEEDS, args.cn0)))
         if args.command in ("tones", "acceptance", "all"):
             results.append(("acceptance 5", tones(pool, args.seeds or TONE_SEEDS)))
     print("Summary: " + ", ".join(f"{name} {'PASS' if good else 'FAIL'}" for name, good in results))

@@ -21,3 +21,11 @@ $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,
 .PHONY: test-top-gpc-perf
 test-top-gpc-perf: top_MODULES := test_top_gpc_perf
 test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
+
+# By hand: the confirmation and interference tests with MGN_LONG=1 under Verilator, which runs the long
+# cases (every NH phase at three residual carriers) far faster than the event simulator. Coverage is
+# collected but not judged here.
+.PHONY: test-top-confirm-long
+test-top-confirm-long:
+	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
+	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0

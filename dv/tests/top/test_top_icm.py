@@ -1,4 +1,6 @@
 """Interference monitor through the top: sweeps bit-exact to the model, tone tables, notches, excision."""
+import os
+
 import numpy as np
 
 import cocotb
@@ -6,6 +8,8 @@ import cocotb
 import top_fe
 import top_jobs
 import top_tones
+from mgn_model import cgen as model_cgen
+from mgn_model import codes as model_codes
 from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
 from mgn_model import icm as model_icm
@@ -15,6 +19,7 @@ from top_env import TopEnv
 
 FS = model_gen.FS_FE
 SWEEP = model_icm.sweep_length(top_tones.LOG2K)
+LONG = os.environ.get("MGN_LONG") == "1"
 
 
 @cocotb.test()
@@ -162,3 +167,49 @@ async def tone_on_spectral_line_excised(tb):
     if excised != tone_free:
         problems.append(f"excised peak {excised}, tone-free peak {tone_free}")
     assert not problems, "; ".join(problems[:8])
+
+
+async def acceptance_tone_excision_ca(tb):
+    """Acceptance case 5 on the design at full C/A length: sweep, excised PCND job, bit-exact.
+
+    At 20.46 Msps a table entry is only good to a spectrum bin of the monitor (20 kHz),
+    which is 20 bins of a C/A block, so this job widens the ranges (HALF 12 bins, MAX 32).
+    """
+    bench = JobBench(tb)
+    env = bench.env
+    tone = model_gen.Tone(150e3, 0.0)
+    sat = model_gen.Satellite(code=model_codes.ca(3), cn0_dbhz=45.0, doppler=200.0, code_phase=511.3)
+    count = SWEEP + 3 * 20460
+    await top_tones.capture(bench, top_tones.tone_source([tone], [sat]), count, seed() + 55)
+    await bench.stream.wait_captured(bench.t0 + SWEEP, timeout_cycles=4 * SWEEP + 20000)
+    expected, reader = await top_tones.snapshot_sweep(bench, 0)
+    table = model_icm.ToneTable()
+    table.update(expected.peaks)
+    problems = await top_tones.check_sweep(env, expected, table, top_tones.SOURCE_SNAP, reader)
+    half, widest = 12 << 8, 32
+    await env.write("icm", "EXC_CFG", half | widest << 16)
+
+    job = model_fw.Job(code_length=1023, rate=model_fw.RATE_20M, log2n=11, nrot=3, rot_first=-1, passes=2,
+                       detector=model_fw.DET_PCND, tag=0x61, thresh_db=6.0, dump=True, excl_points=3,
+                       generator=model_cgen.ca_fields(3))
+    desc = bench.place(job, SWEEP)
+    desc[0] |= 1 << 9
+    tones = [(e.valid, e.freq) for e in table.entries]
+    expected_job = model_icm.excised_job(desc, bench.codes_i[SWEEP:], bench.codes_q[SWEEP:], tones, half, widest)
+    result = await bench.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await bench.fw.wait_reports(1, timeout_cycles=1_000_000)
+    await bench.fw.consume(1)
+    try:
+        check_report(report, expected_job, desc, result.seq)
+    except AssertionError as error:
+        problems.append(str(error))
+    words = env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected_job.dump))
+    if words != [int(w) & (2**64 - 1) for w in expected_job.dump]:
+        problems.append("grid dump differs from the model")
+    tb._log.info("ranges %s, peak %s", expected_job.excision, expected_job.peaks.peaks[:1])
+    assert not problems, "; ".join(problems[:8])
+
+
+if LONG:
+    acceptance_tone_excision_ca = cocotb.test()(acceptance_tone_excision_ca)
