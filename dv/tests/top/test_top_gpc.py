@@ -8,6 +8,7 @@ import top_confirm
 from mgn_model import firmware as model_fw
 from mgn_model import gpc as model_gpc
 from test_top_jobs import satellite, seed
+from test_top_perf import wait_job_running
 from top_fw import ST_ABORTED
 
 BIN_HZ = 1.023e6 / 127
@@ -76,6 +77,7 @@ async def gpcdd_previous_peaks_and_abort(tb):
     desc = model_gpc.with_fields(bench.place(job, 0), gpc_m=16, cand_n=64, cand_src=0)
     result = await fw.push(desc)
     assert result.accepted
+    await wait_job_running(env, result.seq, timeout_cycles=20000)
     waited = 0
     while await env.read("det", "FRAMES") < 24:
         assert waited < 400000, "the GPCDD job made no progress"

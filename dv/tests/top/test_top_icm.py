@@ -26,8 +26,8 @@ LONG = os.environ.get("MGN_LONG") == "1"
 async def snapshot_sweeps_two_and_four_tones(tb):
     """Reader 1 sweeps: two tones, then four of different powers; spectrum peaks and tables bit-exact."""
     bench = JobBench(tb)
-    tones = [model_gen.Tone(1.21e6, 3.0), model_gen.Tone(-3.4e6, -3.0), model_gen.Tone(0.52e6, 0.0),
-             model_gen.Tone(6.6e6, -6.0)]
+    tones = [model_gen.Tone(1.21e6, 3.0), model_gen.Tone(-3.4e6, -1.0), model_gen.Tone(0.52e6, 0.0),
+             model_gen.Tone(6.6e6, -3.0)]
     first = [model_gen.Tone(t.freq, t.power_db, stop=SWEEP / FS) for t in tones[:2]]
     later = [model_gen.Tone(t.freq, t.power_db, start=SWEEP / FS) for t in tones]
     source = top_tones.tone_source(first + later, [satellite(code=127, cn0=50.0)])

@@ -116,3 +116,7 @@ def mcdd_job(bits, passes, **fields):
     job = confirmation_job(detector=model_fw.DET_MCDD, passes=passes, **fields)
     job.generator = dict(job.generator, ovl_len=len(bits), ovl_en=0, overlay=nh_bits_value(bits))
     return job
+
+
+def nh_codes(length):
+    return model_codes.NH10 if length == 10 else model_codes.NH20

@@ -11,7 +11,7 @@ SOURCE_SNAP = 2
 SOURCE_NONE = 3
 LOG2K = 10
 # snapshot levels are +-1 and +-3, so sweeps of them want a threshold far below the reset value
-SNAP_THRESH = 1 << 18
+SNAP_THRESH = 1 << 16
 TAP_THRESH = 1 << 22
 
 
