@@ -439,7 +439,8 @@ A job runs through these steps: accumulate every frame up to the one with
 set, wait for ``pk_zone_req``, run the zone read-back unless
 ``pk_zone_none`` is set, then pulse ``det_done`` and go idle.
 ``det_frame_ready`` is low from the end of the job's last frame until
-``det_done`` and while a debug cell read runs, and high otherwise.
+``det_done``, while a debug cell read runs and while ``gpc_tap_ready`` is
+low, and high otherwise.
 ``det_idle`` is high when no job, debug read or abort clean-up is in
 progress.
 
@@ -515,6 +516,7 @@ never meet.
 
 ``long_job_scaling`` runs ``REF_EXP`` values above 31 at passes up to
 1999, and ``pcdd_real_part`` the real-part statistic with signals whose
-real sum is positive and negative. Segmented jobs and the GPCDD candidate
-tap are not built, and the timing of the unit has only been estimated by
-a trial synthesis.
+real sum is positive and negative. Segmented jobs are not built, and the
+timing of the unit has only been estimated by a trial synthesis. The
+candidate tap of GPCDD and MCDD jobs (``mgn_det_tap``) is specified in
+:doc:`gpc` and tested with that unit.

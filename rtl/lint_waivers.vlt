@@ -5,6 +5,7 @@
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'LPA_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'TRK_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'GPC_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
@@ -29,10 +30,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/ctl/mgn_ctl_axi.v"
 
 // Short delay lines are flop chains that carry data only and need no reset.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
-
-// Placeholder bodies of units not built yet take their ports unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
 
 // Loop assist: the filter sums keep only their integer part, the lock step
 // only its low bits after range reduction, the normalization
