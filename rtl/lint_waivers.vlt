@@ -3,6 +3,7 @@
 
 // Every module includes the whole shared definitions file and uses only some of it.
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'ICM_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"

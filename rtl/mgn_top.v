@@ -299,57 +299,73 @@ module mgn_top (
   wire                              lpa_epoch_arm;
   wire                              trk_epoch_done;
 
-  // the notch taps and the engine's excision words arrive with their units
-  assign fe_a_tap_valid = 1'b0;
-  assign fe_a_tap_i = {MGN_SAMPLE_W{1'b0}};
-  assign fe_a_tap_q = {MGN_SAMPLE_W{1'b0}};
-  assign fe_a_tap_tick = {MGN_TICK_W{1'b0}};
-  assign fe_b_tap_valid = 1'b0;
-  assign fe_b_tap_i = {MGN_SAMPLE_W{1'b0}};
-  assign fe_b_tap_q = {MGN_SAMPLE_W{1'b0}};
-  assign fe_b_tap_tick = {MGN_TICK_W{1'b0}};
-  assign fft_rpt_word = 64'd0;
+  // tone tables, notches and excision
+  wire [           2*MGN_TONES-1:0] icm_tone_valid;
+  wire [        2*MGN_TONES*32-1:0] icm_tone_freq;
+  wire [                      15:0] icm_exc_half;
+  wire [                      12:0] icm_exc_max;
+  wire [         2*MGN_NOTCHES-1:0] icm_notch_engage;
+  wire [         2*MGN_NOTCHES-1:0] icm_notch_seed;
+  wire [                       1:0] icm_notch_freeze;
+  wire [                       3:0] icm_notch_shift;
+  wire [                       4:0] icm_notch_step;
+  wire [      2*MGN_NOTCHES*32-1:0] fe_notch_freq;
 
   // units
   mgn_fe u_fe (
-      .clk_fe        (clk_fe),
-      .fe_rst_n      (fe_rst_n),
-      .clk_core      (clk_core),
-      .core_rst_n    (core_rst_n),
-      .fe_a_i        (fe_a_i),
-      .fe_a_q        (fe_a_q),
-      .fe_a_mode     (fe_a_mode),
-      .fe_a_valid    (fe_a_valid),
-      .fe_b_i        (fe_b_i),
-      .fe_b_q        (fe_b_q),
-      .fe_b_mode     (fe_b_mode),
-      .fe_b_valid    (fe_b_valid),
-      .ctl_rb_req    (ctl_rb_req_fe),
-      .ctl_rb_write  (ctl_rb_write),
-      .ctl_rb_addr   (ctl_rb_addr),
-      .ctl_rb_wdata  (ctl_rb_wdata),
-      .fe_rb_ack     (fe_rb_ack),
-      .fe_rb_rdata   (fe_rb_rdata),
-      .fe_rb_err     (fe_rb_err),
-      .fe_a_out_valid(fe_a_out_valid),
-      .fe_a_out_i    (fe_a_out_i),
-      .fe_a_out_q    (fe_a_out_q),
-      .fe_a_out_tick (fe_a_out_tick),
-      .fe_a_out_gap  (fe_a_out_gap),
-      .fe_a_rate     (fe_a_rate),
-      .fe_a_band     (fe_a_band),
-      .fe_b_out_valid(fe_b_out_valid),
-      .fe_b_out_i    (fe_b_out_i),
-      .fe_b_out_q    (fe_b_out_q),
-      .fe_b_out_tick (fe_b_out_tick),
-      .fe_b_out_gap  (fe_b_out_gap),
-      .fe_b_rate     (fe_b_rate),
-      .fe_b_band     (fe_b_band),
-      .fe_tick       (fe_tick),
-      .fe_evt_gap_a  (fe_evt_gap_a),
-      .fe_evt_gap_b  (fe_evt_gap_b),
-      .fe_evt_ovf    (fe_evt_ovf),
-      .fe_evt_hist   (fe_evt_hist)
+      .clk_fe          (clk_fe),
+      .fe_rst_n        (fe_rst_n),
+      .clk_core        (clk_core),
+      .core_rst_n      (core_rst_n),
+      .fe_a_i          (fe_a_i),
+      .fe_a_q          (fe_a_q),
+      .fe_a_mode       (fe_a_mode),
+      .fe_a_valid      (fe_a_valid),
+      .fe_b_i          (fe_b_i),
+      .fe_b_q          (fe_b_q),
+      .fe_b_mode       (fe_b_mode),
+      .fe_b_valid      (fe_b_valid),
+      .ctl_rb_req      (ctl_rb_req_fe),
+      .ctl_rb_write    (ctl_rb_write),
+      .ctl_rb_addr     (ctl_rb_addr),
+      .ctl_rb_wdata    (ctl_rb_wdata),
+      .fe_rb_ack       (fe_rb_ack),
+      .fe_rb_rdata     (fe_rb_rdata),
+      .fe_rb_err       (fe_rb_err),
+      .fe_a_out_valid  (fe_a_out_valid),
+      .fe_a_out_i      (fe_a_out_i),
+      .fe_a_out_q      (fe_a_out_q),
+      .fe_a_out_tick   (fe_a_out_tick),
+      .fe_a_out_gap    (fe_a_out_gap),
+      .fe_a_rate       (fe_a_rate),
+      .fe_a_band       (fe_a_band),
+      .fe_b_out_valid  (fe_b_out_valid),
+      .fe_b_out_i      (fe_b_out_i),
+      .fe_b_out_q      (fe_b_out_q),
+      .fe_b_out_tick   (fe_b_out_tick),
+      .fe_b_out_gap    (fe_b_out_gap),
+      .fe_b_rate       (fe_b_rate),
+      .fe_b_band       (fe_b_band),
+      .fe_tick         (fe_tick),
+      .fe_evt_gap_a    (fe_evt_gap_a),
+      .fe_evt_gap_b    (fe_evt_gap_b),
+      .fe_evt_ovf      (fe_evt_ovf),
+      .fe_evt_hist     (fe_evt_hist),
+      .fe_a_tap_valid  (fe_a_tap_valid),
+      .fe_a_tap_i      (fe_a_tap_i),
+      .fe_a_tap_q      (fe_a_tap_q),
+      .fe_a_tap_tick   (fe_a_tap_tick),
+      .fe_b_tap_valid  (fe_b_tap_valid),
+      .fe_b_tap_i      (fe_b_tap_i),
+      .fe_b_tap_q      (fe_b_tap_q),
+      .fe_b_tap_tick   (fe_b_tap_tick),
+      .icm_notch_engage(icm_notch_engage),
+      .icm_notch_seed  (icm_notch_seed),
+      .icm_tone_freq   (icm_tone_freq),
+      .icm_notch_freeze(icm_notch_freeze),
+      .icm_notch_shift (icm_notch_shift),
+      .icm_notch_step  (icm_notch_step),
+      .fe_notch_freq   (fe_notch_freq)
   );
 
   mgn_snap u_snap (
@@ -504,7 +520,13 @@ module mgn_top (
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),
-      .fft_sat_count     (fft_sat_count)
+      .fft_sat_count     (fft_sat_count),
+      .icm_tone_valid    (icm_tone_valid),
+      .icm_tone_freq     (icm_tone_freq),
+      .icm_exc_half      (icm_exc_half),
+      .icm_exc_max       (icm_exc_max),
+      .ctl_rpt_idx       (ctl_rpt_idx),
+      .fft_rpt_word      (fft_rpt_word)
   );
 
   mgn_det u_det (
@@ -597,34 +619,44 @@ module mgn_top (
   );
 
   mgn_icm u_icm (
-      .clk_core      (clk_core),
-      .core_rst_n    (core_rst_n),
-      .ctl_rb_req    (ctl_rb_req_icm),
-      .ctl_rb_write  (ctl_rb_write),
-      .ctl_rb_addr   (ctl_rb_addr),
-      .ctl_rb_wdata  (ctl_rb_wdata),
-      .icm_rb_ack    (icm_rb_ack),
-      .icm_rb_rdata  (icm_rb_rdata),
-      .icm_rb_err    (icm_rb_err),
-      .icm_irq       (icm_irq),
-      .icm_rd_req    (icm_rd_req),
-      .icm_rd_tick   (icm_rd_tick),
-      .icm_rd_len    (icm_rd_len),
-      .icm_rd_cancel (icm_rd_cancel),
-      .icm_rd_ready  (icm_rd_ready),
-      .snap_rd1_valid(snap_rd1_valid),
-      .snap_rd1_i    (snap_rd1_i),
-      .snap_rd1_q    (snap_rd1_q),
-      .snap_rd1_last (snap_rd1_last),
-      .snap_rd1_err  (snap_rd1_err),
-      .fe_a_tap_valid(fe_a_tap_valid),
-      .fe_a_tap_i    (fe_a_tap_i),
-      .fe_a_tap_q    (fe_a_tap_q),
-      .fe_a_tap_tick (fe_a_tap_tick),
-      .fe_b_tap_valid(fe_b_tap_valid),
-      .fe_b_tap_i    (fe_b_tap_i),
-      .fe_b_tap_q    (fe_b_tap_q),
-      .fe_b_tap_tick (fe_b_tap_tick)
+      .clk_core        (clk_core),
+      .core_rst_n      (core_rst_n),
+      .ctl_rb_req      (ctl_rb_req_icm),
+      .ctl_rb_write    (ctl_rb_write),
+      .ctl_rb_addr     (ctl_rb_addr),
+      .ctl_rb_wdata    (ctl_rb_wdata),
+      .icm_rb_ack      (icm_rb_ack),
+      .icm_rb_rdata    (icm_rb_rdata),
+      .icm_rb_err      (icm_rb_err),
+      .icm_irq         (icm_irq),
+      .icm_rd_req      (icm_rd_req),
+      .icm_rd_tick     (icm_rd_tick),
+      .icm_rd_len      (icm_rd_len),
+      .icm_rd_cancel   (icm_rd_cancel),
+      .icm_rd_ready    (icm_rd_ready),
+      .snap_rd1_valid  (snap_rd1_valid),
+      .snap_rd1_i      (snap_rd1_i),
+      .snap_rd1_q      (snap_rd1_q),
+      .snap_rd1_last   (snap_rd1_last),
+      .snap_rd1_err    (snap_rd1_err),
+      .fe_a_tap_valid  (fe_a_tap_valid),
+      .fe_a_tap_i      (fe_a_tap_i),
+      .fe_a_tap_q      (fe_a_tap_q),
+      .fe_a_tap_tick   (fe_a_tap_tick),
+      .fe_b_tap_valid  (fe_b_tap_valid),
+      .fe_b_tap_i      (fe_b_tap_i),
+      .fe_b_tap_q      (fe_b_tap_q),
+      .fe_b_tap_tick   (fe_b_tap_tick),
+      .icm_tone_valid  (icm_tone_valid),
+      .icm_tone_freq   (icm_tone_freq),
+      .icm_exc_half    (icm_exc_half),
+      .icm_exc_max     (icm_exc_max),
+      .icm_notch_engage(icm_notch_engage),
+      .icm_notch_seed  (icm_notch_seed),
+      .icm_notch_freeze(icm_notch_freeze),
+      .icm_notch_shift (icm_notch_shift),
+      .icm_notch_step  (icm_notch_step),
+      .fe_notch_freq   (fe_notch_freq)
   );
 
   mgn_gpc u_gpc (

@@ -6,6 +6,7 @@ dv/checkers/mgn_snap_chk.sv
 dv/checkers/mgn_cgen_chk.sv
 dv/checkers/mgn_wipe_chk.sv
 dv/checkers/mgn_fft_chk.sv
+dv/checkers/mgn_icm_chk.sv
 dv/checkers/mgn_det_chk.sv
 dv/checkers/mgn_pk_chk.sv
 dv/checkers/mgn_ctl_chk.sv

@@ -8,4 +8,5 @@ rtl/fft/mgn_fft_core.v
 rtl/fft/mgn_fft_store.v
 rtl/fft/mgn_fft_sched.v
 rtl/fft/mgn_fft_regs.v
+rtl/fft/mgn_fft_excise.v
 rtl/fft/mgn_fft.v

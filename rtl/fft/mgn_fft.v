@@ -45,7 +45,14 @@ module mgn_fft (
     output reg signed  [   5:0] fft_out_exp,
     output reg                  fft_out_last_pass,
     output reg                  fft_out_last,
-    output wire        [  31:0] fft_sat_count
+    output wire        [  31:0] fft_sat_count,
+    // excision
+    input  wire        [   7:0] icm_tone_valid,
+    input  wire        [ 255:0] icm_tone_freq,
+    input  wire        [  15:0] icm_exc_half,
+    input  wire        [  12:0] icm_exc_max,
+    input  wire        [   4:0] ctl_rpt_idx,
+    output wire        [  63:0] fft_rpt_word
 );
 
   `include "mgn_defs.vh"
@@ -87,6 +94,18 @@ module mgn_fft (
       job_schedule_inv <= ctl_job_desc[SCALE_BASE+MGN_SCALE_INV_LSB+:SCHEDULE_W];
     end
   end
+
+  // natural index of a bit-reversed position
+  function [12:0] reverse_bits(input [12:0] value, input [3:0] bits);
+    integer bit_index;
+    reg [12:0] mirrored;
+    begin
+      for (bit_index = 0; bit_index < 13; bit_index = bit_index + 1) begin
+        mirrored[bit_index] = value[12-bit_index];
+      end
+      reverse_bits = mirrored >> (4'd13 - bits);
+    end
+  endfunction
 
   // halvings per frame
   wire [SCHEDULE_W-1:0] used_mask = (13'd1 << job_log2n) - 1'b1;
@@ -287,6 +306,25 @@ module mgn_fft (
   wire conj_sat;
   wire [1:0] conj_sat_id;
 
+  // excision: forward-frame bins inside a tone range are stored as zero
+  wire excise_bin;
+  wire excise_cell = excise_bin & (tag_kind == MGN_FRAME_FWD);
+
+  mgn_fft_excise u_excise (
+      .clk           (clk_core),
+      .rst_n         (core_rst_n),
+      .job_start     (ctl_job_start),
+      .job_desc      (ctl_job_desc),
+      .icm_tone_valid(icm_tone_valid),
+      .icm_tone_freq (icm_tone_freq),
+      .icm_exc_half  (icm_exc_half),
+      .icm_exc_max   (icm_exc_max),
+      .bin           (reverse_bits(core_out_pos, job_log2n)),
+      .bin_zero      (excise_bin),
+      .rpt_idx       (ctl_rpt_idx),
+      .rpt_word      (fft_rpt_word)
+  );
+
   mgn_fft_store u_store (
       .clk        (clk_core),
       .rst_n      (core_rst_n),
@@ -301,8 +339,8 @@ module mgn_fft (
       .wr_pos     (core_out_pos),
       .wr_id      (core_out_id),
       .wr_exp     (tag_exp),
-      .wr_re      (core_out_re),
-      .wr_im      (core_out_im),
+      .wr_re      (excise_cell ? 16'sd0 : core_out_re),
+      .wr_im      (excise_cell ? 16'sd0 : core_out_im),
       .inv_issue  (inv_issue),
       .inv_half   (inv_half),
       .inv_rot    (inv_rot),
@@ -325,16 +363,6 @@ module mgn_fft (
   );
 
   // output to the grid
-  function [12:0] reverse_bits(input [12:0] value, input [3:0] bits);
-    integer bit_index;
-    reg [12:0] mirrored;
-    begin
-      for (bit_index = 0; bit_index < 13; bit_index = bit_index + 1) begin
-        mirrored[bit_index] = value[12-bit_index];
-      end
-      reverse_bits = mirrored >> (4'd13 - bits);
-    end
-  endfunction
 
   wire signed [7:0] frame_exp = tag_exp;
   wire exp_high = frame_exp > EXP_MAX;

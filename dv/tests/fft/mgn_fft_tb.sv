@@ -82,7 +82,13 @@ module mgn_fft_tb (
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),
-      .fft_sat_count     (fft_sat_count)
+      .fft_sat_count     (fft_sat_count),
+      .icm_tone_valid    (8'd0),
+      .icm_tone_freq     (256'd0),
+      .icm_exc_half      (16'd0),
+      .icm_exc_max       (13'd0),
+      .ctl_rpt_idx       (5'd0),
+      .fft_rpt_word      ()
   );
 
 endmodule
