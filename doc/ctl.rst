@@ -378,5 +378,5 @@ abort wait is not exercised, and no formal proof covers this unit yet.
 Limitations
 -----------
 
-Jobs that need GPCDD, MCDD, excision or segmentation are refused with
+Jobs that need GPCDD, MCDD or segmentation are refused with
 ``UNSUPPORTED`` because the units that run them are not in this release.

@@ -30,7 +30,6 @@ module mgn_ctl_check (
   localparam [BINS_W-1:0] BINS_MAX = MGN_BINS_MAX[BINS_W-1:0];
 
 
-  wire                excise;
   wire                segment;
   wire                dump;
   wire [         2:0] dump_addr_low;
@@ -77,7 +76,6 @@ module mgn_ctl_check (
 
 
   // fields
-  assign excise = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_EXCISE];
   assign segment = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_SEGMENT];
   assign dump = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_DUMP];
   assign dump_addr_low = ctl_stage_desc[32*MGN_DW_DUMP_ADDR+:3];
@@ -134,8 +132,7 @@ module mgn_ctl_check (
         window_bad_s1 <= ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
         rate_bad_s1 <= (rate == 2'd3);
         detector_bad_s1 <= (detector > MGN_DET_MCDD);
-        unsupported_s1 <= (detector == MGN_DET_GPCDD) | (detector == MGN_DET_MCDD) |
-            excise | segment;
+        unsupported_s1 <= (detector == MGN_DET_GPCDD) | (detector == MGN_DET_MCDD) | segment;
         gen_bad_s1 <= (gen_mode == 2'd3) | (g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
             (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX) | (ovl_len > OVL_LEN_MAX);
         rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);

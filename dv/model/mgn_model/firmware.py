@@ -340,7 +340,7 @@ def refusal(words, queued=0):
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),
-        (REFUSE_UNSUPPORTED, field("detector") in (3, 4) or field("excise") or field("segment")),
+        (REFUSE_UNSUPPORTED, field("detector") in (3, 4) or field("segment")),
         (REFUSE_GEN, field("gen_mode") == 3 or not 1 <= field("g1_len") <= 27 or not 1 <= field("g2_len") <= 27
          or field("ovl_len") > 20),
         (REFUSE_ROT, unpack(words, "rot_step") == 0 and nrot > 1),

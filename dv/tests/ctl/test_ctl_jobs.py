@@ -88,7 +88,7 @@ LIMIT_CASES = [
     ({"DETECTOR": 5}, "DETECTOR"),
     ({"DETECTOR": 3}, "UNSUPPORTED"),
     ({"DETECTOR": 4}, "UNSUPPORTED"),
-    ({"EXCISE": 1}, "UNSUPPORTED"),
+    ({"EXCISE": 1}, "NONE"),
     ({"GEN_MODE": 2}, "NONE"),
     ({"GEN_MODE": 3}, "GEN"),
     ({"G1_LEN": 27, "G2_LEN": 27}, "NONE"),

@@ -150,7 +150,7 @@ def expected_refusal(desc, queue_count=0):
         return REF_RATE
     if desc.detector > 4:
         return REF_DETECTOR
-    if desc.detector in (DET_GPCDD, DET_MCDD) or desc.excise or desc.segment:
+    if desc.detector in (DET_GPCDD, DET_MCDD) or desc.segment:
         return REF_UNSUPPORTED
     if (desc.gen_mode == 3 or not 1 <= desc.g1_len <= 27 or not 1 <= desc.g2_len <= 27
             or desc.ovl_len > 20):
