@@ -16,6 +16,7 @@ Mindelo-GNSS baseband
    icm
    det
    pk
+   gpc
    ctl
    model
    verification
