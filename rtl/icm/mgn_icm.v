@@ -141,7 +141,10 @@ module mgn_icm (
 
   // sweep sequencing
   wire snap_error = from_snap && reading_q && (snap_rd1_err != 2'd0) && (state_q == ST_COLLECT);
-  wire sweep_abort = cfg_ctrl_write || ((state_q == ST_COLLECT) && (overrun || snap_error));
+  // A CTRL write in the few cycles of a table update lets the update finish,
+  // so a table is never left half written; the next sweep follows CTRL.
+  wire sweep_abort = (cfg_ctrl_write && (state_q != ST_TABLE)) ||
+      ((state_q == ST_COLLECT) && (overrun || snap_error));
   wire sweep_go = (state_q == ST_IDLE) && cfg_enable && (cfg_source != ICM_SRC_NONE) && !cfg_ctrl_write;
   wire lag_done;
   wire lag_busy;
@@ -160,7 +163,17 @@ module mgn_icm (
 
   // ENABLE clears in the same edge that ends a snapshot sweep, so the idle
   // state never sees it set and starts another
-  assign enable_clear = (sweep_abort && snap_error) || ((state_q == ST_TABLE) && table_done && from_snap);
+  reg table_write_q;
+
+  assign enable_clear = (sweep_abort && snap_error) ||
+      ((state_q == ST_TABLE) && table_done && from_snap && !table_write_q);
+
+  // a CTRL write during the table update keeps its own ENABLE
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) table_write_q <= 1'b0;
+    else if (state_q != ST_TABLE) table_write_q <= 1'b0;
+    else if (cfg_ctrl_write) table_write_q <= 1'b1;
+  end
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
