@@ -5,6 +5,7 @@
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'LPA_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'TRK_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'ICM_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'GPC_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
