@@ -11,18 +11,21 @@ from mgn_model import gpc as model_gpc
 from test_top_jobs import seed
 from test_top_perf import CA_SAMPLES_PER_MS, PASS_TARGET_CYCLES, pass_times, wait_job_running
 
-PASSES = 8
+# Every lag of M = 16 is busy from pass 16 on. A pass takes 0.57 ms of capture time, so a job
+# started with 9 ms captured never waits for capture, and it stays ahead of the 12.8 ms wrap.
+PASSES = 18
+HEAD_START_MS = 9
 
 
 @cocotb.test()
 async def gpcdd_pass_time_target(tb):
-    """Eight 1 ms, 2048-point, 16-bin GPCDD passes with 64 candidates: every pass interval under 36,000 cycles."""
+    """Eighteen 1 ms, 2048-point, 16-bin GPCDD passes with 64 candidates: every pass interval under 36,000 cycles."""
     bench = top_confirm.ConfirmBench(tb)
     await bench.capture([model_gen.Satellite(code=model_codes.ca(7), cn0_dbhz=45.0, doppler=1200.0,
                                              code_phase=300.0)],
-                        samples=(PASSES + 1) * CA_SAMPLES_PER_MS, rng_seed=seed() + 60, wait_all=False)
+                        samples=(PASSES + 2) * CA_SAMPLES_PER_MS, rng_seed=seed() + 60, wait_all=False)
     env, fw = bench.env, bench.fw
-    await bench.stream.wait_captured(bench.t0 + 4 * CA_SAMPLES_PER_MS, timeout_cycles=2_000_000)
+    await bench.stream.wait_captured(bench.t0 + HEAD_START_MS * CA_SAMPLES_PER_MS, timeout_cycles=4_000_000)
 
     job = model_fw.Job(code_length=1023, rate=model_fw.RATE_20M, log2n=11, nrot=16, rot_first=-8, passes=PASSES,
                        detector=model_fw.DET_GPCDD, tag=0xE3, generator=model_cgen.ca_fields(7))
