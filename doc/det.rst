@@ -71,17 +71,114 @@ All arithmetic below is on unbounded integers unless a width is given.
    * - Bits
      - Field
      - Meaning
-   * - [5:0]
+   * - [7:0]
      - ``REF_EXP``
-     - Signed exponent of the least significant bit of every sum
+     - Signed exponent of the least significant bit of every sum, -128 to
+       127
    * - [13:8]
      - ``PREV_EXP``
      - Signed exponent at which PCDD stores the previous output
    * - [21:16]
      - ``STAT_SHIFT``
      - Right shift of the coherent statistic, 0 to 63
+   * - [31:24]
+     - ``SEG_EXP``
+     - Segmented jobs: signed exponent of the least significant bit of
+       the segment sums and of the detector input
 
 Other bits are ignored.
+
+Scaling range
+~~~~~~~~~~~~~
+
+``REF_EXP`` has eight bits because long noncoherent jobs need a sum LSB
+far above the cell LSB. We size it with the noise of one inverse output in
+true units (samples of 127 times the 2-bit level, chips of +1 and -1, no
+1/N in the inverse transform). One component has rms 2^L with::
+
+  L = log2(N × 127 × sqrt(λ × B))
+
+where B is the number of samples in a block (P × ``SPP``) and λ = 3.56 is
+the mean square of the 2-bit snapshot level at the usual threshold. A PCND
+term then has a noise mean of 2^(2L + 1) per pass, and a PCDD term a noise
+rms of about 2^(2L + 0.5). The recommended scaling puts the PCND noise mean
+of the whole job near 2^24 and the PCDD noise rms near 2^20, which leaves
+eight and eleven bits for the signal::
+
+  PCND:  REF_EXP = round(2L + 1 + log2(PASSES) - 24)
+  PCDD:  REF_EXP = round(2L + 0.5 + log2(PASSES - 1) / 2 - 20)
+         PREV_EXP = ceil(L) - 11
+
+The table gives the worst cases for 2,000 passes. The largest L is 30.2
+(20.46 Msps, N = 8192, P = 20), where a PCND pass adds a noise mean of
+2^61.4. With ``REF_EXP`` = 48 that is 2^13.4 per pass and 2^24.4 after
+2,000 passes, so the sum stays 7.6 bits below 2^32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (Msps)
+     - N
+     - P
+     - L
+     - PCND ``REF_EXP``
+     - PCND mean after 2,000 passes
+     - PCDD ``REF_EXP``
+     - PCDD rms after 2,000 passes
+   * - 2.046
+     - 256
+     - 1
+     - 21.4
+     - 31
+     - 2^23.8
+     - 29
+     - 2^19.8
+   * - 2.046
+     - 8192
+     - 20
+     - 28.6
+     - 45
+     - 2^24.1
+     - 43
+     - 2^20.1
+   * - 4.092
+     - 8192
+     - 20
+     - 29.1
+     - 46
+     - 2^24.1
+     - 44
+     - 2^20.1
+   * - 20.46
+     - 2048
+     - 1
+     - 26.1
+     - 40
+     - 2^24.1
+     - 38
+     - 2^20.1
+   * - 20.46
+     - 8192
+     - 1
+     - 28.1
+     - 44
+     - 2^24.1
+     - 42
+     - 2^20.1
+   * - 20.46
+     - 8192
+     - 20
+     - 30.2
+     - 48
+     - 2^24.4
+     - 46
+     - 2^20.4
+
+Every job the descriptor checks accept therefore needs a ``REF_EXP``
+between about 0 and 48, and coherent jobs stay below 20. A 6-bit field
+(at most 31) would let a 2048-point PCND job at 20.46 Msps reach 2^32 on
+noise after about 950 passes, and an 8192-point one after 60.
+``PREV_EXP`` stays below 20 in every case and keeps its six bits.
 
 Code-phase offset and window
 ----------------------------
@@ -169,16 +266,82 @@ update:
      - satU(floor((Sr² + Si²) / 2^K), 32)
    * - PCND
      - S
-   * - PCDD
+   * - PCDD, ``PCDD_REAL`` = 0
      - floor(sqrt(Sr² + Si²)), an exact integer square root (it is below
        2^32, so it never clips)
+   * - PCDD, ``PCDD_REAL`` = 1
+     - Sr + 2^31, that is Sr with bit 31 inverted
 
-The PCDD statistic is the magnitude of the complex sum, as in *New
-Enhanced Sensitivity Detection Techniques for GPS L1 C/A and Modernized
-Signal Acquisition*, Section 3.4.3. We keep the complex sum rather than
-its real part because a signal 250 Hz off a bin centre turns by a quarter
-cycle per 1 ms pass, and Re{y·conj(previous y)} is then zero on every
-pass. In the first pass of a PCDD plane the statistic is 0.
+``PCDD_REAL`` is bit [11] of ``CTRL`` and is ignored by the other
+detectors. With it set the statistic is the real part of the differential
+sum, which is the PCDD statistic of *New Enhanced Sensitivity Detection
+Techniques for GPS L1 C/A and Modernized Signal Acquisition*, Section
+3.4.3. With it clear the statistic is the magnitude of the complex sum.
+The magnitude keeps a signal 250 Hz off a bin centre, which turns by a
+quarter cycle per 1 ms pass so that Re{y·conj(previous y)} is zero on
+every pass, but its noise floor is not zero-mean and its gain over PCND is
+larger than the document's.
+
+The real part is signed, and we add 2^31 so that it reaches ``mgn_pk`` as
+an unsigned value in the same order. A negative real part is therefore a
+statistic below 2^31, which ranks below every cell with a positive real
+part in the peak list and enters the noise sums like any other cell. The offset leaves the PSNR
+unchanged, because num = n·v0 - S1 and den = n·S2 - S1² do not depend on
+a constant added to every value, and the noise sums of ``mgn_pk`` are wide
+enough for it. Reported peak values and ``NOISE_SUM`` carry the offset,
+so firmware subtracts 2^31 from a peak value and n × 2^31 from
+``NOISE_SUM`` to get the signed figures. The dump words hold Sr and Si
+without the offset.
+
+In the first pass of a PCDD plane the sums are zero, so the statistic is
+0 with ``PCDD_REAL`` clear and 2^31 with it set.
+
+Segmented jobs
+--------------
+
+This section specifies how the grid will sum the segments of a long-code
+job. It is not built yet, and push refuses ``SEGMENT`` jobs.
+
+In a segmented job (``SEGMENT`` set) every inverse frame is the
+correlation of one code segment j with two data segments, and only its
+cells with natural index k < H (H = N/2) are kept (see the correlation
+engine). There are no code-phase offsets (off_b = 0), because the wipe
+resamples every bin at its own code rate. A frame tagged with row ρ lands
+in row q = (ρ - WIN_START / H) mod S of its plane and bin, and cell k of
+the frame is cell τ = k of the row. The window index of the cell is
+c = q × H + τ, and its code phase is a = (WIN_START + c) mod (S × H).
+
+Each cell keeps a complex segment sum Z besides the detector sums. With
+Es = ``SEG_EXP`` and y, e the cell and frame exponent::
+
+  u = satS(rs(y, e - Es), 32)           per component
+  j = 0:      Z = u
+  0 < j:      Z = satS(Z + u, 32)        per component
+
+After the update of segment j = S - 1 the code period is complete, and
+the cell's detector sums are updated as in Detector arithmetic with the
+input y' = satS(Z, 16) per component, exponent Es and pass p of the frame.
+PCDD keeps y' as its previous output. Every clip of u, Z or y' counts as
+one saturated cell update, as the other clips do. Firmware chooses Es so
+that the noise of a whole-period sum sits near 2^11, as the noise of an
+inverse frame does.
+
+Only the updates at j = S - 1 are sent on the write-back stream, with
+``det_wb_point`` carrying c (the interface widens to 14 bits with
+segmented jobs) and ``det_wb_final`` set in the last pass. A frame with
+j < S - 1 sends ``det_wb_eof`` alone. ``det_passes_done`` counts the frames
+with plane ``PLANES`` - 1, bin B - 1, the last kept row and j = S - 1.
+The dump sends, per plane and bin, window indices c = 0 to R × H - 1 with
+the words of the job's detector. The peak zone of a cell holds the kept
+cells of its plane whose bins differ from its own by at most EB and whose
+code phases a are within EP points, circularly modulo S × H.
+
+There are at most 16,384 kept cells, half the short-code limit, because
+every cell then owns one 64-bit word in each store. Cell
+m = ((h × B + b) × R + q) × H + τ uses word m of the three stores: the
+real store holds Sr in [31:0] and Zr in [63:32], the imaginary store Si in
+[31:0] and Zi in [63:32], and the previous store v in [31:0]. A debug read
+of slot 2m returns Sr, Si and v.
 
 Write-back stream
 -----------------
@@ -276,7 +439,8 @@ A job runs through these steps: accumulate every frame up to the one with
 set, wait for ``pk_zone_req``, run the zone read-back unless
 ``pk_zone_none`` is set, then pulse ``det_done`` and go idle.
 ``det_frame_ready`` is low from the end of the job's last frame until
-``det_done`` and while a debug cell read runs, and high otherwise.
+``det_done``, while a debug cell read runs and while ``gpc_tap_ready`` is
+low, and high otherwise.
 ``det_idle`` is high when no job, debug read or abort clean-up is in
 progress.
 
@@ -350,5 +514,9 @@ middle of a frame and the register window. Three job-level tests run
 ``dv/checkers/mgn_det_chk.sv`` asserts that reads and writes of the stores
 never meet.
 
-Segmented jobs and the GPCDD candidate tap are not built, and the timing
-of the unit has only been estimated by a trial synthesis.
+``long_job_scaling`` runs ``REF_EXP`` values above 31 at passes up to
+1999, and ``pcdd_real_part`` the real-part statistic with signals whose
+real sum is positive and negative. Segmented jobs are not built, and the
+timing of the unit has only been estimated by a trial synthesis. The
+candidate tap of GPCDD and MCDD jobs (``mgn_det_tap``) is specified in
+:doc:`gpc` and tested with that unit.

@@ -5,6 +5,8 @@
 lint_off -rule UNUSEDPARAM -file "*" -match "*'MGN_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'LPA_*'"
 lint_off -rule UNUSEDPARAM -file "*" -match "*'TRK_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'ICM_*'"
+lint_off -rule UNUSEDPARAM -file "*" -match "*'GPC_*'"
 
 // Every chain unit receives the whole job descriptor and latches only its own fields.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'ctl_job_desc'*"
@@ -30,10 +32,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/ctl/mgn_ctl_axi.v"
 // Short delay lines are flop chains that carry data only and need no reset.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fft/mgn_fft_delay.v" -match "*'rst_n'*"
 
-// Placeholder bodies of units not built yet take their ports unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gpc/mgn_gpc.v"
-
 // Loop assist: the filter sums keep only their integer part, the lock step
 // only its low bits after range reduction, the normalization
 // helpers only the 15-bit result, the time base only the remainder of its
@@ -55,3 +53,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'ho_phas
 
 // Loop assist orders dumps by generation and epoch count, not by their tick.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v" -match "*'trk_dump_tick'*"
+
+// The interference monitor takes a block's samples in order and needs no tick;
+// the engines' busy flags are read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'fe_?_tap_tick'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'lag_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'fft_busy'*"

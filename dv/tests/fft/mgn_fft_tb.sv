@@ -23,6 +23,9 @@ module mgn_fft_tb (
     input  logic                 wipe_blk_last_pass,
     input  logic                 wipe_blk_last,
     input  logic        [   5:0] wipe_blk_exp,
+    input  logic        [   6:0] wipe_blk_bin,
+    input  logic        [   7:0] wipe_blk_seg,
+    input  logic        [   7:0] wipe_blk_row,
     output logic                 fft_blk_take,
     input  logic                 wipe_out_valid,
     input  logic signed [  15:0] wipe_out_re,
@@ -37,6 +40,8 @@ module mgn_fft_tb (
     output logic        [  10:0] fft_out_pass,
     output logic        [   4:0] fft_out_plane,
     output logic        [   6:0] fft_out_bin,
+    output logic        [   7:0] fft_out_seg,
+    output logic        [   7:0] fft_out_row,
     output logic signed [   5:0] fft_out_exp,
     output logic                 fft_out_last_pass,
     output logic                 fft_out_last,
@@ -65,6 +70,9 @@ module mgn_fft_tb (
       .wipe_blk_last_pass(wipe_blk_last_pass),
       .wipe_blk_last     (wipe_blk_last),
       .wipe_blk_exp      (wipe_blk_exp),
+      .wipe_blk_bin      (wipe_blk_bin),
+      .wipe_blk_seg      (wipe_blk_seg),
+      .wipe_blk_row      (wipe_blk_row),
       .fft_blk_take      (fft_blk_take),
       .wipe_out_valid    (wipe_out_valid),
       .wipe_out_re       (wipe_out_re),
@@ -79,10 +87,18 @@ module mgn_fft_tb (
       .fft_out_pass      (fft_out_pass),
       .fft_out_plane     (fft_out_plane),
       .fft_out_bin       (fft_out_bin),
+      .fft_out_seg       (fft_out_seg),
+      .fft_out_row       (fft_out_row),
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),
-      .fft_sat_count     (fft_sat_count)
+      .fft_sat_count     (fft_sat_count),
+      .icm_tone_valid    (8'd0),
+      .icm_tone_freq     (256'd0),
+      .icm_exc_half      (16'd0),
+      .icm_exc_max       (13'd0),
+      .ctl_rpt_idx       (5'd0),
+      .fft_rpt_word      ()
   );
 
 endmodule
