@@ -5,8 +5,12 @@ import os
 import cocotb
 import numpy as np
 
+import top_jobs
+from mgn_model import cgen as model_cgen
+from mgn_model import codes
+from mgn_model import firmware as model_fw
 from mgn_model import lpa, trk, trkloop, trksig
-from top_trk import (PAGE, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
+from top_trk import (PAGE, TRK_PAGE_OFFSETS, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
                      TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick,
                      short_signal_and_start)
 
@@ -278,3 +282,127 @@ async def override_and_release(tb):
     top.env.log.info(f"release step {step:.1f} Hz within one dump's terms ({bound:.1f} Hz), "
                      f"{len(watched.dumps)} dumps equal the model")
 
+
+
+@cocotb.test()
+async def handoff_from_outer_bin(tb):
+    """A PCND job finds a signal in rotation bin -7; the hand-off starts a channel on it while the dumps
+    of the signal that channel tracked before wait in the queue behind twelve other channels.
+
+    The loaded words equal the model of the hand-off arithmetic, the start follows the command within
+    one code period, the loaded code phase is the reported one carried forward at the peak's code rate
+    to within half a sample, the queued dumps are dropped as stale, and the new run is bit-exact."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 4)
+    samples = 60_000
+    rate_hz = trksig.TICK_HZ
+    job = top_jobs.short_job_model(code=127, log2n=8, passes=8, detector=model_fw.DET_PCND, nrot=16,
+                                   rot_first=-8, tag=0x51, thresh_db=6.0, carrier_rate=-300.0,
+                                   rate=trksig.RATE_20M)
+    bin_hz = job.rate_hz / job.spp_exact()
+    fields = model_cgen.test127_fields()
+    code = model_cgen.Generator(fields).chips(0, 127)
+    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=54.0, doppler=-7 * bin_hz * 0.998,
+                               drift=-300.0, code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
+    # the channels first track a 255-chip code, which the 127-chip job does not see
+    other_fields = model_cgen.test255_fields()
+    other_code = model_cgen.Generator(other_fields).chips(0, 255)
+    other = trksig.short_code(other_code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=54.0, doppler=1500.0,
+                              code_phase=rng.uniform(0, 255), carrier_phase=rng.random())
+    crowd = list(range(12)) + [20]
+    watched = {}
+    for channel in crowd:
+        config = trk.ChannelConfig(fields=other_fields, dump_ms=1, epoch_steps=0, spacing_el=128, spacing_v=256)
+        watched[channel] = Watched(channel=channel, stream=0, config=config, start=None)
+    await top.play([target, other], [], samples, rng)
+    for channel in crowd:
+        await start_on(top, watched[channel], other, 1_500)
+
+    # the job replays the captured samples from the start of the play
+    job.start_tick = top.t0 + 200
+    desc = job.descriptor()
+    result = await top.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await top.fw.wait_reports(1, timeout_cycles=400_000, poll_cycles=1000)
+    await top.fw.consume(1)
+    assert report.status == 0 and report.peaks_valid > 0, f"job status {report.status}, {report.peaks_valid} peaks"
+    peak = report.peaks[0]
+    assert peak.bin == 1, f"strongest peak in bin {peak.bin}, the signal sits in bin 1 (rotation -7)"
+
+    # hand off channel 20 right after one of its dumps closed, so that dump waits behind the others
+    target_config = trk.ChannelConfig(fields=fields, dump_ms=1, epoch_steps=0, spacing_el=128, spacing_v=256)
+    while not (await top.trk_read(0xC24)) >> 20 & 1:
+        await top.env.cycles(20)
+    stale_before = await top.lpa_read("STALE_COUNT")
+    await top.command(20, 2, trk.Start(tick=0, chip=0, code_phase=0, carr_phase=0, carr_freq=0, code_freq=0))
+    for name, value in target_config.register_writes(0):
+        await top.trk_write(PAGE * 20 + TRK_PAGE_OFFSETS[name], value)
+    await top.lpa_write("HO_SEQ", report.seq)
+    command_tick = top.now_tick()
+    await top.lpa_write("HO_CTRL", 20 | 0 << 8 | 1 << 31)
+    waited = 0
+    while (status := await top.lpa_read("HO_STATUS")) & 1:
+        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
+        await top.env.cycles(50)
+        waited += 50
+    assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
+
+    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
+               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
+               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
+    unpack = model_fw.unpack
+    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
+                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
+                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
+                               gen_len=unpack(desc, "gen_len"))
+    ratio = await top.lpa_read("HO_RATIO")
+    model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"], ratio)
+    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
+                carr_freq=model.carr_freq)
+    assert got == want, f"hand-off words {got}, model {want}"
+    margin = await top.lpa_read("HO_MARGIN")
+    assert got["tick"] % 10 == 9 and got["tick"] >= command_tick + margin
+    assert got["tick"] - command_tick < 127 / codes.CA_CHIP_RATE * rate_hz, \
+        f"start {got['tick'] - command_tick} ticks after the command, more than one code period"
+
+    # the reported phase carried forward at the peak's code rate, against what was loaded
+    local = got["tick"] - top.t0
+    ref_local = report.ref_tick - top.t0
+    points = 1 << job.log2n
+    reported = -(peak.point + 0.5) * 127 / points
+    true_rate = np.mean([target.chip_rate_at(t) for t in np.linspace(ref_local, local, 9)])
+    carried = reported + true_rate * (local - ref_local) / rate_hz
+    loaded = got["chip"] + got["code_phase"] / 2**32
+    error = (loaded - carried + 63.5) % 127 - 63.5
+    half_sample = 0.5 * codes.CA_CHIP_RATE / rate_hz
+    assert abs(error) < half_sample, f"loaded phase {error:+.4f} chips off the reported one, limit {half_sample}"
+    true_error = (loaded - target.code_chips([local])[0] + 63.5) % 127 - 63.5
+    assert abs(true_error) < 0.5 * 127 / points + 0.05, f"loaded phase {true_error:+.3f} chips off the signal"
+    top.env.log.info(f"hand-off: start {got['tick'] - command_tick} ticks after the command, phase "
+                     f"{error:+.5f} chips from the reported one, {true_error:+.3f} chips from the signal")
+
+    # the new run on the loaded words, with the old dumps dropped as stale
+    new = Watched(channel=20, stream=0, config=target_config,
+                  start=trk.Start(tick=got["tick"], chip=got["chip"], code_phase=got["code_phase"], carr_phase=0,
+                                  carr_freq=got["carr_freq"], code_freq=got["code_freq"]), gen=4)
+    new.words = [(new.start.tick, new.start.carr_freq, new.start.code_freq)]
+    top.watched[20] = new
+    top.waiting.clear()
+    await top.follow([20], got["tick"] + 10 * 2540, loops=False)
+    assert await top.lpa_read("STALE_COUNT") > stale_before, "no queued dump of the old signal was dropped"
+    assert await top.trk_read(PAGE * 20 + TRK_REG["CARR_FREQ"]) == got["carr_freq"], \
+        "a loop word other than the hand-off's reached the channel"
+    # the old run's last dump may still sit in the page; the new run's dumps follow it
+    new.dumps = [d for d in new.dumps if d.tick >= new.start.tick]
+    assert new.dumps and new.dumps[0].gen == 4, \
+        f"first dump of the new run has generation {new.dumps[0].gen if new.dumps else None}, expected 4"
+    first_seq = new.dumps[0].seq
+    expected = top.model_run(new).dumps
+    problems = top.compare_dumps(new, expected, first_seq=first_seq)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    assert len(new.dumps) >= 6
+    # the grid leaves up to half a point (a quarter chip) of code error, so compare on average
+    prompt = np.mean([np.hypot(d.sums[4], d.sums[5]) for d in new.dumps])
+    outer = np.mean([max(np.hypot(d.sums[0], d.sums[1]), np.hypot(d.sums[8], d.sums[9])) for d in new.dumps])
+    assert prompt > 2 * outer, f"prompt {prompt:.0f} does not stand above the very early and very late taps ({outer:.0f})"
