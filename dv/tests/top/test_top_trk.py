@@ -406,3 +406,97 @@ async def handoff_from_outer_bin(tb):
     prompt = np.mean([np.hypot(d.sums[4], d.sums[5]) for d in new.dumps])
     outer = np.mean([max(np.hypot(d.sums[0], d.sums[1]), np.hypot(d.sums[8], d.sums[9])) for d in new.dumps])
     assert prompt > 2 * outer, f"prompt {prompt:.0f} does not stand above the very early and very late taps ({outer:.0f})"
+
+
+def loop_assist(channel, coefficients):
+    assist = lpa.LoopAssist(lpa.Settings(cn_log2w=2, bs_min=2))
+    assist.coefficients[channel] = coefficients
+    return assist
+
+
+@cocotb.test()
+async def lock_loss_and_bit_sync(tb):
+    """Two channels with closed loops. One loses phase and C/N0 lock when its signal is cut. The other
+    carries data whose sign changes fall on chosen epochs, so that the bit-sync histogram reaches a tie
+    (two of four changes on one epoch) before it decides on the next change there."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 5)
+    samples = 36_000
+    steps = 0.45
+    period_ticks = 127 / steps
+    # C/N0 windows of four dumps and a bit-sync count of two
+    await top.lpa_write("LOCK_CFG", 3 | 2 << 8 | 2 << 16)
+    await top.lpa_write("IRQ_ENABLE", 0x1FF)
+    coefficients = loop_coefficients(trksig.RATE_20M, steps)
+    start_local = 1_000
+
+    cut, cut_signal = make_channel(top, rng, 8, 0, steps)
+    cut_signal.cut_tick = 20_000
+    sync, sync_signal = make_channel(top, rng, 3, 0, steps)
+    # sign changes at epoch counts 25, 31, 37, 45 and 65 of the first dump's count
+    first_period = int(np.floor(sync_signal.code_chips([start_local])[0] / 127)) + 1
+    changes = (25, 31, 37, 45, 65)
+    data = np.zeros(first_period + 200, dtype=np.int64)
+    bit = 0
+    for period in range(first_period, len(data)):
+        if period - first_period in changes:
+            bit ^= 1
+        data[period] = bit
+    sync_signal.components[0].data = data
+    sync_signal.components[0].data_chips = 127
+    for channel in (3, 8):
+        await top.set_coefficients(channel, coefficients)
+    await top.play([cut_signal, sync_signal], [], samples, rng)
+    await start_on(top, cut, cut_signal, start_local, freq_error=50.0)
+    await start_on(top, sync, sync_signal, start_local)
+
+    decided_at = None
+    while top.now_tick() < top.t0 + samples - 1500:
+        await top.follow([3, 8], top.now_tick() + 150)
+        if decided_at is None and (await top.lpa_read(0x280 + 4 * 3)) >> 2 & 1:
+            decided_at = sync.dumps[-1].seq if sync.dumps else None
+
+    # the model's decision, fed the design's dumps in order
+    assist = loop_assist(3, coefficients)
+    decision = None
+    for k, dump in enumerate(sync.dumps):
+        bus = trkloop.BusDump(ch=3, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2], e_q=dump.sums[3],
+                              p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6], l_q=dump.sums[7],
+                              carr_freq=0, code_freq=0)
+        out = assist.handle(bus, dump.gen)
+        if out.bitsync is not None and decision is None:
+            decision = (k, out.bitsync)
+    assert decision is not None and decision[1] == 25 % 20, f"model decision {decision}"
+    assert decision[0] == 65, f"the model decides after dump {decision[0]}, the data gives the tie at 45 and the decision at 65"
+
+    # both channels bit-exact through the loops; the bit-sync pulse lands within a dump of the decision
+    problems = []
+    for w in (cut, sync):
+        channel = trk.Channel(w.config, w.start, freq_changes=w.words[1:])
+        if w is sync:
+            channel.bitsync = [(sync.dumps[decision[0]].tick + int(period_ticks / 2), decision[1])]
+        expected = channel.run(top.outputs[0]).dumps
+        problems += top.compare_dumps(w, expected)
+        found, _ = top.check_loop_words(w, expected, loop_assist(w.channel, coefficients))
+        problems += found
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    status = await top.lpa_read(0x280 + 4 * 3)
+    assert status >> 2 & 1 and status >> 4 & 0x1F == 5, f"CH_STATUS {status:#x}: no decision on epoch 5"
+    assert decided_at is not None and decided_at >= sync.dumps[65].seq, \
+        f"bit sync seen after dump {decided_at}, before the model's decision at dump {sync.dumps[65].seq}"
+    assert decided_at <= sync.dumps[65].seq + 2, f"bit sync seen only after dump {decided_at}"
+    trk_status = await top.trk_read(PAGE * 3 + TRK_REG["STATUS"])
+    assert trk_status >> 2 & 1 and trk_status >> 3 & 0x1F == 5, f"tracking STATUS {trk_status:#x}"
+    assert (await top.lpa_read("BITSYNC_EVT")) >> 3 & 1
+
+    # loss of lock after the cut
+    events = await top.lpa_read("IRQ_STATUS")
+    assert (await top.lpa_read("LOCK_EVT")) >> 8 & 1, "channel 8 never gained phase lock"
+    assert (await top.lpa_read("LOSS_EVT")) >> 8 & 1, "channel 8 kept phase lock after its signal was cut"
+    assert (await top.lpa_read("CNLOSS_EVT")) >> 8 & 1, "channel 8 kept C/N0 lock after its signal was cut"
+    assert events & 0xF == 0xF, f"IRQ_STATUS {events:#x}: lock, loss, C/N0 loss and bit sync expected"
+    cut_status = await top.lpa_read(0x280 + 4 * 8)
+    assert not cut_status & 3, f"channel 8 CH_STATUS {cut_status:#x} after the cut"
