@@ -18,7 +18,10 @@ module mgn_trk_chk (
     input logic        trk_epoch_done,
     input logic [23:0] chan_pend,
     input logic        scan_valid,
-    input logic [ 4:0] scan_ch
+    input logic [ 4:0] scan_ch,
+    input logic        cmd_valid,
+    input logic        fw_valid_q,
+    input logic        fw_apply
 );
 
   default clocking @(posedge clk_core);
@@ -63,6 +66,11 @@ module mgn_trk_chk (
   ack_has_cause :
   assert property (trk_ho_ack |-> $past(lpa_ho_valid) || $past(ho_pend_q) || $past(lpa_ho_valid, 2))
   else $error("mgn_trk: hand-off answer without a hand-off");
+
+  // a held firmware command is applied before the next one arrives
+  command_not_lost :
+  assert property (cmd_valid |-> !fw_valid_q || fw_apply)
+  else $error("mgn_trk: firmware command overwritten before it was applied");
 
   epoch_done_pulse :
   assert property (trk_epoch_done |=> !trk_epoch_done)
@@ -173,7 +181,10 @@ bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
     .trk_epoch_done(trk_epoch_done),
     .chan_pend     (chan_pend),
     .scan_valid    (scan_valid),
-    .scan_ch       (scan_ch)
+    .scan_ch       (scan_ch),
+    .cmd_valid     (cmd_valid),
+    .fw_valid_q    (fw_valid_q),
+    .fw_apply      (fw_apply)
 );
 
 bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
