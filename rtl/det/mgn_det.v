@@ -65,7 +65,25 @@ module mgn_det (
     input  wire        ctl_dump_ready,
 
     output reg        det_done,
-    output reg [31:0] det_sat_count
+    output reg [31:0] det_sat_count,
+
+    // confirmation candidate tap
+    input  wire [1599:0] gpc_cand_table,
+    input  wire [ 463:0] pk_peak_list,
+    input  wire          gpc_tap_ready,
+    output wire [1599:0] det_tap_cands,
+    output wire          det_tap_valid,
+    output wire [   5:0] det_tap_cand,
+    output wire [   3:0] det_tap_pass,
+    output wire [  15:0] det_tap_re,
+    output wire [  15:0] det_tap_im,
+    output wire          det_tap_ctr_valid,
+    output wire [   5:0] det_tap_ctr_cand,
+    output wire          det_tap_lo_valid,
+    output wire [   5:0] det_tap_lo_cand,
+    output wire          det_tap_hi_valid,
+    output wire [   5:0] det_tap_hi_cand,
+    output wire [  31:0] det_tap_stat
 );
 
   `include "mgn_defs.vh"
@@ -126,9 +144,10 @@ module mgn_det (
   reg  [13:0] cfg_win_len;
   reg  [31:0] cfg_code_slip;
   reg  [31:0] cfg_sub_slip;
-  reg  [ 5:0] cfg_ref_exp;
+  reg  [ 7:0] cfg_ref_exp;
   reg  [ 5:0] cfg_prev_exp;
   reg  [ 5:0] cfg_stat_shift;
+  reg         cfg_pcdd_real;
   reg  [12:0] cfg_excl_points;
   reg  [ 7:0] cfg_excl_bins;
   reg         bins_pending;
@@ -149,9 +168,10 @@ module mgn_det (
       cfg_win_len     <= 14'd0;
       cfg_code_slip   <= 32'd0;
       cfg_sub_slip    <= 32'd0;
-      cfg_ref_exp     <= 6'd0;
+      cfg_ref_exp     <= 8'd0;
       cfg_prev_exp    <= 6'd0;
       cfg_stat_shift  <= 6'd0;
+      cfg_pcdd_real   <= 1'b0;
       cfg_excl_points <= 13'd0;
       cfg_excl_bins   <= 8'd0;
       bins_pending    <= 1'b0;
@@ -173,9 +193,10 @@ module mgn_det (
       cfg_win_len     <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
       cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
       cfg_sub_slip    <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
-      cfg_ref_exp     <= desc_scale[5:0];
+      cfg_ref_exp     <= desc_scale[7:0];
       cfg_prev_exp    <= desc_scale[13:8];
       cfg_stat_shift  <= desc_scale[21:16];
+      cfg_pcdd_real   <= desc_ctrl[MGN_CTRL_PCDD_REAL];
       cfg_excl_points <= desc_excl[MGN_EXCL_POINTS_LSB+:13];
       cfg_excl_bins   <= desc_excl[MGN_EXCL_BINS_LSB+:8];
       bins_pending    <= 1'b1;
@@ -279,7 +300,7 @@ module mgn_det (
   wire squash = ctl_job_abort;
 
   assign det_idle        = state == ST_IDLE && !scan_busy;
-  assign det_frame_ready = (state == ST_IDLE || state == ST_ACCUM) && !scan_busy;
+  assign det_frame_ready = (state == ST_IDLE || state == ST_ACCUM) && !scan_busy && gpc_tap_ready;
 
   wire dump_start = state == ST_DRAIN && stat_last && cfg_dump && !ctl_job_abort;
   wire zone_start = state == ST_ZONE_WAIT && zone_req_q && !zone_none_q && !scan_busy &&
@@ -492,6 +513,49 @@ module mgn_det (
       .out_sat_count  (acc_sat_count)
   );
 
+  // confirmation candidate tap
+  mgn_det_tap u_tap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_abort    (ctl_job_abort),
+      .gpc_cand_table   (gpc_cand_table),
+      .pk_peak_list     (pk_peak_list),
+      .cfg_point_mask   (cfg_point_mask),
+      .cfg_win_start    (cfg_win_start),
+      .cfg_win_len      (cfg_win_len),
+      .cfg_prev_exp     (cfg_prev_exp),
+      .in_valid         (delay_valid[CELL_DELAY-1]),
+      .in_re            (delayed[0+:16]),
+      .in_im            (delayed[16+:16]),
+      .in_index         (delayed[32+:13]),
+      .in_offset        (frame_offset),
+      .in_exp           (frame_tag[23+:6]),
+      .in_pass          (frame_tag[0+:11]),
+      .in_plane         (frame_tag[11+:5]),
+      .in_bin           (frame_tag[16+:7]),
+      .wb_valid         (det_wb_valid),
+      .wb_value         (det_wb_value),
+      .wb_point         (det_wb_point),
+      .wb_bin           (det_wb_bin),
+      .wb_plane         (det_wb_plane),
+      .wb_final         (det_wb_final),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat)
+  );
+
   // scans
   wire        zone_cell_valid;
   wire [31:0] zone_sum_re;
@@ -559,6 +623,7 @@ module mgn_det (
       .flush(ctl_job_abort),
       .cfg_mode(cfg_mode),
       .cfg_stat_shift(cfg_stat_shift),
+      .cfg_pcdd_real(cfg_pcdd_real),
       .in_valid(acc_valid || acc_eof || zone_cell_valid),
       .in_sum_re(stat_in_zone ? zone_sum_re : acc_sum_re),
       .in_sum_im(stat_in_zone ? zone_sum_im : acc_sum_im),

@@ -108,8 +108,8 @@ module mgn_lpa (
   wire                                event_broken;
   wire                                event_ho_done;
   wire                                event_ho_err;
-  wire                                ho_bump;
-  wire [                MGN_CH_W-1:0] ho_bump_ch;
+  wire                                ho_taken;
+  wire [                MGN_CH_W-1:0] ho_taken_ch;
 
   wire [              MGN_TICK_W-1:0] epoch_last;
   wire [                        31:0] epoch_count;
@@ -164,6 +164,10 @@ module mgn_lpa (
       .head_data        (head_data),
       .head_pop         (head_pop),
       .trk_gen          (trk_gen),
+      .bump_valid       (lpa_gen_bump),
+      .bump_ch          (lpa_gen_bump_ch),
+      .taken_valid      (ho_taken),
+      .taken_ch         (ho_taken_ch),
       .cfg_override     (cfg_override),
       .cfg_carr_k       (cfg_carr_k),
       .cfg_carr_f       (cfg_carr_f),
@@ -250,8 +254,8 @@ module mgn_lpa (
       .result           (ho_result),
       .event_done       (event_ho_done),
       .event_err        (event_ho_err),
-      .bump             (ho_bump),
-      .bump_ch          (ho_bump_ch),
+      .taken            (ho_taken),
+      .taken_ch         (ho_taken_ch),
       .kept_complete    (kept_complete),
       .kept_job         (kept_job),
       .kept_seq         (kept_seq)
@@ -306,8 +310,6 @@ module mgn_lpa (
       .event_broken    (event_broken),
       .event_ho_done   (event_ho_done),
       .event_ho_err    (event_ho_err),
-      .ho_bump         (ho_bump),
-      .ho_bump_ch      (ho_bump_ch),
       .queue_level     (queue_level),
       .queue_high      (queue_high),
       .epoch_next      (lpa_epoch_tick),

@@ -165,7 +165,9 @@
 #define MGN_CTRL_DUMP        (1u << 8)
 #define MGN_CTRL_EXCISE      (1u << 9)
 #define MGN_CTRL_SEGMENT     (1u << 10)
+#define MGN_CTRL_PCDD_REAL   (1u << 11)
 #define MGN_CTRL_LOG2N(v)    MGN_FIELD(v, 12, 4)
+#define MGN_CTRL_SEGMENTS(v) MGN_FIELD(v, 16, 8)
 #define MGN_CTRL_TAG(v)      MGN_FIELD(v, 24, 8)
 
 #define MGN_STREAM_A 0u
@@ -220,6 +222,12 @@
 /* SCALE */
 #define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
 #define MGN_SCALE_INV(v) MGN_FIELD(v, 16, 16)
+
+/* DET_SCALE, signed exponents */
+#define MGN_DET_REF_EXP(v)    MGN_FIELD(v, 0, 8)
+#define MGN_DET_PREV_EXP(v)   MGN_FIELD(v, 8, 6)
+#define MGN_DET_STAT_SHIFT(v) MGN_FIELD(v, 16, 6)
+#define MGN_DET_SEG_EXP(v)    MGN_FIELD(v, 24, 8)
 
 /* EXCL */
 #define MGN_EXCL_POINTS(v) MGN_FIELD(v, 0, 13)
@@ -389,6 +397,49 @@
 #define MGN_PK_RPT_IDX 0x00Cu
 #define MGN_PK_RPT_LO 0x010u
 #define MGN_PK_RPT_HI 0x014u
+
+/* icm window */
+#define MGN_ICM_CTRL 0x000u
+#define MGN_ICM_STATUS 0x004u
+#define MGN_ICM_IRQ_EN 0x008u
+#define MGN_ICM_THRESH 0x00Cu
+#define MGN_ICM_THRESH_RESET 0x04000000u
+#define MGN_ICM_TONE_CFG 0x010u
+#define MGN_ICM_TONE_CFG_RESET 0x00000201u
+#define MGN_ICM_NOTCH_CFG 0x014u
+#define MGN_ICM_NOTCH_CFG_RESET 0x000000C6u
+#define MGN_ICM_EXC_CFG 0x018u
+#define MGN_ICM_EXC_CFG_RESET 0x00100180u
+#define MGN_ICM_SNAP_TICK_LO 0x01Cu
+#define MGN_ICM_SNAP_TICK_HI 0x020u
+#define MGN_ICM_CMD 0x024u
+#define MGN_ICM_SWEEP_COUNT 0x028u
+#define MGN_ICM_SWEEP_INFO 0x02Cu
+#define MGN_ICM_A_TONE_FREQ(n) (0x100u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_TONE_POWER(n) (0x104u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_TONE_INFO(n) (0x108u + 16u * (uint32_t)(n))
+#define MGN_ICM_A_NOTCH_FREQ(n) (0x10Cu + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_FREQ(n) (0x140u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_POWER(n) (0x144u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_TONE_INFO(n) (0x148u + 16u * (uint32_t)(n))
+#define MGN_ICM_B_NOTCH_FREQ(n) (0x14Cu + 16u * (uint32_t)(n))
+
+/* gpc window */
+#define MGN_GPC_STATUS 0x000u
+#define MGN_GPC_STATUS_RESET 0x00000001u
+#define MGN_GPC_CTRL 0x004u
+#define MGN_GPC_STALLS 0x008u
+#define MGN_GPC_TAPPED 0x00Cu
+#define MGN_GPC_RES_SEL 0x010u
+#define MGN_GPC_RES_INFO 0x014u
+#define MGN_GPC_RES_STAT_LO 0x018u
+#define MGN_GPC_RES_STAT_HI 0x01Cu
+#define MGN_GPC_RES_NEXT_LO 0x020u
+#define MGN_GPC_RES_NEXT_HI 0x024u
+#define MGN_GPC_RES_CENTRE 0x028u
+#define MGN_GPC_RES_LOWER 0x02Cu
+#define MGN_GPC_RES_UPPER 0x030u
+#define MGN_GPC_CAND(n) (0x100u + 4u * (uint32_t)(n))
 
 /* trk window */
 #define MGN_TRK_CTRL(n) (0x000u + 128u * (uint32_t)(n))

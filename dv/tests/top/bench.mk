@@ -7,12 +7,25 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_trk
+top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling,test_top_trk,test_top_gpc,test_top_icm
 top_COVER_MODULES := $(top_ALL_MODULES)
 
 # The other module groups are separate simulations so that they run side by side.
-TOP_GROUPS := queue jobs corners perf review trk
+TOP_GROUPS := queue jobs corners perf review frontend errors scaling trk gpc icm
 .PHONY: $(addprefix test-top-,$(TOP_GROUPS))
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
+
+# By hand: the pass-time target with GPCDD on 64 candidates, a few minutes of simulation.
+.PHONY: test-top-gpc-perf
+test-top-gpc-perf: top_MODULES := test_top_gpc_perf
+test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
+
+# By hand: the confirmation and interference tests with MGN_LONG=1 under Verilator, which runs the long
+# cases (every NH phase at three residual carriers) far faster than the event simulator. Coverage is
+# collected but not judged here.
+.PHONY: test-top-confirm-long
+test-top-confirm-long:
+	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
+	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
