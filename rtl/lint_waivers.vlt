@@ -53,3 +53,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa_handoff.v" -match "*'ho_phas
 
 // Loop assist orders dumps by generation and epoch count, not by their tick.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lpa/mgn_lpa.v" -match "*'trk_dump_tick'*"
+
+// The interference monitor takes a block's samples in order and needs no tick;
+// the engines' busy flags are read only by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'fe_?_tap_tick'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'lag_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/icm/mgn_icm.v" -match "*'fft_busy'*"
