@@ -424,6 +424,17 @@ done. The epoch counts, the lock flags, lock average, CN0 value, bit-sync
 histogram, the generation last seen and the noted ``OVERRIDE`` generations
 sit in flops, which the registers read directly.
 
+Synthesis
+---------
+
+Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), the
+unit meets the 16.29 ns clock with 8.6 ns of slack by the synthesis
+estimate, which includes no layout. It came to 88,000 cells, 15,300 of them
+registers, with four single-port 64x64 macros for the state words and nine
+two-port 64x32 macros for the queue. The longest path runs from the
+engine's channel register through the bit-sync bin select and increment.
+No layout was run.
+
 Reset
 -----
 
