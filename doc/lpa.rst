@@ -435,6 +435,22 @@ two-port 64x32 macros for the queue. The longest path runs from the
 engine's channel register through the bit-sync bin select and increment.
 No layout was run.
 
+Verification
+------------
+
+The unit bench (``dv/tests/lpa``) drives ``mgn_lpa`` alone and compares
+every NCO update, bit-sync decision, lock status, counter and hand-off word
+with the bit-accurate model: random dumps on several channels with stale,
+gap and long dumps, bit sync, an override held for 200 dumps, a burst that
+fills the queue, every hand-off result, the time base and a core reset with
+dumps queued. The top-level tracking tests close the loops through
+``mgn_trk`` and check the epochs on both streams, the override and release,
+the hand-off from an outer rotation bin against the review's half-sample
+limit, and lock, loss and bit sync. The bound checker
+(``dv/checkers/mgn_lpa_chk.sv``) holds the queue conservation, the
+one-dump-at-a-time rule, the cycle bounds above and the epoch alignment in
+every bench that contains the unit.
+
 Reset
 -----
 
