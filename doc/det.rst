@@ -515,6 +515,11 @@ never meet.
 
 ``long_job_scaling`` runs ``REF_EXP`` values above 31 at passes up to
 1999, and ``pcdd_real_part`` the real-part statistic with signals whose
-real sum is positive and negative. Segmented jobs and the GPCDD candidate
+real sum is positive and negative. ``test_det_long.py`` (its own run in
+``make test-det``) sends 2,000 passes of Gaussian noise at the level of
+the first row of the scaling table (L = 21.4, 256 points) with the
+recommended scaling. The PCND noise mean ends at 2^23.77 against the
+predicted 2^23.76, the real PCDD sum has a noise rms of 2^19.68 against
+2^19.8, and neither job saturates. The run takes about five minutes. Segmented jobs and the GPCDD candidate
 tap are not built, and the timing of the unit has only been estimated by
 a trial synthesis.
