@@ -113,10 +113,10 @@ def sinc_trial(task):
     return periods, offset, cell, peak, (engine.fft_sat_count, grid.sat_count)
 
 
-def layers(pool, trials):
+def layers(pool, trials, drifts=DRIFTS):
     started = time.time()
-    tasks = [(seed, drift) for drift in DRIFTS for seed in range(trials)]
-    runs = {drift: [] for drift in DRIFTS}
+    tasks = [(seed, drift) for drift in drifts for seed in range(trials)]
+    runs = {drift: [] for drift in drifts}
     for drift, out in pool.imap_unordered(layer_trial, tasks):
         runs[drift].append(out)
 
@@ -125,7 +125,7 @@ def layers(pool, trials):
     print(f"  {'drift':>9} {'statistic':>16} {'float dB':>9} {'bit dB':>8} {'diff dB':>8} {'grid sat':>9} {'FFT sat':>8}")
     ok = True
     worst = 0.0
-    for drift in DRIFTS:
+    for drift in drifts:
         for name, label in (("pcnd", "PCND"), ("pcdd", "PCDD |sum|"), ("pcdd_real", "PCDD Re{sum}")):
             floating = float(np.mean([r[("float", name, "peak")] for r in runs[drift]]))
             bit = float(np.mean([r[("bit", name, "peak")] for r in runs[drift]]))
@@ -224,7 +224,8 @@ def sinc(pool, trials):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("command", choices=("layers", "sinc", "all"))
+    # "gain" runs the drift-free layer trials alone, which is all the gain needs
+    parser.add_argument("command", choices=("layers", "gain", "sinc", "all"))
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("--sinc-trials", type=int, default=200)
     parser.add_argument("--jobs", type=int, default=8)
@@ -235,6 +236,9 @@ def main():
         if args.command in ("layers", "all"):
             layer_ok, gain_ok = layers(pool, args.trials)
             results += [("layers", layer_ok), ("gain", gain_ok)]
+        if args.command == "gain":
+            layer_ok, gain_ok = layers(pool, args.trials, drifts=(0.0,))
+            results += [("layers at 0 Hz/s", layer_ok), ("gain", gain_ok)]
         if args.command in ("sinc", "all"):
             results.append(("sinc", sinc(pool, args.sinc_trials)))
     print("Summary: " + ", ".join(f"{name} {'PASS' if good else 'FAIL'}" for name, good in results))

@@ -23,6 +23,7 @@ FIELDS = {
     "excise": (0, 9, 1),
     "segment": (0, 10, 1),
     "pcdd_real": (0, 11, 1),
+    "segments": (0, 16, 8),
     "log2n": (0, 12, 4),
     "tag": (0, 24, 8),
     "nrot": (1, 0, 8),
@@ -104,8 +105,8 @@ def freq_word(hz, rate_hz):
     return fixed(hz / rate_hz, 32) & 0xFFFFFFFF
 
 
-def det_scale(ref_exp=0, prev_exp=0, stat_shift=0):
-    return (ref_exp & 0xFF) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16)
+def det_scale(ref_exp=0, prev_exp=0, stat_shift=0, seg_exp=0):
+    return (ref_exp & 0xFF) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16) | ((seg_exp & 0xFF) << 24)
 
 
 # grid scaling targets, in bits of the sums

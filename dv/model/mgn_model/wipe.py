@@ -77,29 +77,33 @@ def wipe_samples(i_codes, q_codes, phase):
 
 def data_block(desc, i_codes, q_codes, p, h, s):
     """Data block (p, h, s) from the job's samples, indexed from job sample 0."""
+    periods = unpack(desc, "p")
+    spp = unpack(desc, "spp")
+    j0 = p * periods + unpack(desc, "hoff") * h
+    freq = (unpack(desc, "carr_freq") + s * unpack(desc, "sub_freq")) & 0xFFFFFFFF
+    block = fill_block(desc, i_codes, q_codes, j0 * spp, (j0 + periods) * spp, freq, unpack(desc, "point_rate"),
+                       periods, f"({p}, {h}, {s})")
+    block.pass_index, block.plane, block.sub = p, h, s
+    return block
+
+
+def fill_block(desc, i_codes, q_codes, x0, x1, freq, point_rate, periods, label):
+    """Wipe, resample, fold and normalize the samples from x0 to x1 (2^-24 samples)."""
     log2n = unpack(desc, "log2n")
     n_points = 1 << log2n
-    periods = unpack(desc, "p")
-    hoff = unpack(desc, "hoff")
-    spp = unpack(desc, "spp")
-    point_rate = unpack(desc, "point_rate")
     rate = unpack(desc, "rate")
     start = first_tick(unpack(desc, "start_tick"), rate)
 
-    j0 = p * periods + h * hoff
-    x0 = j0 * spp
-    x1 = (j0 + periods) * spp
     n0 = -((-x0) >> 24)
     length = -((-x1) >> 24) - n0
     request_tick = (start + n0 * TICKS_PER_SAMPLE[rate]) & MASK48
 
-    freq = (unpack(desc, "carr_freq") + s * unpack(desc, "sub_freq")) & 0xFFFFFFFF
     rate48 = unpack(desc, "carr_rate", signed=True) & MASK48
     carr_phase = unpack(desc, "carr_phase")
 
     sample = np.arange(n0, n0 + length, dtype=np.int64)
     if length and sample[-1] >= len(i_codes):
-        raise ValueError(f"block ({p}, {h}, {s}) needs sample {sample[-1]}, only {len(i_codes)} given")
+        raise ValueError(f"block {label} needs sample {sample[-1]}, only {len(i_codes)} given")
     phase = nco_phase(sample, carr_phase, freq, rate48)
     re, im = wipe_samples(i_codes[sample], q_codes[sample], phase)
 
@@ -148,9 +152,6 @@ def data_block(desc, i_codes, q_codes, p, h, s):
         re=out_re,
         im=out_im,
         exp=-shift,
-        pass_index=p,
-        plane=h,
-        sub=s,
         first_sample=n0,
         length=length,
         request_tick=request_tick,
