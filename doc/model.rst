@@ -55,6 +55,9 @@ Modules
    * - ``job``
      - One job from descriptor and snapshot samples to dump words and
        report words
+   * - ``segment``
+     - Segmented long-code jobs: code segments, per-bin data blocks,
+       zero-padded frames, segment sums, descriptor fields
    * - ``floatmodel``
      - The floating-point layer and its PSNR estimate
    * - ``scenario``
@@ -158,7 +161,8 @@ from the inverse transform, which has no 1/N. The code block stands for
 chips of +1 and -1, so no factor of 2^14 enters. For a C/A job at
 2.046 Msps and 2048 points this is 2^24.4, and at 20.46 Msps 2^26.1.
 ``REF_EXP`` and ``PREV_EXP`` are then chosen to put the noise at these
-levels, each clamped to the 6-bit range:
+levels, with ``REF_EXP`` clamped to its 8-bit range and ``PREV_EXP`` to
+its 6-bit range:
 
 .. list-table::
    :header-rows: 1
@@ -175,12 +179,12 @@ levels, each clamped to the 6-bit range:
      - rms 2^20 per component, with the stored previous output at an rms
        of 2^10 to 2^11
 
-The C/A jobs of 400 passes and more want a PCND ``REF_EXP`` above 31.
-With the clamp the noise mean of a 400-pass job is 2^27.4 at 2.046 Msps
-(a peak up to 24 times the noise mean fits) and 2^30.8 at 20.46 Msps
-(2.3 times). A 20.46 Msps C/A PCND job of more than about 940 passes
-saturates the grid on noise alone, because its noise mean passes 2^32
-even with ``REF_EXP`` at 31.
+These are the grid document's recommended formulas, and the model test
+``test_det_scaling.py`` checks them against its table of worst cases.
+Long jobs need a ``REF_EXP`` well above 31. The acceptance job of 1,000
+PCDD passes at 20.46 Msps gets 39, and a 2,000-pass PCND job of 8192
+points at P = 20 gets 48. ``Job`` also takes ``pcdd_real``, which sets
+``PCDD_REAL`` (``CTRL`` bit 11) for the real-part PCDD statistic.
 
 ``report_fields`` decodes a 32-word report record, and ``refusal`` gives
 the reason code a push gets, applying the controller's checks in their
@@ -214,9 +218,50 @@ register writes during a run and the histograms are not modelled.
 from a reset, the stream settings and ``THRESH`` give the job's dump and
 report words, which is what a top-level test compares with memory.
 
+The wipe normalizes each data block so that its largest part has its
+leading one in bit 13, and halves (rounding half up) a block whose largest
+stored part reaches 2^14. The grid takes ``REF_EXP`` as an 8-bit signed
+field. With ``PCDD_REAL`` set the PCDD statistic is the real part of the
+sum plus 2^31, so a first pass gives 2^31, and the dump words keep the
+plain sums.
+
 ``job.engine`` and ``job.accumulate`` split a job at the engine output, so
 a statistical run can feed the same frames to several detectors. The
 engine model transforms blocks in batches, one frame per array row.
+
+Segmented jobs
+~~~~~~~~~~~~~~
+
+``segment.run`` follows the segmented sections of the wipe, engine and
+grid documents. For every pass and plane it takes the code segments j in
+order, each as H replica points followed by H zeros, and after each one
+the data blocks of every kept row and bin, rows outer. A data block holds
+data segments j + ρ and j + ρ + 1 of the pass's code period, wiped with
+its bin's carrier and resampled with its bin's ``SPP`` and
+``POINT_RATE``. Every data block gives one inverse frame without
+rotation, and only its outputs with a natural index below H are kept. The
+grid model adds them into the complex segment sums at ``SEG_EXP`` and,
+after segment S − 1, feeds the sum clipped to 16 bits into the detector
+arithmetic of the other jobs at exponent ``SEG_EXP``. Write-backs, the
+peak list, the zone and the dump use the window index c = q × H + τ, and
+distances are taken modulo the code period of S × H points.
+
+``segment.fields`` turns a ``Job`` whose code period spans S segments
+into the descriptor. It sets ``SEGMENT``, ``SEGMENTS``, ``NSUB`` and ``P``
+to 1, ``SPP`` per segment, ``POINT_RATE`` = H / ``SPP``, ``ROT_FREQ`` to
+the bin step, and ``CODE_SLIP`` and ``SUB_SLIP`` to the change of ``SPP``
+and ``POINT_RATE`` per bin that the bin's code Doppler implies. The
+default ``SEG_EXP`` puts the noise of a whole-period sum near 2^11, and
+the default ``DET_SCALE`` treats that sum as the detector input of a block
+of S × ``SPP`` samples.
+
+Three points are not fixed by the documents yet, and the model takes the
+simplest reading. A cell update counts once in ``det_sat_count`` however
+many of u, Z, y' and the sums clipped. ``REF_TICK`` uses the formula of
+the peak document unchanged, with ``SPP`` per segment. The peak list
+excludes neighbours by code-phase distance modulo S × H, as the zone
+does. The L2 CM replica with its CL slots at zero and CL plane seeks are
+not in the code generator document, so the model has no CM or CL job yet.
 
 Floating-point layer
 --------------------
@@ -276,7 +321,7 @@ Tests of the model
 ``dv/model/tests`` holds the pytest tests of the model itself. Run them
 from the repository root with ``make model-test`` (from
 ``dv/model/model.mk``) or ``python3 -m pytest dv/model/tests``. They take
-about 20 seconds.
+about 30 seconds on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -294,7 +339,18 @@ about 20 seconds.
        and rotation
    * - ``test_wipe.py``
      - The worked example of the wipe document, the NCO closed form
-       against a running sum, the code block and normalization
+       against a running sum, the code block, normalization to bit 13 and
+       the halving of a block that reaches bit 14
+   * - ``test_segment.py``
+     - A zero-padded frame against the partial correlation it stands for,
+       and a 1023-chip code searched with 512-point frames (S = 4) in
+       coherent, PCND and PCDD jobs over three bins, and with a window of
+       two rows: peak at the signal's code phase and bin, no saturation,
+       pass count and dump size
+   * - ``test_det_scaling.py``
+     - The recommended ``REF_EXP`` of the grid document's scaling table
+       at 2,000 passes, the 8-bit field, and the ``PCDD_REAL`` statistic,
+       first pass and dump words
    * - ``test_det_pk.py``
      - The offset example, detector updates, window and dump order, the
        PSNR example and its accuracy, peak list rules
@@ -350,22 +406,25 @@ snapshot samples.
 The layers are compared on the PSNR each gives at its largest cell. For
 the bit-accurate layer this is the report's ``PSNR`` field, and for the
 floating-point layer (peak − noise mean) / noise std of its grid. The mean
-over trials is taken in dB. PCND and PCDD as the grid computes it (the
-magnitude of the complex sum) are judged, and the real part of the PCDD
-sum is listed too.
+over trials is taken in dB. PCND and both PCDD statistics of the grid are
+judged: the magnitude of the complex sum (``PCDD_REAL`` clear) and the
+real part (``PCDD_REAL`` set), each from its own report.
 
 The PCND-to-PCDD gain is taken from the drift-free trials at the signal's
 own cell, with the reference document's PCDD statistic, the real part of
-the complex differential sum. It is read from the dump words of the
-bit-accurate PCDD grid. With no residual carrier the signal's differential
-phase is zero, so the real part lies along it and its noise has zero
-mean. The ratio (cell − noise mean) / noise std is averaged over trials as
-a linear value, as eq. (3.115) of the document compares expectations, and
-the gain is the difference of the PCDD and PCND averages in dB. The C/A
-peak straddles two points by a share that changes from trial to trial, so
-the signal's cell is taken from a noise-free copy of the same signal. The
-magnitude statistic's gain and both gains at the largest cell are printed
-beside it.
+the complex differential sum, which the grid reports with ``PCDD_REAL``
+set. It is read from the grid's own statistics of that job. With no
+residual carrier the signal's differential phase is zero, so the real
+part lies along it and its noise has zero mean. The ratio (cell − noise
+mean) / noise std is averaged over trials as a linear value, as eq.
+(3.115) of the document compares expectations, and the gain is the
+difference of the PCDD and PCND averages in dB. The 2^31 offset of the
+real-part statistic drops out of that ratio. The C/A peak straddles two
+points by a share that changes from trial to trial, so the signal's cell
+is taken from a noise-free copy of the same signal. The magnitude
+statistic's gain and both gains at the largest cell are printed beside it.
+``make stats-gain`` runs the drift-free trials alone, which is all the
+gain needs.
 
 Offset sweep
 ~~~~~~~~~~~~
@@ -417,13 +476,22 @@ These runs were made with the model as it stands.
        with the clamped twiddle table
    * - ``make stats``
      - Every target met (tables below), in 19 minutes on eight processes
-       of a shared machine
+       of a shared machine, with the wipe normalizing to bit 14 and
+       ``REF_EXP`` limited to six bits
+   * - ``make stats-gain MODEL_JOBS=3``
+     - Gain target met with the wipe normalizing to bit 13 and the 8-bit
+       ``REF_EXP``, 100 drift-free trials in 7 minutes. The layers agree
+       to 0.01 dB on PCND and on both PCDD statistics, and no FFT frame
+       or grid sum saturated.
    * - ``make acceptance``
      - Acceptance case 1 met, right cell in 10 of 10 seeds (see Acceptance
        case 1)
 
 The statistical targets, as measured by ``make stats`` with the
-parameters above (100 trials per drift, 200 per offset):
+parameters above (100 trials per drift, 200 per offset) before the wipe
+and grid changes, and the gain again by ``make stats-gain`` after them.
+The drifted layer runs and the offset sweep were not repeated after the
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -457,11 +525,13 @@ parameters above (100 trials per drift, 200 per offset):
      - at 1/T = 499.5 Hz
      - 501 Hz (lowest offset 500 Hz)
      - met
-   * - PCND-to-PCDD gain, document's statistic (real part, signal cell)
+   * - PCND-to-PCDD gain, the document's statistic as the grid reports it
+       (``PCDD_REAL`` set, signal cell), ``make stats-gain``
      - 1.50 dB ± 0.5 dB
      - 1.50 dB
      - met
-   * - PCND-to-PCDD gain, grid's statistic (magnitude, signal cell)
+   * - PCND-to-PCDD gain, magnitude statistic (``PCDD_REAL`` clear,
+       signal cell), ``make stats-gain``
      - not a target
      - 2.42 dB
      - reported

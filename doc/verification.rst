@@ -237,9 +237,10 @@ dump).
      - Pre-filter orders P = 2 and 3
      - Pre-filter
    * - ``random_jobs``
-     - One random valid 127-chip job on a fixed seed (three when long):
-       detector, FFT size, bins, sub-offsets, planes, ``HOFF``, P, window,
-       exclusion zone, scaling, start offset
+     - One random valid 127-chip job on a fixed seed (three when long, 30
+       in the coverage run, set by ``MGN_RANDOM_JOBS``): detector, FFT
+       size, bins, sub-offsets, planes, ``HOFF``, P, window, exclusion
+       zone, scaling, start offset
      - Random descriptors
 
 Corner cases (``test_top_corners``)
@@ -314,6 +315,122 @@ A pass is complete once the grid unit's ``FRAMES`` register, which
 restarts with every job, has counted that pass's last bin. The bench first
 waits for the control unit to show the job running, then polls ``FRAMES``
 every 64 core cycles, so each interval carries that much uncertainty.
+
+Decimated streams (``test_top_frontend``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These jobs run stream A at 2.046 or 4.092 Msps with an IF and DC removal
+on, and take their expected values through the model's front end
+(``mgn_model.fe``) rather than ``top_fe.py``. The decimators keep the tick
+phase, so the model needs the tick of the first input sample. Stream B is
+played at 20.46 Msps with its first valid sample on the same line as
+stream A's, and a capture of stream B gives that tick as its
+``SESSION_TICK``. Capture is then armed again on stream A, and the job
+starts at the new session's first sample. The snapshot threshold is
+``SNAP_THRESHOLD`` times the rms of the model's output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``job_2m_if_dc``
+     - 4-bit samples at an IF of 1.25 MHz with a DC offset as strong as the
+       noise, ``DC_CTRL`` shift 8, 2.046 Msps: the first 512 captured
+       samples (reader 1 signature), a PCND job on the 255-chip code with
+       512 points and four bins (report and dump), and ``A_DC_I`` and
+       ``A_DC_Q`` after the last sample all equal the model
+     - Mode decode, DC removal, mixer, CIC, half-band
+   * - ``job_4m_if_dc``
+     - The same with 3-bit samples, an IF of −830 kHz, a DC offset 3 dB
+       below the noise, shift 6, 4.092 Msps and 1024 points
+     - CIC alone
+
+Error responses (``test_top_errors``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory answers ``SLVERR`` at chosen addresses, and this module turns
+each error response into ``DECERR`` on the B channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``dump_decerr``
+     - ``DECERR`` on one dump burst of a PCND job: the report lands in the
+       ring with ``DUMP_ERR`` set and its other bits and words equal to the
+       model's, ``AXI_ERR`` reads ``DUMP`` and ``DECERR`` only,
+       ``IRQ_STATUS`` has ``AXI_ERR`` and ``REPORT``, ``irq`` is high, and
+       every dump word outside the failed beat equals the model's
+     - ``DECERR`` on a dump
+   * - ``report_decerr_held``
+     - ``DECERR`` on the second burst of a report: the held record equals
+       the model's report word for word with its ``SEQ``, ``AXI_ERR`` reads
+       ``REPORT`` and ``DECERR``, ``RING_WR`` stays, and after ``HELD_ACK``
+       the next job's report takes the same ring entry
+     - ``DECERR`` on a report
+
+Scaling (``test_top_scaling``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``fft_sat_clear_on_default_schedule``
+     - PCND at 48 dB-Hz with the default schedules: ``FFT_SAT`` clear and
+       ``FFT_SAT_COUNT`` zero, bit-exact
+     - Wipe headroom
+   * - ``fft_sat_set_on_weak_schedule``
+     - The same job with the two first forward stages unhalved: ``FFT_SAT``
+       set, count and every other word as the model's
+     - Weak schedule
+   * - ``pcdd_real_and_magnitude``
+     - PCDD on the same capture with ``PCDD_REAL`` set and clear, both
+       bit-exact, and the real-part peak value above 2^31
+     - PCDD statistic choice
+
+Long runs under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two modules are too long for the simulator and run by hand under Verilator
+through ``dv/tests/top/long_run.py``, which builds the bench without
+coverage and without assertions (they cost a fifth of the speed, and the
+same checkers run in every other run). They are not in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``pcnd_near_2000_passes``, ``pcdd_near_2000_passes``
+       (``make test-top-long``)
+     - 1,990 passes of the 127-chip code at 2.046 Mcps on a 4.092 Msps
+       stream with 2048 points, the default scaling (``REF_EXP`` 34 for
+       PCND and 32 for PCDD, above the old 6-bit limit), a 40 dB-Hz signal:
+       report and dump bit-exact, no grid or FFT saturation, and the noise
+       of the sums within one bit of 2^24 (PCND mean) or 2^20 (PCDD)
+     - Scaling range
+   * - ``cold_search_full_length`` (``make acceptance-rtl``)
+     - Acceptance case 1 at full length: the model's cold search
+       descriptor (PCDD, P = 2, 16 bins, 2048 points, 1,000 passes) on
+       2 s of PRN 7 at 25 dB-Hz (seed 0), live capture at 20.46 Msps. The
+       report and all 32,768 dump words must equal the model's, and the
+       strongest peak must be the signal's code phase and bin. The
+       stimulus and the snapshot codes are made first by
+       ``accept_rtl.py prepare``, and the model runs beside the
+       simulation once the start tick is known.
+     - Acceptance case 1
 
 Review cases (``test_top_review``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,16 +530,18 @@ Running
      - Also the acceptance case, the lapped job, the abort across a
        snapshot wrap and two more random jobs
    * - ``make coverage-top``
-     - The same tests under Verilator with coverage
+     - The same tests under Verilator with coverage, with 30 random jobs
+   * - ``make test-top-long``
+     - The two 1,990-pass jobs under Verilator
+   * - ``make acceptance-rtl``
+     - Acceptance case 1 at full length under Verilator
 
 Known limits of the bench
 -------------------------
 
-* Job tests run at 20.46 Msps only, with DC removal off and no IF. The
-  decimating rates, DC removal and the mixer are checked by the front-end
-  unit bench.
-* The AXI memory answers only ``OKAY`` and ``SLVERR``; ``DECERR`` is not
-  injected.
+* Most job tests run at 20.46 Msps with DC removal off and no IF. Only
+  ``test_top_frontend`` runs the decimating rates, DC removal and the
+  mixer at the top level.
 * Tracking, hand-off, GPCDD, MCDD, excision and segmented jobs are not in
   this release, so COVER_R3, COVER_R4, COVER_R5, COVER_R6, COVER_R11 and
   COVER_R19 have no top-level test. COVER_R15 and COVER_R17 are statistical

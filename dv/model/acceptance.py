@@ -192,6 +192,7 @@ def main():
     parser.add_argument("--seeds", type=int, default=SEEDS)
     parser.add_argument("--passes", type=int, default=PASSES)
     parser.add_argument("--noise-trials", type=int, default=NOISE_TRIALS, help="trials without a signal")
+    parser.add_argument("--noise-base", type=int, default=NOISE_SEED_BASE, help="seed of the first noise-only trial")
     parser.add_argument("--false-alarm", type=float, default=FALSE_ALARM,
                         help="share of noise-only trials allowed to reach the threshold it derives")
     parser.add_argument("--jobs", type=int, default=8)
@@ -209,9 +210,15 @@ def main():
         return 1
 
     tasks = [(seed, args.passes, True) for seed in range(args.seeds)]
-    tasks += [(NOISE_SEED_BASE + seed, args.passes, False) for seed in range(args.noise_trials)]
+    tasks += [(args.noise_base + seed, args.passes, False) for seed in range(args.noise_trials)]
+    results = []
     with multiprocessing.Pool(args.jobs) as pool:
-        results = sorted(pool.imap_unordered(trial, tasks), key=lambda r: (not r["signal"], r["seed"]))
+        for result in pool.imap_unordered(trial, tasks):
+            # one line per finished trial, so a run cut short still leaves its trials
+            print(f"trial seed {result['seed']} signal {int(result['signal'])} psnr {result['psnr']:.3f} "
+                  f"detected {int(result['detected'])}", flush=True)
+            results.append(result)
+    results.sort(key=lambda r: (not r["signal"], r["seed"]))
 
     print(f"{'seed':>5} {'Doppler Hz':>11} {'true pt':>8} {'peak pt':>8} {'peak Hz':>8} {'PSNR dB':>8} "
           f"{'decision':>9} {'grid sat':>9} {'result':>9}")

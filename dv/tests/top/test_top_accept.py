@@ -59,7 +59,14 @@ async def cold_search_full_length(tb):
     result = await fw.push(desc)
     assert result.accepted, f"push refused with reason {result.reason}"
     pushed = env.now_cycles()
-    (report,) = await fw.wait_reports(1, timeout_cycles=(passes + 8) * PASS_CYCLES, poll_cycles=POLL_CYCLES)
+    progress = env.build_dir / "progress.txt"
+    deadline = pushed + (passes + 8) * PASS_CYCLES
+    while (await fw.written() - fw.consumed) % 65536 == 0:
+        assert env.now_cycles() < deadline, "no report in time"
+        frames = await env.read("det", "FRAMES")
+        progress.write_text(f"{frames // 16} of {passes} passes after {time.time() - started:.0f} s\n")
+        await env.cycles(POLL_CYCLES)
+    report = fw.report_at(fw.consumed)
     job_cycles = env.now_cycles() - pushed
     sim_seconds = time.time() - started
 
