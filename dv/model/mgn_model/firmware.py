@@ -332,6 +332,14 @@ def refusal(words, queued=0):
     nrot, nsub = field("nrot"), field("nsub")
     n = 1 << log2n
     window = field("win_len") or n
+    if field("segment"):
+        # a segmented window is whole rows of N/2 points within the code period
+        half = n // 2
+        period = field("segments") * half
+        bad_window = (field("win_start") >= period or field("win_len") > period or field("win_len") == 0
+                      or field("win_start") % half or field("win_len") % half)
+    else:
+        bad_window = field("win_start") >= n or field("win_len") > n
     checks = (
         (REFUSE_FULL, queued >= QUEUE_DEPTH),
         (REFUSE_LOG2N, not 8 <= log2n <= 13),
@@ -339,7 +347,7 @@ def refusal(words, queued=0):
         (REFUSE_PLANES, not 1 <= field("planes") <= 20),
         (REFUSE_PASSES, not 1 <= field("passes") <= 2000),
         (REFUSE_PREFILT, not 1 <= field("p") <= 20),
-        (REFUSE_WINDOW, field("win_start") >= n or field("win_len") > n),
+        (REFUSE_WINDOW, bad_window),
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),

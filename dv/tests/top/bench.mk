@@ -16,3 +16,9 @@ TOP_GROUPS := queue jobs corners perf review frontend errors scaling
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
+
+# Segmented jobs are refused at push until the segmented wipe and grid are built,
+# so they stay out of test-top and the coverage run and are run by hand.
+.PHONY: test-top-segmented
+test-top-segmented: top_MODULES := test_top_segmented
+test-top-segmented: ; $(call sim_run,top,1,$(BUILD)/sim/top/segmented)
