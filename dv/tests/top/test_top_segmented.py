@@ -9,9 +9,10 @@ from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
 from mgn_model import job as model_job
 from mgn_model import segment as model_segment
+from test_top_corners import SNAPSHOT_SAMPLES, wait_frames, wait_running
 from test_top_jobs import JobBench, compare_dump, seed
 from top_env import TopEnv
-from top_fw import ST_OK, Firmware, Report
+from top_fw import ST_ABORTED, ST_OK, Firmware, Report
 
 PRN = 3
 BIN_HZ = 500.0
@@ -122,3 +123,36 @@ async def segmented_cell_limits(tb):
         # accepted jobs ask for band L5 on an L1 stream, so each ends at start with CONFIG
         await fw.wait_reports(accepted, timeout_cycles=200000)
     assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def segmented_abort_while_wrapping(tb):
+    """A segmented job following live capture is aborted mid-pass after the snapshot wrapped; the next
+    segmented job is bit-exact."""
+    bench = SegmentedBench(tb)
+    sat = model_gen.Satellite(code=model_codes.ca(PRN), cn0_dbhz=50.0, doppler=300.0, code_phase=88.0)
+    samples = SNAPSHOT_SAMPLES + 80000
+    await bench.capture([sat], samples=samples, rng_seed=seed() + 93, wait_all=False)
+    env, fw = bench.env, bench.fw
+
+    # the job starts near the end of the first lap, so capture wraps under it
+    live = ca_job(9, model_fw.DET_PCND, 6, tag=0x9E)
+    live.start_tick = bench.t0 + SNAPSHOT_SAMPLES - 40000
+    result = await fw.push(model_segment.descriptor(live, 4, BIN_HZ))
+    assert result.accepted, f"push refused with reason {result.reason}"
+    await wait_running(fw, result.seq, timeout_cycles=2_000_000)
+    waited = 0
+    while not (await env.read("snap", "STATUS")) >> 2 & 1:
+        assert waited < 2_000_000, "capture did not wrap"
+        await env.cycles(2000)
+        waited += 2000
+    await wait_frames(env, 30)
+    await fw.write("ABORT", result.seq)
+    (report,) = await fw.wait_reports(1, timeout_cycles=400000)
+    await fw.consume(1)
+    assert report.seq == result.seq and report.status == ST_ABORTED, f"status {report.status}"
+    assert report.words[1:] == [0] * 31
+
+    # a job on samples of the second lap
+    await bench.stream.wait_captured(bench.t0 + samples - 8, timeout_cycles=2_000_000)
+    await bench.run_segmented(ca_job(9, model_fw.DET_PCND, 2), 4, offset=SNAPSHOT_SAMPLES + 10000)
