@@ -136,3 +136,45 @@ async def job_4m_if_dc(tb):
     """4.092 Msps, 3-bit samples, IF of -830 kHz, a DC offset and DC removal with shift 6."""
     await decimated_job(tb, top_jobs.RATE_4M, bits=3, if_hz=-0.83e6, dc_db=-3.0, dc_shift=6, log2n=10,
                         rng_seed=seed() + 41)
+
+
+@cocotb.test()
+async def job_pushed_between_rearm_and_first_sample(tb):
+    """A job pushed after capture is armed again but before its first sample waits for the new session
+    and is bit-exact, rather than ending with the gap status of the old session."""
+    env = TopEnv(tb)
+    fw = Firmware(env, ring_log2=4)
+    await env.start()
+    await fw.setup_ring()
+    stream = top_jobs.StreamSetup(env)
+    await stream.configure(rate=top_jobs.RATE_20M)
+    rng = np.random.default_rng(seed() + 42)
+    await stream.start_capture()
+    await stream.play_noise(3000, seed=seed() + 43)
+    await env.cycles(500)
+    await env.wait_for(lambda: not env.player.active, timeout_cycles=20000)
+    old_tag = await stream.session_tag()
+
+    # re-arm with the player quiet, and push a job that starts in the coming session
+    await stream.start_capture()
+    tick = await env.read("fe", "TICK_LO")
+    tick |= (await env.read("fe", "TICK_HI")) << 32
+    start = tick + 3000
+    job = top_jobs.short_job_model(rate=top_jobs.RATE_20M, code=127, log2n=8, passes=2, nrot=2, rot_first=-1,
+                                   tag=0x5C, dump=True, dump_addr=DUMP_BASE, start_tick=start, thresh_db=6.0)
+    desc = job.descriptor()
+    result = await fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    await env.cycles(3000)
+    assert await stream.session_tag() == old_tag, "a session started without samples"
+
+    sat = model_gen.Satellite(code=model_codes.test127(), cn0_dbhz=50.0, doppler=700.0, code_phase=33.0)
+    played = model_gen.front_end(model_gen.Stream(rate=model_gen.FS_FE, satellites=[sat]), 20000, rng, bits=2)
+    await stream.play_samples(played, name="rearm_samples.txt")
+    (report,) = await fw.wait_reports(1, timeout_cycles=400000)
+    t0 = await stream.session_tick()
+    assert t0 <= start, f"new session starts at {t0}, after the job's start {start}"
+    codes_i, codes_q = top_fe.snapshot_codes(played, stream.threshold)
+    expected = model_job.run(desc, codes_i[start - t0:], codes_q[start - t0:])
+    check_report(report, expected, desc, result.seq)
+    compare_dump(env.mem.qwords(DUMP_BASE, len(expected.dump)), expected.dump, desc)
