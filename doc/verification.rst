@@ -347,6 +347,12 @@ starts at the new session's first sample. The snapshot threshold is
      - The same with 3-bit samples, an IF of −830 kHz, a DC offset 3 dB
        below the noise, shift 6, 4.092 Msps and 1024 points
      - CIC alone
+   * - ``job_pushed_between_rearm_and_first_sample``
+     - After one capture session, capture is armed again with the player
+       quiet and a job starting in the coming session is pushed. It waits
+       for the new session's first sample and is bit-exact, instead of
+       ending with the old session's gap status.
+     - Snapshot re-arm
 
 Error responses (``test_top_errors``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,6 +403,49 @@ Scaling (``test_top_scaling``)
      - PCDD on the same capture with ``PCDD_REAL`` set and clear, both
        bit-exact, and the real-part peak value above 2^31
      - PCDD statistic choice
+
+Segmented jobs (``test_top_segmented``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take their expected values from ``mgn_model.segment``. The
+push refuses segmented jobs with ``UNSUPPORTED`` until the segmented wipe
+and grid are built, so the module stays out of ``make test-top`` and the
+coverage run, and ``make test-top-segmented`` runs it by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``segmented_detectors``
+     - The 1023-chip C/A code of PRN 3 at 20.46 Msps searched with
+       512-point frames (S = 4), three 500 Hz carrier bins with the signal
+       at 480 Hz: coherent, PCND and PCDD jobs bit-exact, the PCDD peak in
+       the signal's bin
+     - Segmented detectors
+   * - ``segmented_windows_and_planes``
+     - A window of two rows that wraps the code period, and two planes
+       with ``HOFF`` 1
+     - Windows, planes
+   * - ``segmented_random``
+     - Three random segmented descriptors on a fixed seed (256 or 512
+       points, rows, window start, planes, bins, detector, passes, start
+       offset)
+     - Random descriptors
+   * - ``segmented_cell_limits``
+     - Push results at the 16,384-cell limit and one step past it at 256,
+       512 and 8192 points, against the model's refusal table
+     - Cell limit
+   * - ``segmented_abort_while_wrapping``
+     - A segmented job on live capture is aborted mid-pass after the
+       snapshot has wrapped, and the next segmented job is bit-exact
+     - Abort while the snapshot wraps
+
+A CM-structured job, a CL window across the 1.5 s code end and acceptance
+case 4 need the code generator's CM replica with zero CL slots and its CL
+plane seeks, which its document does not specify yet, so they have no test.
 
 Long runs under Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~
