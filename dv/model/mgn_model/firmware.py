@@ -23,6 +23,7 @@ FIELDS = {
     "excise": (0, 9, 1),
     "segment": (0, 10, 1),
     "pcdd_real": (0, 11, 1),
+    "segments": (0, 16, 8),
     "log2n": (0, 12, 4),
     "tag": (0, 24, 8),
     "nrot": (1, 0, 8),
@@ -104,8 +105,8 @@ def freq_word(hz, rate_hz):
     return fixed(hz / rate_hz, 32) & 0xFFFFFFFF
 
 
-def det_scale(ref_exp=0, prev_exp=0, stat_shift=0):
-    return (ref_exp & 0xFF) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16)
+def det_scale(ref_exp=0, prev_exp=0, stat_shift=0, seg_exp=0):
+    return (ref_exp & 0xFF) | ((prev_exp & 0x3F) << 8) | ((stat_shift & 0x3F) << 16) | ((seg_exp & 0xFF) << 24)
 
 
 # grid scaling targets, in bits of the sums
@@ -331,6 +332,14 @@ def refusal(words, queued=0):
     nrot, nsub = field("nrot"), field("nsub")
     n = 1 << log2n
     window = field("win_len") or n
+    if field("segment"):
+        # a segmented window is whole rows of N/2 points within the code period
+        half = n // 2
+        period = field("segments") * half
+        bad_window = (field("win_start") >= period or field("win_len") > period or field("win_len") == 0
+                      or field("win_start") % half or field("win_len") % half)
+    else:
+        bad_window = field("win_start") >= n or field("win_len") > n
     checks = (
         (REFUSE_FULL, queued >= QUEUE_DEPTH),
         (REFUSE_LOG2N, not 8 <= log2n <= 13),
@@ -338,7 +347,7 @@ def refusal(words, queued=0):
         (REFUSE_PLANES, not 1 <= field("planes") <= 20),
         (REFUSE_PASSES, not 1 <= field("passes") <= 2000),
         (REFUSE_PREFILT, not 1 <= field("p") <= 20),
-        (REFUSE_WINDOW, field("win_start") >= n or field("win_len") > n),
+        (REFUSE_WINDOW, bad_window),
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),
