@@ -16,3 +16,10 @@ TOP_GROUPS := queue jobs corners perf review trk
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
+
+# Acceptance case 6 under Verilator, by hand: make acceptance-trk [MGN_ACCEPT6_PASSES=n MGN_ACCEPT6_MS=m]
+.PHONY: acceptance-trk
+acceptance-trk:
+	MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),100) MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) \
+	  python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk \
+	  --modules test_top_trk_long 2>&1 | tee $(BUILD)/long/trk.log; exit $${PIPESTATUS[0]}

@@ -297,14 +297,17 @@ async def handoff_from_outer_bin(tb):
     rng = np.random.default_rng(seed() * 7 + 4)
     samples = 60_000
     rate_hz = trksig.TICK_HZ
+    # a carrier rate word of exactly -2^16, so its products with the sample counts are whole
+    # multiples of 2^16 and the rounding of negative products shows in the loaded carrier word
+    drift = -65536 * rate_hz**2 / 2**48
     job = top_jobs.short_job_model(code=127, log2n=8, passes=8, detector=model_fw.DET_PCND, nrot=16,
-                                   rot_first=-8, tag=0x51, thresh_db=6.0, carrier_rate=-300.0,
+                                   rot_first=-8, tag=0x51, thresh_db=6.0, carrier_rate=drift,
                                    rate=trksig.RATE_20M)
     bin_hz = job.rate_hz / job.spp_exact()
     fields = model_cgen.test127_fields()
     code = model_cgen.Generator(fields).chips(0, 127)
     target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=54.0, doppler=-7 * bin_hz * 0.998,
-                               drift=-300.0, code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
+                               drift=drift, code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
     # the channels first track a 255-chip code, which the 127-chip job does not see
     other_fields = model_cgen.test255_fields()
     other_code = model_cgen.Generator(other_fields).chips(0, 255)
@@ -352,6 +355,7 @@ async def handoff_from_outer_bin(tb):
                chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
                code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
     unpack = model_fw.unpack
+    assert unpack(desc, "carr_rate") == 2**32 - 65536, f"CARR_RATE {unpack(desc, 'carr_rate'):#x}"
     fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
                                carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
                                point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),

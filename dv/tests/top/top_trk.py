@@ -85,12 +85,12 @@ class TrackingTop:
         await self.env.apb.write(LPA + (LPA_REG[name] if isinstance(name, str) else name), value & 0xFFFFFFFF)
 
     # streams
-    async def start(self, rate_b=trksig.RATE_4M, band_b=2):
+    async def start(self, rate_b=trksig.RATE_4M, band_b=2, rate_a=trksig.RATE_20M):
         await self.env.start()
         await self.fw.setup_ring()
-        await top_jobs.configure_front_end(self.env, 0, trksig.RATE_20M, 0)
+        await top_jobs.configure_front_end(self.env, 0, rate_a, 0)
         await top_jobs.configure_front_end(self.env, 1, rate_b, band_b)
-        self.rates = {0: trksig.RATE_20M, 1: rate_b}
+        self.rates = {0: rate_a, 1: rate_b}
 
     async def play(self, signals_a, signals_b, samples, rng, bits=4):
         """Play both streams from port samples and learn the tick of the first sample from the snapshot."""

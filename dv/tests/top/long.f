@@ -1,0 +1,14 @@
++incdir+rtl/include
+-f rtl/mgn_top.f
+dv/checkers/mgn_lib_chk.sv
+dv/checkers/mgn_fe_chk.sv
+dv/checkers/mgn_snap_chk.sv
+dv/checkers/mgn_cgen_chk.sv
+dv/checkers/mgn_wipe_chk.sv
+dv/checkers/mgn_fft_chk.sv
+dv/checkers/mgn_det_chk.sv
+dv/checkers/mgn_pk_chk.sv
+dv/checkers/mgn_ctl_chk.sv
+dv/checkers/mgn_top_chk.sv
+dv/tb/mgn_tb_player.sv
+dv/tb/mgn_tb.sv

@@ -1,0 +1,159 @@
+"""Acceptance case 6 at full C/A length under Verilator: a cold-search report handed off into tracking,
+through phase lock and bit sync (make acceptance-trk, by hand)."""
+import math
+import os
+
+import cocotb
+import numpy as np
+
+from mgn_model import cgen as model_cgen
+from mgn_model import firmware as model_fw
+from mgn_model import lpa, trk, trkloop, trksig
+from top_trk import PAGE, TRK_PAGE_OFFSETS, TRK_REG, RATE_HZ, TrackingTop, Watched
+
+PRN = 7
+CN0_DBHZ = 45.0
+DOPPLER_HZ = 5_630.0
+DRIFT_HZ_S = 20.0
+SAMPLES_PER_MS = 20_460
+
+
+@cocotb.test()
+async def acceptance_handoff_to_lock(tb):
+    """A PCND job over MGN_ACCEPT6_PASSES passes finds an L1 C/A signal in rotation bin +6; the hand-off
+    starts channel 0 on it and the loops run for MGN_ACCEPT6_MS milliseconds of 1 ms dumps."""
+    passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "100"))
+    track_ms = int(os.environ.get("MGN_ACCEPT6_MS", "600"))
+    seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+    rng = np.random.default_rng(seed + 60)
+    top = TrackingTop(tb)
+    rate = trksig.RATE_2M
+    rate_hz = RATE_HZ[rate]
+    await top.start(rate_a=rate, rate_b=trksig.RATE_20M)
+    data = rng.integers(0, 2, 64)
+    signal = trksig.l1ca(PRN, data=data, cn0_dbhz=CN0_DBHZ, doppler=DOPPLER_HZ, drift=DRIFT_HZ_S,
+                         code_phase=rng.uniform(0, 1023), carrier_phase=rng.random())
+    samples = (passes + track_ms + 40) * SAMPLES_PER_MS
+    await top.play([signal], [], samples, rng, bits=2)
+    tb._log.info(f"playing {samples} samples, {passes} passes, {track_ms} ms of tracking")
+
+    job = model_fw.Job(code_length=1023, rate=rate, log2n=11, nrot=16, rot_first=-8, passes=passes,
+                       detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0)
+    job.start_tick = top.t0 + 100
+    desc = job.descriptor()
+    result = await top.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await top.fw.wait_reports(1, timeout_cycles=(passes + 10) * 200_000, poll_cycles=20_000)
+    await top.fw.consume(1)
+    peak = report.peaks[0]
+    tb._log.info(f"report: status {report.status}, PSNR {report.psnr_db:.1f} dB, peak point {peak.point} bin {peak.bin}")
+    assert report.status == 0 and peak.valid and peak.bin == 14, f"peak in bin {peak.bin}, signal in bin 14"
+
+    # channel 0 on the report's peak, loops of 15 Hz (PLL), 10 Hz (FLL) and 1 Hz (DLL) at 1 ms
+    config = trk.ChannelConfig(fields=model_cgen.ca_fields(PRN), dump_ms=1, epoch_steps=1023, spacing_el=128,
+                               spacing_v=256)
+    ck1, ck2, ckf, cg = trkloop.carrier_coefficients(rate_hz, 1e-3, pll_bn=15.0, fll_bn=10.0)
+    dk1, dk2, dg = trkloop.code_coefficients(rate_hz, 1e-3, dll_bn=1.0)
+    coefficients = lpa.Coefficients(ck1=ck1, ck2=ck2, ckf=ckf, cg=cg, dk1=dk1, dk2=dk2, dg=dg)
+    await top.set_coefficients(0, coefficients)
+    for name, value in config.register_writes(0):
+        await top.trk_write(TRK_PAGE_OFFSETS[name], value)
+    await top.lpa_write("HO_SEQ", report.seq)
+    command_tick = top.now_tick()
+    await top.lpa_write("HO_CTRL", 0 | 0 << 8 | 1 << 31)
+    waited = 0
+    while (status := await top.lpa_read("HO_STATUS")) & 1:
+        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
+        await top.env.cycles(50)
+        waited += 50
+    assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
+    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
+               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
+               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
+    unpack = model_fw.unpack
+    job_fields = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
+                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
+                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
+                               gen_len=unpack(desc, "gen_len"))
+    model = lpa.handoff(job_fields, report.ref_tick, peak.point, peak.carrier, got["tick"],
+                        await top.lpa_read("HO_RATIO"))
+    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
+                carr_freq=model.carr_freq)
+    assert got == want, f"hand-off words {got}, model {want}"
+
+    # review case R1: start within a code period, phase within half a sample of the report carried forward
+    local, ref_local = got["tick"] - top.t0, report.ref_tick - top.t0
+    reported = -(peak.point + 0.5) * 1023 / 2048
+    true_rate = np.mean([signal.chip_rate_at(t) for t in np.linspace(ref_local, local, 33)])
+    carried = reported + true_rate * (local - ref_local) / trksig.TICK_HZ
+    loaded = got["chip"] + got["code_phase"] / 2**32
+    error = (loaded - carried + 511.5) % 1023 - 511.5
+    true_error = (loaded - signal.code_chips([local])[0] + 511.5) % 1023 - 511.5
+    half_sample = 0.5 * 1.023e6 / rate_hz
+    offset_hz = trk.signed32(got["carr_freq"]) * rate_hz / 2**32 - signal.doppler_at(local)
+    tb._log.info(f"hand-off {got['tick'] - command_tick} ticks after the command, {(local - ref_local) / 20460:.1f} ms "
+                 f"after the reference tick; phase {error:+.4f} chips from the report, {true_error:+.4f} chips from "
+                 f"the signal; carrier {offset_hz:+.1f} Hz off")
+    assert got["tick"] - command_tick < 20_460, "start more than one code period after the command"
+    assert abs(error) < half_sample, f"phase {error:+.4f} chips off the reported one, limit {half_sample}"
+
+    watched = Watched(channel=0, stream=0, config=config, gen=2,
+                      start=trk.Start(tick=got["tick"], chip=got["chip"], code_phase=got["code_phase"],
+                                      carr_phase=0, carr_freq=got["carr_freq"], code_freq=got["code_freq"]))
+    watched.words = [(watched.start.tick, watched.start.carr_freq, watched.start.code_freq)]
+    top.watched[0] = watched
+    lock_tick = None
+    decided_tick = None
+    while top.now_tick() < top.t0 + samples - 3 * SAMPLES_PER_MS:
+        await top.follow([0], top.now_tick() + 2_000)
+        status = await top.lpa_read(0x280)
+        if lock_tick is None and status & 1:
+            lock_tick = top.now_tick()
+        if decided_tick is None and status >> 2 & 1:
+            decided_tick = top.now_tick()
+
+    # bit-exact chain through the loops, with the bit-sync pulse after the deciding dump
+    assist = lpa.LoopAssist()
+    assist.coefficients[0] = coefficients
+    decision = None
+    first = min(range(len(watched.dumps)), key=lambda k: watched.dumps[k].seq)
+    dumps = watched.dumps[first:]
+    channel = trk.Channel(config, watched.start, freq_changes=watched.words[1:], gens=[(0, 2)])
+    for k, dump in enumerate(dumps):
+        bus = trkloop.BusDump(ch=0, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
+                              e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6],
+                              l_q=dump.sums[7], carr_freq=0, code_freq=0)
+        out = assist.handle(bus, 2)
+        if out.bitsync is not None and decision is None:
+            decision = (k, out.bitsync)
+    if decision is not None:
+        channel.bitsync = [(dumps[decision[0]].tick + 1000, decision[1])]
+    expected = channel.run(top.outputs[0]).dumps
+    problems = top.compare_dumps(watched, expected)
+    found, _ = top.check_loop_words(watched, expected, trk_loop_assist(coefficients))
+    problems += found
+    for text in problems[:12]:
+        top.env.log.error(text)
+    tb._log.info(f"{len(dumps)} dumps, {len(watched.words) - 1} loop words; {len(problems)} mismatches")
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+
+    # lock, C/N0, bit sync
+    status = await top.lpa_read(0x280)
+    cn0 = 10 * math.log10(max(status >> 16, 1) / 256 / 1e-3)
+    first_period = math.floor(signal.code_chips([expected[0].first_tick - top.t0])[0] / 1023)
+    edge = (-first_period) % 20
+    tb._log.info(f"phase lock {((lock_tick or 0) - got['tick']) / 20460:.0f} ms after the start, C/N0 {cn0:.1f} dB-Hz, "
+                 f"bit sync {((decided_tick or 0) - got['tick']) / 20460:.0f} ms after the start on epoch "
+                 f"{status >> 4 & 0x1F} (data edge at {edge})")
+    assert status & 1, "no phase lock at the end"
+    assert abs(cn0 - CN0_DBHZ) < 2.0, f"C/N0 estimate {cn0:.1f} dB-Hz for a {CN0_DBHZ} dB-Hz signal"
+    assert status >> 2 & 1 and status >> 4 & 0x1F == edge, f"bit sync on epoch {status >> 4 & 0x1F}, data edge {edge}"
+    aligned = [d for d in expected if d.flags & 2]
+    starts = {math.floor(signal.code_chips([d.first_tick - top.t0])[0] / 1023) % 20 for d in aligned}
+    assert starts == {0}, f"aligned dumps begin at code periods {starts} modulo 20, the data bits at 0"
+
+
+def trk_loop_assist(coefficients):
+    assist = lpa.LoopAssist()
+    assist.coefficients[0] = coefficients
+    return assist
