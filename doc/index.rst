@@ -15,8 +15,10 @@ Mindelo-GNSS baseband
    lpa
    wipe
    fft
+   icm
    det
    pk
+   gpc
    ctl
    model
    verification

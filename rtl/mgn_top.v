@@ -215,6 +215,8 @@ module mgn_top (
   wire [            MGN_PASS_W-1:0] fft_out_pass;
   wire [           MGN_PLANE_W-1:0] fft_out_plane;
   wire [             MGN_BIN_W-1:0] fft_out_bin;
+  wire [             MGN_SEG_W-1:0] unused_fft_out_seg;
+  wire [             MGN_SEG_W-1:0] unused_fft_out_row;
   wire [             MGN_EXP_W-1:0] fft_out_exp;
   wire                              fft_out_last_pass;
   wire                              fft_out_last;
@@ -234,6 +236,22 @@ module mgn_top (
   wire                              det_dump_last;
   wire                              ctl_dump_ready;
   wire                              det_done;
+  wire [                    1599:0] gpc_cand_table;
+  wire [                    1599:0] det_tap_cands;
+  wire                              det_tap_valid;
+  wire [                       5:0] det_tap_cand;
+  wire [                       3:0] det_tap_pass;
+  wire [                      15:0] det_tap_re;
+  wire [                      15:0] det_tap_im;
+  wire                              det_tap_ctr_valid;
+  wire [                       5:0] det_tap_ctr_cand;
+  wire                              det_tap_lo_valid;
+  wire [                       5:0] det_tap_lo_cand;
+  wire                              det_tap_hi_valid;
+  wire [                       5:0] det_tap_hi_cand;
+  wire [                      31:0] det_tap_stat;
+  wire                              gpc_tap_ready;
+  wire [                     463:0] pk_peak_list;
   wire [                      31:0] det_sat_count;
   wire                              det_acc_done;
   wire [                      15:0] det_passes_done;
@@ -299,57 +317,73 @@ module mgn_top (
   wire                              lpa_epoch_arm;
   wire                              trk_epoch_done;
 
-  // the notch taps and the engine's excision words arrive with their units
-  assign fe_a_tap_valid = 1'b0;
-  assign fe_a_tap_i = {MGN_SAMPLE_W{1'b0}};
-  assign fe_a_tap_q = {MGN_SAMPLE_W{1'b0}};
-  assign fe_a_tap_tick = {MGN_TICK_W{1'b0}};
-  assign fe_b_tap_valid = 1'b0;
-  assign fe_b_tap_i = {MGN_SAMPLE_W{1'b0}};
-  assign fe_b_tap_q = {MGN_SAMPLE_W{1'b0}};
-  assign fe_b_tap_tick = {MGN_TICK_W{1'b0}};
-  assign fft_rpt_word = 64'd0;
+  // tone tables, notches and excision
+  wire [           2*MGN_TONES-1:0] icm_tone_valid;
+  wire [        2*MGN_TONES*32-1:0] icm_tone_freq;
+  wire [                      15:0] icm_exc_half;
+  wire [                      12:0] icm_exc_max;
+  wire [         2*MGN_NOTCHES-1:0] icm_notch_engage;
+  wire [         2*MGN_NOTCHES-1:0] icm_notch_seed;
+  wire [                       1:0] icm_notch_freeze;
+  wire [                       3:0] icm_notch_shift;
+  wire [                       4:0] icm_notch_step;
+  wire [      2*MGN_NOTCHES*32-1:0] fe_notch_freq;
 
   // units
   mgn_fe u_fe (
-      .clk_fe        (clk_fe),
-      .fe_rst_n      (fe_rst_n),
-      .clk_core      (clk_core),
-      .core_rst_n    (core_rst_n),
-      .fe_a_i        (fe_a_i),
-      .fe_a_q        (fe_a_q),
-      .fe_a_mode     (fe_a_mode),
-      .fe_a_valid    (fe_a_valid),
-      .fe_b_i        (fe_b_i),
-      .fe_b_q        (fe_b_q),
-      .fe_b_mode     (fe_b_mode),
-      .fe_b_valid    (fe_b_valid),
-      .ctl_rb_req    (ctl_rb_req_fe),
-      .ctl_rb_write  (ctl_rb_write),
-      .ctl_rb_addr   (ctl_rb_addr),
-      .ctl_rb_wdata  (ctl_rb_wdata),
-      .fe_rb_ack     (fe_rb_ack),
-      .fe_rb_rdata   (fe_rb_rdata),
-      .fe_rb_err     (fe_rb_err),
-      .fe_a_out_valid(fe_a_out_valid),
-      .fe_a_out_i    (fe_a_out_i),
-      .fe_a_out_q    (fe_a_out_q),
-      .fe_a_out_tick (fe_a_out_tick),
-      .fe_a_out_gap  (fe_a_out_gap),
-      .fe_a_rate     (fe_a_rate),
-      .fe_a_band     (fe_a_band),
-      .fe_b_out_valid(fe_b_out_valid),
-      .fe_b_out_i    (fe_b_out_i),
-      .fe_b_out_q    (fe_b_out_q),
-      .fe_b_out_tick (fe_b_out_tick),
-      .fe_b_out_gap  (fe_b_out_gap),
-      .fe_b_rate     (fe_b_rate),
-      .fe_b_band     (fe_b_band),
-      .fe_tick       (fe_tick),
-      .fe_evt_gap_a  (fe_evt_gap_a),
-      .fe_evt_gap_b  (fe_evt_gap_b),
-      .fe_evt_ovf    (fe_evt_ovf),
-      .fe_evt_hist   (fe_evt_hist)
+      .clk_fe          (clk_fe),
+      .fe_rst_n        (fe_rst_n),
+      .clk_core        (clk_core),
+      .core_rst_n      (core_rst_n),
+      .fe_a_i          (fe_a_i),
+      .fe_a_q          (fe_a_q),
+      .fe_a_mode       (fe_a_mode),
+      .fe_a_valid      (fe_a_valid),
+      .fe_b_i          (fe_b_i),
+      .fe_b_q          (fe_b_q),
+      .fe_b_mode       (fe_b_mode),
+      .fe_b_valid      (fe_b_valid),
+      .ctl_rb_req      (ctl_rb_req_fe),
+      .ctl_rb_write    (ctl_rb_write),
+      .ctl_rb_addr     (ctl_rb_addr),
+      .ctl_rb_wdata    (ctl_rb_wdata),
+      .fe_rb_ack       (fe_rb_ack),
+      .fe_rb_rdata     (fe_rb_rdata),
+      .fe_rb_err       (fe_rb_err),
+      .fe_a_out_valid  (fe_a_out_valid),
+      .fe_a_out_i      (fe_a_out_i),
+      .fe_a_out_q      (fe_a_out_q),
+      .fe_a_out_tick   (fe_a_out_tick),
+      .fe_a_out_gap    (fe_a_out_gap),
+      .fe_a_rate       (fe_a_rate),
+      .fe_a_band       (fe_a_band),
+      .fe_b_out_valid  (fe_b_out_valid),
+      .fe_b_out_i      (fe_b_out_i),
+      .fe_b_out_q      (fe_b_out_q),
+      .fe_b_out_tick   (fe_b_out_tick),
+      .fe_b_out_gap    (fe_b_out_gap),
+      .fe_b_rate       (fe_b_rate),
+      .fe_b_band       (fe_b_band),
+      .fe_tick         (fe_tick),
+      .fe_evt_gap_a    (fe_evt_gap_a),
+      .fe_evt_gap_b    (fe_evt_gap_b),
+      .fe_evt_ovf      (fe_evt_ovf),
+      .fe_evt_hist     (fe_evt_hist),
+      .fe_a_tap_valid  (fe_a_tap_valid),
+      .fe_a_tap_i      (fe_a_tap_i),
+      .fe_a_tap_q      (fe_a_tap_q),
+      .fe_a_tap_tick   (fe_a_tap_tick),
+      .fe_b_tap_valid  (fe_b_tap_valid),
+      .fe_b_tap_i      (fe_b_tap_i),
+      .fe_b_tap_q      (fe_b_tap_q),
+      .fe_b_tap_tick   (fe_b_tap_tick),
+      .icm_notch_engage(icm_notch_engage),
+      .icm_notch_seed  (icm_notch_seed),
+      .icm_tone_freq   (icm_tone_freq),
+      .icm_notch_freeze(icm_notch_freeze),
+      .icm_notch_shift (icm_notch_shift),
+      .icm_notch_step  (icm_notch_step),
+      .fe_notch_freq   (fe_notch_freq)
   );
 
   mgn_snap u_snap (
@@ -465,6 +499,11 @@ module mgn_top (
       .wipe_out_im       (wipe_out_im)
   );
 
+  // Segmented jobs are refused at push, so no block carries segment tags yet.
+  wire [MGN_BIN_W-1:0] wipe_blk_bin = {MGN_BIN_W{1'b0}};
+  wire [MGN_SEG_W-1:0] wipe_blk_seg = {MGN_SEG_W{1'b0}};
+  wire [MGN_SEG_W-1:0] wipe_blk_row = {MGN_SEG_W{1'b0}};
+
   mgn_fft u_fft (
       .clk_core          (clk_core),
       .core_rst_n        (core_rst_n),
@@ -487,6 +526,9 @@ module mgn_top (
       .wipe_blk_last_pass(wipe_blk_last_pass),
       .wipe_blk_last     (wipe_blk_last),
       .wipe_blk_exp      (wipe_blk_exp),
+      .wipe_blk_bin      (wipe_blk_bin),
+      .wipe_blk_seg      (wipe_blk_seg),
+      .wipe_blk_row      (wipe_blk_row),
       .fft_blk_take      (fft_blk_take),
       .wipe_out_valid    (wipe_out_valid),
       .wipe_out_re       (wipe_out_re),
@@ -501,10 +543,18 @@ module mgn_top (
       .fft_out_pass      (fft_out_pass),
       .fft_out_plane     (fft_out_plane),
       .fft_out_bin       (fft_out_bin),
+      .fft_out_seg       (unused_fft_out_seg),
+      .fft_out_row       (unused_fft_out_row),
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),
-      .fft_sat_count     (fft_sat_count)
+      .fft_sat_count     (fft_sat_count),
+      .icm_tone_valid    (icm_tone_valid),
+      .icm_tone_freq     (icm_tone_freq),
+      .icm_exc_half      (icm_exc_half),
+      .icm_exc_max       (icm_exc_max),
+      .ctl_rpt_idx       (ctl_rpt_idx),
+      .fft_rpt_word      (fft_rpt_word)
   );
 
   mgn_det u_det (
@@ -555,7 +605,23 @@ module mgn_top (
       .det_dump_last    (det_dump_last),
       .ctl_dump_ready   (ctl_dump_ready),
       .det_done         (det_done),
-      .det_sat_count    (det_sat_count)
+      .det_sat_count    (det_sat_count),
+      .gpc_cand_table   (gpc_cand_table),
+      .pk_peak_list     (pk_peak_list),
+      .gpc_tap_ready    (gpc_tap_ready),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat)
   );
 
   mgn_pk u_pk (
@@ -593,59 +659,85 @@ module mgn_top (
       .pk_zone_point  (pk_zone_point),
       .pk_done        (pk_done),
       .ctl_rpt_idx    (ctl_rpt_idx),
-      .pk_rpt_word    (pk_rpt_word)
+      .pk_rpt_word    (pk_rpt_word),
+      .pk_peak_list   (pk_peak_list)
   );
 
   mgn_icm u_icm (
-      .clk_core      (clk_core),
-      .core_rst_n    (core_rst_n),
-      .ctl_rb_req    (ctl_rb_req_icm),
-      .ctl_rb_write  (ctl_rb_write),
-      .ctl_rb_addr   (ctl_rb_addr),
-      .ctl_rb_wdata  (ctl_rb_wdata),
-      .icm_rb_ack    (icm_rb_ack),
-      .icm_rb_rdata  (icm_rb_rdata),
-      .icm_rb_err    (icm_rb_err),
-      .icm_irq       (icm_irq),
-      .icm_rd_req    (icm_rd_req),
-      .icm_rd_tick   (icm_rd_tick),
-      .icm_rd_len    (icm_rd_len),
-      .icm_rd_cancel (icm_rd_cancel),
-      .icm_rd_ready  (icm_rd_ready),
-      .snap_rd1_valid(snap_rd1_valid),
-      .snap_rd1_i    (snap_rd1_i),
-      .snap_rd1_q    (snap_rd1_q),
-      .snap_rd1_last (snap_rd1_last),
-      .snap_rd1_err  (snap_rd1_err),
-      .fe_a_tap_valid(fe_a_tap_valid),
-      .fe_a_tap_i    (fe_a_tap_i),
-      .fe_a_tap_q    (fe_a_tap_q),
-      .fe_a_tap_tick (fe_a_tap_tick),
-      .fe_b_tap_valid(fe_b_tap_valid),
-      .fe_b_tap_i    (fe_b_tap_i),
-      .fe_b_tap_q    (fe_b_tap_q),
-      .fe_b_tap_tick (fe_b_tap_tick)
+      .clk_core        (clk_core),
+      .core_rst_n      (core_rst_n),
+      .ctl_rb_req      (ctl_rb_req_icm),
+      .ctl_rb_write    (ctl_rb_write),
+      .ctl_rb_addr     (ctl_rb_addr),
+      .ctl_rb_wdata    (ctl_rb_wdata),
+      .icm_rb_ack      (icm_rb_ack),
+      .icm_rb_rdata    (icm_rb_rdata),
+      .icm_rb_err      (icm_rb_err),
+      .icm_irq         (icm_irq),
+      .icm_rd_req      (icm_rd_req),
+      .icm_rd_tick     (icm_rd_tick),
+      .icm_rd_len      (icm_rd_len),
+      .icm_rd_cancel   (icm_rd_cancel),
+      .icm_rd_ready    (icm_rd_ready),
+      .snap_rd1_valid  (snap_rd1_valid),
+      .snap_rd1_i      (snap_rd1_i),
+      .snap_rd1_q      (snap_rd1_q),
+      .snap_rd1_last   (snap_rd1_last),
+      .snap_rd1_err    (snap_rd1_err),
+      .fe_a_tap_valid  (fe_a_tap_valid),
+      .fe_a_tap_i      (fe_a_tap_i),
+      .fe_a_tap_q      (fe_a_tap_q),
+      .fe_a_tap_tick   (fe_a_tap_tick),
+      .fe_b_tap_valid  (fe_b_tap_valid),
+      .fe_b_tap_i      (fe_b_tap_i),
+      .fe_b_tap_q      (fe_b_tap_q),
+      .fe_b_tap_tick   (fe_b_tap_tick),
+      .icm_tone_valid  (icm_tone_valid),
+      .icm_tone_freq   (icm_tone_freq),
+      .icm_exc_half    (icm_exc_half),
+      .icm_exc_max     (icm_exc_max),
+      .icm_notch_engage(icm_notch_engage),
+      .icm_notch_seed  (icm_notch_seed),
+      .icm_notch_freeze(icm_notch_freeze),
+      .icm_notch_shift (icm_notch_shift),
+      .icm_notch_step  (icm_notch_step),
+      .fe_notch_freq   (fe_notch_freq)
   );
 
   mgn_gpc u_gpc (
-      .clk_core     (clk_core),
-      .core_rst_n   (core_rst_n),
-      .ctl_rb_req   (ctl_rb_req_gpc),
-      .ctl_rb_write (ctl_rb_write),
-      .ctl_rb_addr  (ctl_rb_addr),
-      .ctl_rb_wdata (ctl_rb_wdata),
-      .gpc_rb_ack   (gpc_rb_ack),
-      .gpc_rb_rdata (gpc_rb_rdata),
-      .gpc_rb_err   (gpc_rb_err),
-      .ctl_job_start(ctl_job_start),
-      .ctl_job_desc (ctl_job_desc),
-      .ctl_job_seq  (ctl_job_seq),
-      .ctl_job_abort(ctl_job_abort),
-      .gpc_idle     (gpc_idle),
-      .det_done     (det_done),
-      .gpc_done     (gpc_done),
-      .ctl_rpt_idx  (ctl_rpt_idx),
-      .gpc_rpt_word (gpc_rpt_word)
+      .clk_core         (clk_core),
+      .core_rst_n       (core_rst_n),
+      .ctl_rb_req       (ctl_rb_req_gpc),
+      .ctl_rb_write     (ctl_rb_write),
+      .ctl_rb_addr      (ctl_rb_addr),
+      .ctl_rb_wdata     (ctl_rb_wdata),
+      .gpc_rb_ack       (gpc_rb_ack),
+      .gpc_rb_rdata     (gpc_rb_rdata),
+      .gpc_rb_err       (gpc_rb_err),
+      .ctl_job_start    (ctl_job_start),
+      .ctl_job_desc     (ctl_job_desc),
+      .ctl_job_seq      (ctl_job_seq),
+      .ctl_job_abort    (ctl_job_abort),
+      .gpc_idle         (gpc_idle),
+      .det_done         (det_done),
+      .gpc_done         (gpc_done),
+      .gpc_cand_table   (gpc_cand_table),
+      .det_tap_cands    (det_tap_cands),
+      .det_tap_valid    (det_tap_valid),
+      .det_tap_cand     (det_tap_cand),
+      .det_tap_pass     (det_tap_pass),
+      .det_tap_re       (det_tap_re),
+      .det_tap_im       (det_tap_im),
+      .det_tap_ctr_valid(det_tap_ctr_valid),
+      .det_tap_ctr_cand (det_tap_ctr_cand),
+      .det_tap_lo_valid (det_tap_lo_valid),
+      .det_tap_lo_cand  (det_tap_lo_cand),
+      .det_tap_hi_valid (det_tap_hi_valid),
+      .det_tap_hi_cand  (det_tap_hi_cand),
+      .det_tap_stat     (det_tap_stat),
+      .gpc_tap_ready    (gpc_tap_ready),
+      .ctl_rpt_idx      (ctl_rpt_idx),
+      .gpc_rpt_word     (gpc_rpt_word)
   );
 
   mgn_trk u_trk (

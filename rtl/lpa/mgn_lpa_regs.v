@@ -1,6 +1,6 @@
 // Loop-assist register window: configuration, per-channel coefficients and
 // status, event registers, counters, the interrupt and the generation bumps
-// that OVERRIDE changes and taken hand-offs request. Every access is
+// that OVERRIDE changes request. Every access is
 // answered in the next cycle.
 module mgn_lpa_regs (
     input  wire         clk,
@@ -55,8 +55,6 @@ module mgn_lpa_regs (
     input  wire         event_broken,
     input  wire         event_ho_done,
     input  wire         event_ho_err,
-    input  wire         ho_bump,
-    input  wire [  4:0] ho_bump_ch,
     // status
     input  wire [  5:0] queue_level,
     input  wire [  5:0] queue_high,
@@ -189,8 +187,7 @@ module mgn_lpa_regs (
   // generation bumps, lowest pending channel first
   assign reg_override_next = (reg_write && ctl_rb_addr == LPA_REG_OVERRIDE)
       ? ctl_rb_wdata[MGN_CHANNELS-1:0] : reg_override_q;
-  assign reg_bump_request = (reg_override_next ^ reg_override_q)
-      | ({{(MGN_CHANNELS - 1) {1'b0}}, ho_bump} << ho_bump_ch);
+  assign reg_bump_request = reg_override_next ^ reg_override_q;
   assign reg_bump_sent = {{(MGN_CHANNELS - 1) {1'b0}}, reg_bump_any} << reg_bump_pick;
 
   always @(*) begin
