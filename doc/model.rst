@@ -57,6 +57,19 @@ Modules
        report words
    * - ``floatmodel``
      - The floating-point layer and its PSNR estimate
+   * - ``trksig``
+     - Tracking signals (L1 C/A with data, L2C CM and CL multiplexed chip by
+       chip, L5 I5 and Q5 with NH10 and NH20, test codes) on both streams at
+       every rate, as 8-bit stream samples or 4-bit port samples
+   * - ``trk``
+     - Bit-accurate tracking channel: NCOs, carrier wipe, taps, epochs,
+       dumps, data and pilot wipe, latches, start words for a signal
+   * - ``lpa``
+     - Bit-accurate loop assist: normalization, CORDIC, discriminators, loop
+       filters, lock detectors, C/N0, bit sync, time base, hand-off
+   * - ``trkloop``
+     - A channel and the loop assist in a closed loop, and loop
+       coefficients from loop bandwidths
    * - ``gpc``
      - Candidate tap, GPCDD lag sums and DFT combining, ambiguity flags,
        MCDD overlay phase scoring and report words 28 to 31, in both layers

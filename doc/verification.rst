@@ -427,6 +427,80 @@ with ``THRESH`` at 2^18.
        the cell the model finds on the same samples without the tone.
      - COVER_R4, tone on a spectral line
 
+Tracking and loop assist (``test_top_trk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests play test-code signals from the tracking generator of the model
+(``trksig``) on both streams, run the front-end model on the played port
+samples, and start channels through the tracking window. The bench reads
+every dump page over APB and, once the loop assist has answered a dump, the
+channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. From these the
+model chain is rebuilt: the tracking model runs the stream with the words
+in force from each ``FREQ_TICK``, and the loop-assist model, fed the
+design's dumps in order, must send exactly the words that were read back.
+Loop coefficients come from ``trkloop`` for loop bandwidths given as
+B × T, so a 127-chip dump of a few tens of microseconds behaves like a 1 ms
+dump of C/A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``closed_loops_bit_exact``
+     - Four channels, two per stream at 20.46 Msps, start 80 to 150 Hz off
+       the signal's carrier with the loops closed. About 370 dumps and 370
+       loop words equal the model chain, every channel ends in phase lock
+       with its carrier within 150 Hz of the signal's, and no dump is
+       overwritten.
+     - pull-in and lock
+   * - ``epochs_on_both_streams``
+     - The time base raises an epoch every 400 ticks. Two channels on
+       stream A (20.46 Msps) and two on stream B (4.092 Msps with seed 1,
+       2.046 Msps with seed 2) run under ``OVERRIDE`` while firmware moves
+       their words at random samples. After every epoch the latches of all
+       four channels equal the model's integral of the words at
+       ``EPOCH_LAST``, which is 9 modulo 10.
+     - R3
+   * - ``override_and_release``
+     - A locked channel is put under ``OVERRIDE`` for 200 dumps, firmware
+       moves its carrier word by 40 Hz, and the override is released. No loop
+       word reaches the channel under override, at most one dump per change
+       is stale, the dumps and words equal the model chain through both
+       generation changes, and the first update after the release differs
+       from the firmware's word by no more than one dump's filter terms.
+     - R11
+   * - ``handoff_from_outer_bin``
+     - A PCND job (eight passes, 16 rotations) finds the 127-chip code in
+       rotation −7 with a carrier rate word of exactly −2^16. Twelve
+       channels and the target channel track a 255-chip code, so their
+       dumps close together; the target is stopped right after its dump
+       closed and handed off. The loaded words equal the hand-off model, the
+       start follows the command by 1,005 ticks (a code period is 2,540),
+       the loaded phase is within half a sample of the reported phase
+       carried forward at the signal's code rate, the queued dump is dropped
+       as stale, and the new run is bit-exact.
+     - R1, R11
+   * - ``lock_loss_and_bit_sync``
+     - One channel loses phase lock and C/N0 lock when its signal is cut
+       (events and interrupt status). The other carries data whose sign
+       changes fall on epoch counts 25, 31, 37, 45 and 65, so that with
+       ``BS_MIN`` = 2 the histogram ties at 45 and decides on epoch 5 at
+       65. The decision, ``BS_MS`` and the tracking channel's bit edge
+       follow the model, and both channels are bit-exact.
+     - loss of lock, bit sync
+
+Acceptance case 6 runs at full C/A length under Verilator by hand
+(``make acceptance-trk``): a 100-pass PCND job at 2.046 Msps finds an L1
+C/A signal at 45 dB-Hz in rotation +6, the hand-off starts channel 0 on
+it, and 600 ms of 1 ms dumps follow. It checks the hand-off words and the
+R1 limits, the model chain through the loops, phase lock, the C/N0
+estimate within 2 dB, the bit-sync decision against the data and that the
+aligned dumps begin on data bit edges. ``dv/tests/top/long.f`` leaves the
+loop-assist checker out, because it does not build under Verilator.
+
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
