@@ -449,7 +449,17 @@ phase must also be the phase that was sent, an abort in mid-job, a PCND
 job and the register access rules. The bench reference agrees with the
 bit-accurate model of the verification environment on 40 random jobs.
 
-The candidate tap is exercised only through the grid and top-level
-benches. GPCDD and MCDD jobs through the whole chain, against the model,
-are left to the top-level tests. There is no formal proof and no coverage
-run for this unit yet, and its timing has not been checked by synthesis.
+The top-level tests in ``dv/tests/top/test_top_gpc.py`` (``make
+test-top-gpc``) run GPCDD and MCDD jobs through the whole chain and compare
+the report and every result register with the bit-accurate model. They
+cover table and previous-peak candidates, two planes with a window, a
+repeated cell, M = 2, 10 and 16 on up to 64 candidates, an abort in
+mid-job, NH20 and NH10 phases at residual carriers, and blocks that
+straddle an NH bit edge. All five pass on seed 1. ``make
+test-top-gpc-perf`` runs eight 2048-point, 16-bin passes with M = 16 on 64
+candidates. Its worst pass interval was 34,845 cycles, against 36,000,
+with ``gpc_tap_ready`` never low.
+
+The grid bench runs with no candidates, so the tap has no unit test of its
+own. There is no formal proof and no coverage run for this unit yet, and
+its timing has not been checked by synthesis.
