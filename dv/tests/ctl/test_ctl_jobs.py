@@ -100,7 +100,7 @@ LIMIT_CASES = [
     ({"DETECTOR": 4, "CAND_N": 1, "OVL_LEN": 10}, "NONE"),
     ({"DETECTOR": 4, "CAND_N": 4, "OVL_LEN": 12}, "OVERLAY"),
     ({"DETECTOR": 4, "CAND_N": 4, "OVL_LEN": 20, "P": 2}, "OVERLAY"),
-    ({"EXCISE": 1}, "UNSUPPORTED"),
+    ({"EXCISE": 1}, "NONE"),
     ({"GEN_MODE": 2}, "NONE"),
     ({"GEN_MODE": 3}, "GEN"),
     ({"G1_LEN": 27, "G2_LEN": 27}, "NONE"),
