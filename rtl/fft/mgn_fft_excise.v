@@ -134,6 +134,7 @@ module mgn_fft_excise (
   reg [    31:0] sub_step_q;
   reg [    35:0] widen_u_q;
   reg            ready_q;
+  reg [     1:0] finish_q;
 
   reg [    31:0] operand_a;
   reg [    31:0] operand_b;
@@ -201,6 +202,7 @@ module mgn_fft_excise (
       part_q      <= 3'd0;
       product_acc <= 64'd0;
       ready_q     <= 1'b0;
+      finish_q    <= 2'd0;
       rate_a_q    <= 32'd0;
       rate_b_q    <= 32'd0;
       span_q      <= 32'd0;
@@ -214,6 +216,7 @@ module mgn_fft_excise (
       part_q      <= 3'd0;
       product_acc <= 64'd0;
       ready_q     <= 1'b0;
+      finish_q    <= 2'd0;
     end else if (run_q) begin
       part_q <= op_end ? 3'd0 : part_q + 1'b1;
       if (partial_valid_q) product_acc <= product_acc + partial_wide;
@@ -232,16 +235,20 @@ module mgn_fft_excise (
           default: widen_u_q <= product[35:0];
         endcase
       end
-    end else begin
-      ready_q <= 1'b1;
+    end else if (!ready_q) begin
+      finish_q <= finish_q + 1'b1;
+      if (finish_q == 2'd2) ready_q <= 1'b1;
     end
   end
 
-  // ranges, registered once the products are done
+  // ranges in three registered steps once the products are done: edges,
+  // then bins, then the width test
   reg signed  [WIDE_W-1:0] low_edge                                        [0:TONES-1];
   reg signed  [WIDE_W-1:0] high_edge                                       [0:TONES-1];
-  reg signed  [WIDE_W-1:0] first_bin                                       [0:TONES-1];
-  reg signed  [WIDE_W-1:0] last_bin                                        [0:TONES-1];
+  reg signed  [WIDE_W-1:0] low_edge_q                                      [0:TONES-1];
+  reg signed  [WIDE_W-1:0] high_edge_q                                     [0:TONES-1];
+  reg signed  [WIDE_W-1:0] first_bin_q                                     [0:TONES-1];
+  reg signed  [WIDE_W-1:0] last_bin_q                                      [0:TONES-1];
   reg signed  [WIDE_W-1:0] width                                           [0:TONES-1];
   reg signed  [WIDE_W-1:0] centre;
   wire signed [WIDE_W-1:0] half_wide = {{(WIDE_W - 16) {1'b0}}, half_q};
@@ -251,6 +258,7 @@ module mgn_fft_excise (
   wire                     rate_down = rate_q[31];
   wire                     sub_up = !sub_q[31] && (sub_q != 32'd0);
   wire                     sub_down = sub_q[31];
+  wire                     finishing = !run_q && !ready_q;
 
   always @(*) begin
     for (tone = 0; tone < TONES; tone = tone + 1) begin
@@ -260,9 +268,20 @@ module mgn_fft_excise (
           (sub_up ? sub_wide : {WIDE_W{1'b0}});
       high_edge[tone] = centre + half_wide + (rate_down ? rate_wide : {WIDE_W{1'b0}}) +
           (sub_down ? sub_wide : {WIDE_W{1'b0}});
-      first_bin[tone] = (low_edge[tone] + 40'sd255) >>> 8;
-      last_bin[tone] = high_edge[tone] >>> 8;
-      width[tone] = last_bin[tone] - first_bin[tone] + 40'sd1;
+      width[tone] = last_bin_q[tone] - first_bin_q[tone] + 40'sd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (tone = 0; tone < TONES; tone = tone + 1) begin
+      if (finishing && finish_q == 2'd0) begin
+        low_edge_q[tone]  <= low_edge[tone];
+        high_edge_q[tone] <= high_edge[tone];
+      end
+      if (finishing && finish_q == 2'd1) begin
+        first_bin_q[tone] <= (low_edge_q[tone] + 40'sd255) >>> 8;
+        last_bin_q[tone]  <= high_edge_q[tone] >>> 8;
+      end
     end
   end
 
@@ -282,16 +301,14 @@ module mgn_fft_excise (
       end
     end else if (job_start) begin
       applied_q <= {TONES{1'b0}};
-    end else if (run_q && op_end && (op_q == PRODUCTS[OP_W-1:0] - 1'b1)) begin
-      applied_q <= {TONES{1'b0}};
-    end else if (!run_q && !ready_q) begin
+    end else if (finishing && finish_q == 2'd2) begin
       for (tone = 0; tone < TONES; tone = tone + 1) begin
         applied_q[tone] <= excise_q && tone_valid_q[tone] && (width[tone] >= 40'sd1) &&
             (width[tone] <= $signed(
             {27'd0, max_q}
         ));
-        first_q[tone] <= first_bin[tone][12:0] & point_mask;
-        last_q[tone] <= last_bin[tone][12:0] & point_mask;
+        first_q[tone] <= first_bin_q[tone][12:0] & point_mask;
+        last_q[tone] <= last_bin_q[tone][12:0] & point_mask;
         count_q[tone] <= width[tone][12:0];
       end
     end
