@@ -9,7 +9,7 @@ import cocotb
 import regmap
 from top_env import TopEnv
 
-UNMAPPED_WINDOWS = range(8, 16)
+UNMAPPED_WINDOWS = [window for window in range(16) if window << 12 not in regmap.WINDOW_BASES.values()]
 
 
 def field_mask(fields):
