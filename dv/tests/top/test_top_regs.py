@@ -9,7 +9,9 @@ import cocotb
 import regmap
 from top_env import TopEnv
 
-UNMAPPED_WINDOWS = [window for window in range(16) if window << 12 not in regmap.WINDOW_BASES.values()]
+# the tracking window (0xA) answers but has no table in the register map yet
+UNMAPPED_WINDOWS = [window for window in range(16)
+                    if window << 12 not in regmap.WINDOW_BASES.values() and window != 0xA]
 
 
 def field_mask(fields):
