@@ -379,6 +379,9 @@ the FIFO.
      - Notches disengaged: the output equals the tap sample by sample.
        One notch seeded on a tone: output against a model of the notch
        steps above, and the tone is removed.
+   * - ``notch_freeze_and_disengage``
+     - A frozen notch keeps its seed frequency and follows the model, and
+       once disengaged the output equals the tap again
 
 The tick wrap after 2^48 entries and a drop count above 2^32 (which only
 ``DROP_COUNT`` saturates at) were not simulated.

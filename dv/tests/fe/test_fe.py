@@ -524,14 +524,15 @@ async def hist_write_keeps_sample(dut):
 
 # notches
 
-def chain_model(taps, engaged_from, seed, shift, step):
+def chain_model(taps, engaged_from, seed, shift, step, freeze=False, engaged_until=None):
     """Stream output of a chain whose notch 0 is seeded before tap number engaged_from."""
     notch = notch_ref.Notch()
     outputs = []
     for n, (_, tick, i, q) in enumerate(taps):
         u = (i << notch_ref.SHIFT_IN, q << notch_ref.SHIFT_IN)
-        engage = n >= engaged_from
-        y = notch.step(u, engage, shift=shift, step=step, seed=seed if n == engaged_from else None)
+        engage = n >= engaged_from and (engaged_until is None or n < engaged_until)
+        y = notch.step(u, engage, shift=shift, step=step, freeze=freeze,
+                       seed=seed if n == engaged_from else None)
         outputs.append((tick,) + notch_ref.output(y))
     return outputs, notch.freq
 
@@ -599,3 +600,53 @@ async def notch_tap_and_bypass(dut):
     depth = 10 * math.log10(before / max(after, 1e-12))
     dut._log.info("tone removed by %.1f dB, notch at %#x for a tone at %#x", depth, reported, int(tone * 2 ** 32))
     assert depth > 20, f"notch removes only {depth:.1f} dB"
+
+
+@cocotb.test()
+@watchdog(20_000, clock="clk_fe")
+async def notch_freeze_and_disengage(dut):
+    """A frozen notch keeps its seed frequency and follows the model; once disengaged the output is the tap again."""
+    rng = seeded(100)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", fe_ref.RATE_20M, freq=0)
+    await env.configure("b", fe_ref.RATE_20M)
+    tone = -0.12
+    count = 2400
+    samples = []
+    for n in range(count):
+        angle = 2 * math.pi * tone * n
+        code_i = max(-8, min(7, round(6 * math.cos(angle) - 0.5 + rng.uniform(-1, 1))))
+        code_q = max(-8, min(7, round(6 * math.sin(angle) - 0.5 + rng.uniform(-1, 1))))
+        samples.append(Sample(1, code_i & 0xF, code_q & 0xF, 3))
+    shift, step = 4, 16
+    seed = (int(tone * 2 ** 32) - (1 << 20)) & 0xFFFFFFFF
+    env.clear_outputs()
+    env.queue(samples, random_samples(rng, count))
+    for _ in range(300):
+        await FallingEdge(dut.clk_fe)
+    await FallingEdge(dut.clk_core)
+    env.notch_control(seed=1, freq=[seed] + [0] * 7, freeze=1, shift=shift, step=step)
+    await FallingEdge(dut.clk_core)
+    seed_time = get_sim_time("ps")
+    env.notch_control(engage=1, freq=[seed] + [0] * 7, freeze=1, shift=shift, step=step)
+    for _ in range(1200):
+        await FallingEdge(dut.clk_fe)
+    assert int(dut.fe_notch_freq.value) & 0xFFFFFFFF == seed, "a frozen notch moved"
+    await FallingEdge(dut.clk_core)
+    env.notch_control(engage=0, freq=[seed] + [0] * 7, freeze=1, shift=shift, step=step)
+    release_time = get_sim_time("ps")
+    await env.wait_fed()
+    taps = env.taps["a"]
+    engaged_from = next(n for n, tap in enumerate(taps) if tap[0] >= seed_time)
+    engaged_until = next(n for n, tap in enumerate(taps) if tap[0] >= release_time)
+    expected, final_freq = chain_model(taps, engaged_from, seed, shift, step, freeze=True,
+                                       engaged_until=engaged_until)
+    got = [(out.tick, out.i, out.q) for out in env.outputs["a"]]
+    assert len(got) == len(expected), f"{len(got)} outputs, model {len(expected)}"
+    for n, (g, e) in enumerate(zip(got, expected)):
+        assert g == e, f"output {n} ({n - engaged_from} after the seed) is {g}, model {e}"
+    assert final_freq == seed
+    assert all(g[1:] == (tap[2], tap[3]) for g, tap in zip(got[engaged_until:], taps[engaged_until:])), \
+        "disengaged notch changed the stream"
+    assert any(g[1:] != (tap[2], tap[3]) for g, tap in zip(got[engaged_from:engaged_until], taps[engaged_from:engaged_until]))
