@@ -426,3 +426,42 @@ async def excision_ranges(dut):
     dut.ctl_rpt_idx.value = 23
     await Timer(1, unit="ps")
     assert int(dut.fft_rpt_word.value) == 0
+
+
+@cocotb.test()
+@watchdog(400_000)
+async def ctrl_write_meets_table_update(dut):
+    """A CTRL write that meets the table update lets it finish: the sweep counts and the table holds the tone."""
+    rng = random.Random(41 + cocotb.RANDOM_SEED)
+    env = Env(dut)
+    await env.start()
+    thresh = 1 << 20
+    await env.write(THRESH, thresh)
+    xi, xq = tone_signal(rng, SWEEP_LEN + 20000, [(30, (-40 + 0.2) / 1024)], 20)
+    firsts = []
+    cocotb.start_soon(tap_driver(env, "a", xi, xq, 2, firsts))
+    await env.write(CTRL, ctrl_word(1, 0))
+    for _ in range(300_000):
+        await FallingEdge(dut.clk_core)
+        if int(dut.u_icm.state_q.value) == 4:
+            break
+    else:
+        raise AssertionError("the sweep never reached its table update")
+    # the request is taken at the next rising edge, inside the update
+    dut.ctl_rb_req.value = 1
+    dut.ctl_rb_write.value = 1
+    dut.ctl_rb_addr.value = CTRL
+    dut.ctl_rb_wdata.value = ctrl_word(0, 0)
+    await FallingEdge(dut.clk_core)
+    dut.ctl_rb_req.value = 0
+    dut.ctl_rb_write.value = 0
+    assert int(dut.u_icm.state_q.value) == 4, "the CTRL write did not meet the table update"
+    for _ in range(20):
+        await FallingEdge(dut.clk_core)
+    s, count, top = icm_ref.sweep(xi[firsts[0]:], xq[firsts[0]:], K, thresh)
+    table = icm_ref.ToneTable()
+    table.update(top, 1, 2)
+    assert await env.read(SWEEP_COUNT) == 1, "the sweep did not count"
+    await env.check_table(0, table)
+    assert (await env.read(SWEEP_INFO)) >> 20 & 1 == 0, "a sweep runs although ENABLE was cleared"
+    assert (await env.read(STATUS)) & SWEEP
