@@ -317,6 +317,7 @@ def report_fields(words):
 REFUSE_FULL, REFUSE_LOG2N, REFUSE_CELLS, REFUSE_BINS, REFUSE_PLANES = 1, 2, 3, 4, 5
 REFUSE_PASSES, REFUSE_PREFILT, REFUSE_WINDOW, REFUSE_RATE, REFUSE_DETECTOR = 6, 7, 8, 9, 10
 REFUSE_UNSUPPORTED, REFUSE_GEN, REFUSE_ROT, REFUSE_DUMP_ADDR = 11, 12, 13, 14
+REFUSE_BRANCHES, REFUSE_CANDS, REFUSE_OVERLAY = 15, 16, 17
 QUEUE_DEPTH = 16
 
 
@@ -340,11 +341,15 @@ def refusal(words, queued=0):
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),
-        (REFUSE_UNSUPPORTED, field("detector") in (3, 4) or field("segment")),
+        (REFUSE_UNSUPPORTED, field("segment")),
         (REFUSE_GEN, field("gen_mode") == 3 or not 1 <= field("g1_len") <= 27 or not 1 <= field("g2_len") <= 27
          or field("ovl_len") > 20),
         (REFUSE_ROT, unpack(words, "rot_step") == 0 and nrot > 1),
         (REFUSE_DUMP_ADDR, field("dump") and field("dump_addr") % 8 != 0),
+        (REFUSE_BRANCHES, field("detector") == DET_GPCDD and not 2 <= (words[3] >> 24 & 0x1F) <= 16),
+        (REFUSE_CANDS, field("detector") == DET_GPCDD and not 1 <= (words[28] >> 16 & 0x7F) <= 64
+         or field("detector") == DET_MCDD and not 1 <= (words[28] >> 16 & 0x7F) <= 4),
+        (REFUSE_OVERLAY, field("detector") == DET_MCDD and (field("ovl_len") not in (10, 20) or field("p") != 1)),
     )
     for code, failed in checks:
         if failed:

@@ -139,3 +139,19 @@ def test_job_fine_frequency_matches_float_layer():
     assert unit.best() == 0
     assert result.report[29] >> 61 == firmware.DET_GPCDD
     assert det.DetConfig.from_descriptor(desc).mode == det.MODE_PCND
+
+
+def test_push_checks_of_confirmation_jobs():
+    job = scenario.aligned_test255(passes=4, detector=firmware.DET_GPCDD)[0]
+    good = gpc.descriptor(job, branches=16, cand_n=64)
+    assert firmware.refusal(good) == 0
+    assert firmware.refusal(gpc.with_fields(good, gpc_m=1)) == firmware.REFUSE_BRANCHES
+    assert firmware.refusal(gpc.with_fields(good, gpc_m=17)) == firmware.REFUSE_BRANCHES
+    assert firmware.refusal(gpc.with_fields(good, cand_n=0)) == firmware.REFUSE_CANDS
+    nh = scenario.aligned_test255(passes=40, detector=firmware.DET_MCDD)[0]
+    nh.generator = dict(nh.generator, ovl_len=20, overlay=0x5A5A5)
+    words = gpc.descriptor(nh, cand_n=4)
+    assert firmware.refusal(words) == 0
+    assert firmware.refusal(gpc.with_fields(words, cand_n=5)) == firmware.REFUSE_CANDS
+    nh.generator = dict(nh.generator, ovl_len=16)
+    assert firmware.refusal(gpc.descriptor(nh, cand_n=4)) == firmware.REFUSE_OVERLAY
