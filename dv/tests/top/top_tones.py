@@ -57,16 +57,29 @@ async def snapshot_sweep(bench, offset, log2k=LOG2K, thresh=SNAP_THRESH):
     await env.write("icm", "SNAP_TICK_LO", tick & 0xFFFFFFFF)
     await env.write("icm", "SNAP_TICK_HI", tick >> 32)
     before = await env.read("icm", "SWEEP_COUNT")
+    # RD1_COUNT and RD1_SIG run on from the last register START, so the window is checked as a continuation
+    count_before = await env.read("snap", "RD1_COUNT")
+    signature_before = await env.read("snap", "RD1_SIG")
     await env.write("icm", "CTRL", ctrl_word(True, SOURCE_SNAP, log2k))
     length = model_icm.sweep_length(log2k)
     await wait_sweeps(env, before + 1, timeout_cycles=4 * length + 100000)
     levels_i = model_gen.snap_level(bench.codes_i[offset:offset + length])
     levels_q = model_gen.snap_level(bench.codes_q[offset:offset + length])
     expected = model_icm.sweep(levels_i, levels_q, log2k, thresh)
-    count = await env.read("snap", "RD1_COUNT")
+    count = await env.read("snap", "RD1_COUNT") - count_before
     signature = await env.read("snap", "RD1_SIG")
-    window = top_fe.signature(bench.codes_i[offset:offset + length], bench.codes_q[offset:offset + length])
+    window = continued_signature(signature_before, bench.codes_i[offset:offset + length],
+                                 bench.codes_q[offset:offset + length])
     return expected, (count, signature, length, window)
+
+
+def continued_signature(start, i_codes, q_codes):
+    """Reader 1 signature after these samples, from the value it held before them."""
+    signature = start
+    for i, q in zip(np.asarray(i_codes, dtype=np.int64).tolist(), np.asarray(q_codes, dtype=np.int64).tolist()):
+        signature = ((signature << 4) | (signature >> 28)) & 0xFFFFFFFF
+        signature ^= q << 2 | i
+    return signature
 
 
 async def check_sweep(env, expected, table, source, reader=None):
