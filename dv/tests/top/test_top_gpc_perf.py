@@ -1,4 +1,6 @@
-"""Pass-time target with GPCDD confirmation running: M = 16 on 64 candidates."""
+"""Pass-time target with GPCDD confirmation running, and acceptance case 2 on the design."""
+import os
+
 import cocotb
 import numpy as np
 
@@ -57,3 +59,38 @@ async def gpcdd_pass_time_target(tb):
     if max(intervals) >= PASS_TARGET_CYCLES:
         problems.append(f"worst pass interval {max(intervals)} cycles")
     assert not problems, "; ".join(problems)
+
+
+async def acceptance_fine_frequency_16dbhz(tb):
+    """Acceptance case 2 on the design: the first passes of its GPCDD job, bit-exact.
+
+    The model judges the case over 1,000 passes at 2.046 Msps (dv/model/confirm_runs.py). The
+    bench plays 20.46 Msps only, so the design runs the same job at that rate for
+    MGN_ACCEPT_PASSES passes (18 by default): PRN 11 at 16 dB-Hz with data bits, M = 16 and the
+    case's 64 candidates around the signal. Report and result registers must equal the model's.
+    """
+    passes = int(os.environ.get("MGN_ACCEPT_PASSES", str(PASSES)))
+    rng = np.random.default_rng(seed() + 61)
+    residual = float(rng.uniform(-400.0, 400.0))
+    sat = model_gen.Satellite(code=model_codes.ca(11), cn0_dbhz=16.0, doppler=residual,
+                              code_phase=float(rng.uniform(0, 1023)), carrier_phase=float(rng.random()),
+                              data=rng.integers(0, 2, size=80), data_periods=20)
+    bench = top_confirm.ConfirmBench(tb)
+    await bench.capture([sat], samples=(passes + 2) * CA_SAMPLES_PER_MS, rng_seed=seed() + 62, wait_all=False)
+    await bench.stream.wait_captured(bench.t0 + HEAD_START_MS * CA_SAMPLES_PER_MS, timeout_cycles=4_000_000)
+
+    job = model_fw.Job(code_length=1023, rate=model_fw.RATE_20M, log2n=11, nrot=3, rot_first=-1, passes=passes,
+                       detector=model_fw.DET_GPCDD, tag=0xE4, generator=model_cgen.ca_fields(11))
+    job.det_scale = model_gpc.det_scale(job)
+    chip = model_gen.satellite_chips(sat, 0.0) % 1023
+    point = int(round(-chip * 2048 / 1023 - 0.5)) % 2048
+    cells = [(0, b, (point + d) % 2048) for b in range(3) for d in range(-10, 11)] + [(0, 1, (point + 1024) % 2048)]
+    report, expected = await bench.run_confirmation(job, 0, branches=16, cells=cells, lag_shift=4,
+                                                    timeout_cycles=(passes + 4) * 200000)
+    best = expected.confirmation.best()
+    tb._log.info("%d passes bit-exact; best candidate %s, signal at point %d and %.0f Hz", passes,
+                 cells[best] if best is not None else None, point, residual)
+
+
+if os.environ.get("MGN_LONG") == "1":
+    acceptance_fine_frequency_16dbhz = cocotb.test()(acceptance_fine_frequency_16dbhz)
