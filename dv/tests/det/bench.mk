@@ -10,5 +10,6 @@ det_EXTRA := -I rtl/include
 .PHONY: test-det-long
 test-det: test-det-long
 test-det-long: det_MODULES := test_det_long
+test-det-long: det_TIMEOUT := 3000
 test-det-long:
 	$(call sim_run,det,1,$(BUILD)/sim/det/long)
