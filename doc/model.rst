@@ -791,14 +791,15 @@ that is how seed 7 ends up 1.03 points off. A 2.046 Msps job would have
 Findings
 --------
 
-The forward frames of a noisy block clip about once per frame (43,189
-clamps in the 40,000 forward frames of the drift-free C/A trials), so nearly
-every job has ``FFT_SAT`` set. The wipe puts the largest
-component of a block in bit 14, so a sample with both components near
-that size has a magnitude of up to sqrt(2) × 2^15, and the first twiddle
-multiply that turns it towards an axis must clamp it. Each clamp trims one
-value of the frame by a few percent and the layers still agree to 0.01 dB,
-but ``FFT_SAT`` no longer tells firmware that a schedule is too weak.
-
-The PCND ``REF_EXP`` range runs out for long jobs at 20.46 Msps, as
-described under firmware helpers.
+Two findings of the earlier runs are settled by the wipe and grid
+changes. The forward frames of a noisy block used to clip about once per
+frame (43,189 clamps in the 40,000 forward frames of the drift-free C/A
+trials), because the wipe put the largest part of a block in bit 14 and a
+twiddle stage could turn a sample with both parts near that size onto an
+axis. With the leading one in bit 13 no frame clipped in the 100
+drift-free trials of ``make stats-gain``, and at the top level
+``FFT_SAT`` stays clear on the default schedule and is set on a weak one.
+A 20.46 Msps C/A PCND job of more than about 940 passes used to saturate
+on noise, because ``REF_EXP`` stopped at 31. The 8-bit field now takes
+the recommended 40, and the 1,990-pass jobs of ``make test-top-long``
+hold their noise where the scaling puts it.

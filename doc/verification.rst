@@ -600,7 +600,44 @@ Known limits of the bench
 Results
 -------
 
-The default run was made on the full ``mgn_top`` with seed 1. It took 12
+The runs below were made on the design with the 8-bit ``REF_EXP``, the
+``PCDD_REAL`` statistic, the wipe normalizing to bit 13, the snapshot
+re-arm rule and the engine's segmented frames, on a machine shared with
+other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make coverage-top``
+     - All 40 tests pass under Verilator, 30 random jobs among them. 96.8 %
+       of lines (4,222 of 4,363) and 92.2 % of branches (1,610 of 1,746)
+       over the files that count. 822 seconds of wall time: about 170 for
+       the build and 653 for the tests, of which 213 for the 30 random jobs.
+   * - ``make test-top-frontend``, ``make test-top-errors``,
+       ``make test-top-scaling``, ``make test-top-jobs``
+     - Every test passes in the simulator. The front-end and error groups
+       ran before the grid, wipe and snapshot changes, the job and scaling
+       groups after them, and the re-arm test on the current design. All of
+       them pass again in the coverage run above on the current design.
+   * - ``COCOTB_TEST_FILTER=segmented_cell_limits make test-top-segmented``
+     - Fails as expected while segmented jobs are not built. A segmented
+       window wider than N is refused with ``WINDOW`` (8) before the cell
+       check, where the segmented rules allow rows up to S × H. The cases
+       whose window fits in N give ``UNSUPPORTED`` and ``CELLS`` as the
+       model does. The other segmented tests are refused at push.
+   * - ``make test-top-long``
+     - Both tests pass, in 25 minutes of wall time (184 seconds of build,
+       828 and 501 seconds of simulation for 134 ms of simulated time
+       each). The 1,990-pass PCND job (``REF_EXP`` 34) ends with its noise
+       mean at 2^24.8 and a PSNR of 13.6 dB, the PCDD job (``REF_EXP`` 32)
+       with its noise deviation at 2^20.2 and 15.4 dB. Reports and dumps
+       are bit-exact, and no grid sum or FFT stage saturated.
+@ACCEPT_RESULTS@
+
+The earlier default run was made on the full ``mgn_top`` with seed 1. It took 12
 minutes of wall time on a machine shared with other runs (8.6 minutes of
 CPU time). Every test passes except the ones below.
 
