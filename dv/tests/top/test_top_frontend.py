@@ -1,4 +1,4 @@
-"""Jobs on decimated streams with an IF and DC removal, bit-exact through the model's front end."""
+"""Jobs on decimated streams with an IF and DC removal through the model's front end, and a job across a capture re-arm."""
 import os
 
 import cocotb
