@@ -237,9 +237,10 @@ dump).
      - Pre-filter orders P = 2 and 3
      - Pre-filter
    * - ``random_jobs``
-     - One random valid 127-chip job on a fixed seed (three when long):
-       detector, FFT size, bins, sub-offsets, planes, ``HOFF``, P, window,
-       exclusion zone, scaling, start offset
+     - One random valid 127-chip job on a fixed seed (three when long, 30
+       in the coverage run, set by ``MGN_RANDOM_JOBS``): detector, FFT
+       size, bins, sub-offsets, planes, ``HOFF``, P, window, exclusion
+       zone, scaling, start offset
      - Random descriptors
 
 Corner cases (``test_top_corners``)
@@ -314,6 +315,171 @@ A pass is complete once the grid unit's ``FRAMES`` register, which
 restarts with every job, has counted that pass's last bin. The bench first
 waits for the control unit to show the job running, then polls ``FRAMES``
 every 64 core cycles, so each interval carries that much uncertainty.
+
+Decimated streams (``test_top_frontend``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These jobs run stream A at 2.046 or 4.092 Msps with an IF and DC removal
+on, and take their expected values through the model's front end
+(``mgn_model.fe``) rather than ``top_fe.py``. The decimators keep the tick
+phase, so the model needs the tick of the first input sample. Stream B is
+played at 20.46 Msps with its first valid sample on the same line as
+stream A's, and a capture of stream B gives that tick as its
+``SESSION_TICK``. Capture is then armed again on stream A, and the job
+starts at the new session's first sample. The snapshot threshold is
+``SNAP_THRESHOLD`` times the rms of the model's output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``job_2m_if_dc``
+     - 4-bit samples at an IF of 1.25 MHz with a DC offset as strong as the
+       noise, ``DC_CTRL`` shift 8, 2.046 Msps: the first 512 captured
+       samples (reader 1 signature), a PCND job on the 255-chip code with
+       512 points and four bins (report and dump), and ``A_DC_I`` and
+       ``A_DC_Q`` after the last sample all equal the model
+     - Mode decode, DC removal, mixer, CIC, half-band
+   * - ``job_4m_if_dc``
+     - The same with 3-bit samples, an IF of −830 kHz, a DC offset 3 dB
+       below the noise, shift 6, 4.092 Msps and 1024 points
+     - CIC alone
+   * - ``job_pushed_between_rearm_and_first_sample``
+     - After one capture session, capture is armed again with the player
+       quiet and a job starting in the coming session is pushed. It waits
+       for the new session's first sample and is bit-exact, instead of
+       ending with the old session's gap status.
+     - Snapshot re-arm
+
+Error responses (``test_top_errors``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory answers ``SLVERR`` at chosen addresses, and this module turns
+each error response into ``DECERR`` on the B channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``dump_decerr``
+     - ``DECERR`` on one dump burst of a PCND job: the report lands in the
+       ring with ``DUMP_ERR`` set and its other bits and words equal to the
+       model's, ``AXI_ERR`` reads ``DUMP`` and ``DECERR`` only,
+       ``IRQ_STATUS`` has ``AXI_ERR`` and ``REPORT``, ``irq`` is high, and
+       every dump word outside the failed beat equals the model's
+     - ``DECERR`` on a dump
+   * - ``report_decerr_held``
+     - ``DECERR`` on the second burst of a report: the held record equals
+       the model's report word for word with its ``SEQ``, ``AXI_ERR`` reads
+       ``REPORT`` and ``DECERR``, ``RING_WR`` stays, and after ``HELD_ACK``
+       the next job's report takes the same ring entry
+     - ``DECERR`` on a report
+
+Scaling (``test_top_scaling``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``fft_sat_clear_on_default_schedule``
+     - PCND at 48 dB-Hz with the default schedules: ``FFT_SAT`` clear and
+       ``FFT_SAT_COUNT`` zero, bit-exact
+     - Wipe headroom
+   * - ``fft_sat_set_on_weak_schedule``
+     - The same job with the two first forward stages unhalved: ``FFT_SAT``
+       set, count and every other word as the model's
+     - Weak schedule
+   * - ``pcdd_real_and_magnitude``
+     - PCDD on the same capture with ``PCDD_REAL`` set and clear, both
+       bit-exact, and the real-part peak value above 2^31
+     - PCDD statistic choice
+
+Segmented jobs (``test_top_segmented``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take their expected values from ``mgn_model.segment``. The
+push refuses segmented jobs with ``UNSUPPORTED`` until the segmented wipe
+and grid are built, so the module stays out of ``make test-top`` and the
+coverage run, and ``make test-top-segmented`` runs it by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``segmented_detectors``
+     - The 1023-chip C/A code of PRN 3 at 20.46 Msps searched with
+       512-point frames (S = 4), three 500 Hz carrier bins with the signal
+       at 480 Hz: coherent, PCND and PCDD jobs bit-exact, the PCDD peak in
+       the signal's bin
+     - Segmented detectors
+   * - ``segmented_windows_and_planes``
+     - A window of two rows that wraps the code period, and two planes
+       with ``HOFF`` 1
+     - Windows, planes
+   * - ``segmented_random``
+     - Three random segmented descriptors on a fixed seed (256 or 512
+       points, rows, window start, planes, bins, detector, passes, start
+       offset)
+     - Random descriptors
+   * - ``segmented_cell_limits``
+     - Push results at the 16,384-cell limit and one step past it at 256,
+       512 and 8192 points, against the model's refusal table
+     - Cell limit
+   * - ``segmented_abort_while_wrapping``
+     - A segmented job on live capture is aborted mid-pass after the
+       snapshot has wrapped, and the next segmented job is bit-exact
+     - Abort while the snapshot wraps
+
+A CM-structured job, a CL window across the 1.5 s code end and acceptance
+case 4 need the code generator's CM replica with zero CL slots and its CL
+plane seeks, which its document does not specify yet, so they have no test.
+
+Long runs under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two modules are too long for the simulator and run by hand under Verilator
+through ``dv/tests/top/long_run.py``, which builds the bench without
+coverage and without assertions (they cost a fifth of the speed, and the
+same checkers run in every other run). They are not in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``pcnd_near_2000_passes``, ``pcdd_near_2000_passes``
+       (``make test-top-long``)
+     - 1,990 passes of the 127-chip code at 2.046 Mcps on a 4.092 Msps
+       stream with 2048 points, the default scaling (``REF_EXP`` 34 for
+       PCND and 32 for PCDD, above the old 6-bit limit), a 40 dB-Hz signal:
+       report and dump bit-exact, no grid or FFT saturation, and the noise
+       of the sums within one bit of 2^24 (PCND mean) or 2^20 (PCDD)
+     - Scaling range
+   * - ``cold_search_full_length`` (``make acceptance-rtl``)
+     - Acceptance case 1 at full length: the model's cold search
+       descriptor (PCDD, P = 2, 16 bins, 2048 points, 1,000 passes) on
+       2 s of PRN 7 at 25 dB-Hz (seed 0), live capture at 20.46 Msps. The
+       report and all 32,768 dump words must equal the model's, and the
+       strongest peak must be the signal's code phase and bin. The
+       stimulus and the snapshot codes are made first by
+       ``accept_rtl.py prepare``, and the model runs beside the
+       simulation once the start tick is known.
+     - Acceptance case 1
 
 Review cases (``test_top_review``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -427,6 +593,80 @@ with ``THRESH`` at 2^18.
        the cell the model finds on the same samples without the tone.
      - COVER_R4, tone on a spectral line
 
+Tracking and loop assist (``test_top_trk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests play test-code signals from the tracking generator of the model
+(``trksig``) on both streams, run the front-end model on the played port
+samples, and start channels through the tracking window. The bench reads
+every dump page over APB and, once the loop assist has answered a dump, the
+channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. From these the
+model chain is rebuilt: the tracking model runs the stream with the words
+in force from each ``FREQ_TICK``, and the loop-assist model, fed the
+design's dumps in order, must send exactly the words that were read back.
+Loop coefficients come from ``trkloop`` for loop bandwidths given as
+B × T, so a 127-chip dump of a few tens of microseconds behaves like a 1 ms
+dump of C/A.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``closed_loops_bit_exact``
+     - Four channels, two per stream at 20.46 Msps, start 80 to 150 Hz off
+       the signal's carrier with the loops closed. About 370 dumps and 370
+       loop words equal the model chain, every channel ends in phase lock
+       with its carrier within 150 Hz of the signal's, and no dump is
+       overwritten.
+     - pull-in and lock
+   * - ``epochs_on_both_streams``
+     - The time base raises an epoch every 400 ticks. Two channels on
+       stream A (20.46 Msps) and two on stream B (4.092 Msps with seed 1,
+       2.046 Msps with seed 2) run under ``OVERRIDE`` while firmware moves
+       their words at random samples. After every epoch the latches of all
+       four channels equal the model's integral of the words at
+       ``EPOCH_LAST``, which is 9 modulo 10.
+     - R3
+   * - ``override_and_release``
+     - A locked channel is put under ``OVERRIDE`` for 200 dumps, firmware
+       moves its carrier word by 40 Hz, and the override is released. No loop
+       word reaches the channel under override, at most one dump per change
+       is stale, the dumps and words equal the model chain through both
+       generation changes, and the first update after the release differs
+       from the firmware's word by no more than one dump's filter terms.
+     - R11
+   * - ``handoff_from_outer_bin``
+     - A PCND job (eight passes, 16 rotations) finds the 127-chip code in
+       rotation −7 with a carrier rate word of exactly −2^16. Twelve
+       channels and the target channel track a 255-chip code, so their
+       dumps close together; the target is stopped right after its dump
+       closed and handed off. The loaded words equal the hand-off model, the
+       start follows the command by 1,005 ticks (a code period is 2,540),
+       the loaded phase is within half a sample of the reported phase
+       carried forward at the signal's code rate, the queued dump is dropped
+       as stale, and the new run is bit-exact.
+     - R1, R11
+   * - ``lock_loss_and_bit_sync``
+     - One channel loses phase lock and C/N0 lock when its signal is cut
+       (events and interrupt status). The other carries data whose sign
+       changes fall on epoch counts 25, 31, 37, 45 and 65, so that with
+       ``BS_MIN`` = 2 the histogram ties at 45 and decides on epoch 5 at
+       65. The decision, ``BS_MS`` and the tracking channel's bit edge
+       follow the model, and both channels are bit-exact.
+     - loss of lock, bit sync
+
+Acceptance case 6 runs at full C/A length under Verilator by hand
+(``make acceptance-trk``): a 100-pass PCND job at 2.046 Msps finds an L1
+C/A signal at 45 dB-Hz in rotation +6, the hand-off starts channel 0 on
+it, and 600 ms of 1 ms dumps follow. It checks the hand-off words and the
+R1 limits, the model chain through the loops, phase lock, the C/N0
+estimate within 2 dB, the bit-sync decision against the data and that the
+aligned dumps begin on data bit edges. ``dv/tests/top/long.f`` leaves the
+loop-assist checker out, because it does not build under Verilator.
+
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -501,16 +741,18 @@ Running
      - Also the acceptance case, the lapped job, the abort across a
        snapshot wrap and two more random jobs
    * - ``make coverage-top``
-     - The same tests under Verilator with coverage
+     - The same tests under Verilator with coverage, with 30 random jobs
+   * - ``make test-top-long``
+     - The two 1,990-pass jobs under Verilator
+   * - ``make acceptance-rtl``
+     - Acceptance case 1 at full length under Verilator
 
 Known limits of the bench
 -------------------------
 
-* Job tests run at 20.46 Msps only, with DC removal off and no IF. The
-  decimating rates, DC removal and the mixer are checked by the front-end
-  unit bench.
-* The AXI memory answers only ``OKAY`` and ``SLVERR``; ``DECERR`` is not
-  injected.
+* Most job tests run at 20.46 Msps with DC removal off and no IF. Only
+  ``test_top_frontend`` runs the decimating rates, DC removal and the
+  mixer at the top level.
 * Tracking, hand-off, GPCDD, MCDD, excision and segmented jobs are not in
   this release, so COVER_R3, COVER_R4, COVER_R5, COVER_R6, COVER_R11 and
   COVER_R19 have no top-level test. COVER_R15 and COVER_R17 are statistical
@@ -520,7 +762,44 @@ Known limits of the bench
 Results
 -------
 
-The default run was made on the full ``mgn_top`` with seed 1. It took 12
+The runs below were made on the design with the 8-bit ``REF_EXP``, the
+``PCDD_REAL`` statistic, the wipe normalizing to bit 13, the snapshot
+re-arm rule and the engine's segmented frames, on a machine shared with
+other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make coverage-top``
+     - All 40 tests pass under Verilator, 30 random jobs among them. 96.8 %
+       of lines (4,222 of 4,363) and 92.2 % of branches (1,610 of 1,746)
+       over the files that count. 822 seconds of wall time: about 170 for
+       the build and 653 for the tests, of which 213 for the 30 random jobs.
+   * - ``make test-top-frontend``, ``make test-top-errors``,
+       ``make test-top-scaling``, ``make test-top-jobs``
+     - Every test passes in the simulator. The front-end and error groups
+       ran before the grid, wipe and snapshot changes, the job and scaling
+       groups after them, and the re-arm test on the current design. All of
+       them pass again in the coverage run above on the current design.
+   * - ``COCOTB_TEST_FILTER=segmented_cell_limits make test-top-segmented``
+     - Fails as expected while segmented jobs are not built. A segmented
+       window wider than N is refused with ``WINDOW`` (8) before the cell
+       check, where the segmented rules allow rows up to S × H. The cases
+       whose window fits in N give ``UNSUPPORTED`` and ``CELLS`` as the
+       model does. The other segmented tests are refused at push.
+   * - ``make test-top-long``
+     - Both tests pass, in 25 minutes of wall time (184 seconds of build,
+       828 and 501 seconds of simulation for 134 ms of simulated time
+       each). The 1,990-pass PCND job (``REF_EXP`` 34) ends with its noise
+       mean at 2^24.8 and a PSNR of 13.6 dB, the PCDD job (``REF_EXP`` 32)
+       with its noise deviation at 2^20.2 and 15.4 dB. Reports and dumps
+       are bit-exact, and no grid sum or FFT stage saturated.
+@ACCEPT_RESULTS@
+
+The earlier default run was made on the full ``mgn_top`` with seed 1. It took 12
 minutes of wall time on a machine shared with other runs (8.6 minutes of
 CPU time). Every test passes except the ones below.
 

@@ -29,3 +29,18 @@ test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
 test-top-confirm-long:
 	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
+
+# Segmented jobs are refused at push until the segmented wipe and grid are built,
+# so they stay out of test-top and the coverage run and are run by hand.
+.PHONY: test-top-segmented
+test-top-segmented: top_MODULES := test_top_segmented
+test-top-segmented: ; $(call sim_run,top,1,$(BUILD)/sim/top/segmented)
+
+# By hand: acceptance case 6 under Verilator, the loop-assist checker left out until it builds there.
+#   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600]
+.PHONY: acceptance-trk
+acceptance-trk:
+	@mkdir -p $(BUILD)/long
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk --files dv/tests/top/long.f \
+	  --modules test_top_trk_long --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),100) \
+	  --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) 2>&1 | tee $(BUILD)/long/trk.log; exit $${PIPESTATUS[0]}
