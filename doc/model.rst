@@ -590,14 +590,12 @@ Acceptance case 1
 -----------------
 
 Acceptance case 1 asks that a weak-signal L1 C/A cold search reports the
-right code phase and Doppler bin at 25 dB-Hz. A full search takes seconds
-of signal and cannot be simulated, so we judge it on the bit-accurate
-layer, which the design matches bit for bit. The top-level test
-``acceptance_cold_search_25dbhz`` runs the first passes of the same
-descriptor on the design and compares its report and dump with this layer.
-``dv/model/acceptance.py`` runs the search, and ``make acceptance`` (from
-``dv/model/acceptance.mk``) runs it on eight processes and exits non-zero
-on a miss. It is run by hand, not in CI.
+right code phase and Doppler bin at 25 dB-Hz. ``dv/model/acceptance.py``
+runs the search on the bit-accurate layer over seeded trials, and
+``make acceptance`` (from ``dv/model/acceptance.mk``) runs it on eight
+processes and exits non-zero on a miss. ``make acceptance-rtl`` runs the
+same descriptor once at full length through ``mgn_top`` under Verilator
+(see the verification document). Both are run by hand, not in CI.
 
 1 ms blocks are not enough at this level. PCND reaches a mean PSNR of 6.7
 dB after 400 passes (see Layers and gain), which is about where the
@@ -618,7 +616,8 @@ The job
    * - Field
      - Value
    * - ``CTRL``
-     - Stream A, L1, 20.46 Msps, PCDD, ``LOG2N`` 11 (2048 points)
+     - Stream A, L1, 20.46 Msps, PCDD (magnitude statistic), ``LOG2N`` 11
+       (2048 points)
    * - ``NROT``, ``NSUB``
      - 8 and 2, so 16 bins
    * - ``ROT_FIRST``, ``ROT_STEP``
@@ -635,9 +634,9 @@ The job
    * - ``PLANES``, window
      - One plane, all 2048 points (32,768 cells)
    * - ``DET_SCALE``
-     - ``0x101F`` (``REF_EXP`` 31, ``PREV_EXP`` 16), the firmware default
+     - ``0x1027`` (``REF_EXP`` 39, ``PREV_EXP`` 16), the firmware default
    * - ``THRESH``
-     - 8.0 dB
+     - 8.13 (``0x0821``) dB, set from the noise-only trials (see Threshold)
    * - ``EXCL``
      - 3 points, 1 bin
    * - Code fields
@@ -646,9 +645,8 @@ The job
 The signal is PRN 7 at 25 dB-Hz with navigation data bits (random, 20 ms)
 and no drift. Each seed draws its Doppler uniformly from ±4 kHz and its
 code phase and carrier phase uniformly. The snapshot codes come straight
-from the generator's 2-bit quantizer, as in the statistical runs. Seeds 0
-to 9 carry the signal, and six more trials (seeds 1000 to 1005) have
-noise only.
+from the generator's 2-bit quantizer, as in the statistical runs. Signal
+trials use seeds from 0 up and noise-only trials seeds from 1000 up.
 
 A seed counts as found when the report's strongest peak lies within one
 point of the signal's code phase at ``REF_TICK`` and in the bin nearest
@@ -658,135 +656,63 @@ than 50 Hz from the edge between two bins. The signal's point is
 −c × 2048 / 1023 − 1/2, modulo 2048, where c is its chip at
 ``REF_TICK``. The half point comes from the wipe, because a point sums
 the samples from its own start to the next point while the replica takes
-the chip at the point's start. The case is met when 9 of the 10 seeds are
-found. ``DECISION`` is listed but not judged (see below).
+the chip at the point's start. The case is met when 90 % of the seeds are
+found. A search is declared when, in addition, its PSNR reaches
+``THRESH``.
+
+Threshold
+~~~~~~~~~
+
+``THRESH`` is chosen for a false-alarm rate of 1 % per search: the
+noise-only trials give the PSNR of their strongest cell, and ``THRESH`` is
+the lowest Q8.8 value that at most 1 % of them reach. ``acceptance.py``
+prints it with ``--false-alarm`` (0.01 by default) and counts the signal
+seeds found at or above it.
+
+We ran 100 noise-only trials (seeds 1000 to 1099). Their strongest cells
+reached 6.40 to 8.27 dB, 7.12 dB on average, and the two largest were
+8.27 and 8.13 dB. The lowest threshold that at most one of them reaches is
+therefore 8.13 dB (``0x0821``), which one trial of the 100 reaches (1 %).
+The former threshold of 8.0 dB was reached by two (2 %). The trials do
+not pin the rate down more finely than this, and a rate of 0.1 % would
+need about ten times as many.
 
 Results
 ~~~~~~~
 
-``make acceptance`` took 161 seconds on eight processes of a shared
-machine (15 minutes of CPU time). The strongest peak was the right cell
-for all ten seeds, so the case is met, and every one of them also set
-``DECISION``.
+The trials were run as two invocations of ``acceptance.py`` on three to
+four processes of a shared machine: signal seeds 0 to 19 with noise seeds
+1000 to 1003, and then noise seeds 1004 to 1099 (``--seeds 0
+--noise-trials 96 --noise-base 1004``, 1,835 seconds). Together they are
+the trials of ``make acceptance ACCEPT_ARGS="--seeds 20
+--noise-trials 100"``, because every trial depends on its seed alone.
 
 .. list-table::
    :header-rows: 1
+   :widths: 50 50
 
-   * - Seed
-     - Doppler (Hz)
-     - Signal point
-     - Peak point
-     - Peak bin (Hz)
-     - PSNR (dB)
-   * - 0
-     - 1095.7
-     - 1493.9
-     - 1494
-     - 1250
-     - 11.62
-   * - 1
-     - 94.6
-     - 101.1
-     - 101
-     - 250
-     - 11.22
-   * - 2
-     - −1907.1
-     - 1439.0
-     - 1439
-     - −1750
-     - 10.80
-   * - 3
-     - −3314.8
-     - 1567.1
-     - 1567
-     - −3250
-     - 11.55
-   * - 4
-     - 3544.4
-     - 996.0
-     - 996
-     - 3750
-     - 11.07
-   * - 5
-     - 2440.0
-     - 390.0
-     - 390
-     - 2250
-     - 10.08
-   * - 6
-     - 305.3
-     - 1344.4
-     - 1344
-     - 250
-     - 12.80
-   * - 7
-     - 1000.8
-     - 209.0
-     - 209
-     - 1250
-     - 9.63
-   * - 8
-     - −1384.2
-     - 27.7
-     - 28
-     - −1250
-     - 11.49
-   * - 9
-     - 2962.0
-     - 1456.5
-     - 1457
-     - 2750
-     - 11.05
+   * - Quantity
+     - Result
+   * - Right cell, strongest peak
+     - 20 of 20 signal seeds
+   * - Right cell and PSNR at or above 8.13 dB (detection rate at a 1 %
+       false-alarm rate)
+     - 20 of 20 seeds
+   * - Lowest signal PSNR
+     - 9.06 dB (seed 11), then 9.61 dB (seed 7, within 1 Hz of a bin edge)
+   * - Noise-only trials at or above 8.13 dB
+     - 1 of 100
+   * - Grid saturation
+     - none in the noise-only trials (the first invocation was stopped
+       after its trials, before it printed the saturation counts of the
+       signal seeds)
 
-The six noise-only trials gave PSNR values of 6.77 to 7.71 dB, so none set
-``DECISION``. Seeds 0 and 8 saturated 29 and 4 grid updates at their peak
-cells, and no other trial saturated the grid.
+With ``REF_EXP`` at 39 instead of 31 the sums have eight more bits of
+room. Seeds 0 and 8, which saturated 29 and 4 updates before, now reach
+11.99 and 11.53 dB, against 11.62 and 11.49 dB then.
 
-The margin is small. The lowest signal PSNR is 9.63 dB (seed 7, within
-1 Hz of a bin edge, where the 2 ms fold loses 3.9 dB), and the noise-only
-values reach 7.71 dB. Over the 18 noise-only trials of the three runs
-below the largest was 8.12 dB, so a threshold of 8.0 dB passes noise now
-and then.
-
-The same seeds with other pass counts:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Passes
-     - Right cell
-     - Right cell with ``DECISION``
-     - Noise-only PSNR (dB)
-     - Seeds with grid saturation
-     - Run time
-   * - 500 (1 s)
-     - 9 of 10 (seed 7 missed)
-     - 8
-     - 6.87 to 8.12, one above ``THRESH``
-     - none
-     - 71 s
-   * - 1,000 (2 s)
-     - 10 of 10
-     - 10
-     - 6.77 to 7.71
-     - 2
-     - 161 s
-   * - 2,000 (4 s)
-     - 9 of 10 (seed 7 at 1.03 points)
-     - 9
-     - 6.74 to 7.56
-     - 10
-     - 270 s
-
-Longer jobs do not help at 20.46 Msps. ``REF_EXP`` cannot go above 31, so
-the noise of 2,000 passes fills the 32-bit sums far enough that every
-signal peak clips, and the PSNR stays near 10 to 11 dB. A signal at a bin
-edge also drifts against its bin's code-phase offset by 0.3 points per
-second (250 Hz at L1), which smears its peak over 1.3 points in 4 s, and
-that is how seed 7 ends up 1.03 points off. A 2.046 Msps job would have
-3.3 bits more room in the sums, but the top-level bench plays jobs at
-20.46 Msps only, and we kept the rate that the design test repeats.
+The run on the design at full length is described in the verification
+document (``make acceptance-rtl``).
 
 Findings
 --------

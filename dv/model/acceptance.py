@@ -22,7 +22,10 @@ NOISE_TRIALS = 6
 # share of noise-only searches allowed to reach the threshold
 FALSE_ALARM = 0.01
 PASSES = 1000
-THRESH_DB = 8.0
+# Set for a false-alarm rate of 1 % per search: 100 noise-only trials (seeds 1000 to
+# 1099) gave strongest-cell PSNRs up to 8.27 dB, and 0x0821 is the lowest threshold
+# that at most one of them reaches.
+THRESH_DB = 8.13
 
 # 16 bins of 500 Hz from -3.75 to +3.75 kHz: eight 1 kHz rotations by two sub-offsets
 CARRIER_HZ = 250.0
