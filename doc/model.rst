@@ -470,7 +470,7 @@ These runs were made with the model as it stands.
    * - Run
      - Result
    * - ``make model-test``
-     - 238 passed
+     - 253 passed
    * - ``make test-fft-seed1 fft_MODULES=test_fft_model``
      - 6 passed, so the engine matches the model bit for bit at every size
        with the clamped twiddle table

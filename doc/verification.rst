@@ -611,6 +611,9 @@ other runs.
 
    * - Run
      - Outcome
+   * - ``make -j4 test-top``
+     - All 41 tests of the nine groups pass in the simulator, in 914
+       seconds of wall time
    * - ``make coverage-top``
      - All 40 tests pass under Verilator, 30 random jobs among them. 96.8 %
        of lines (4,222 of 4,363) and 92.2 % of branches (1,610 of 1,746)
