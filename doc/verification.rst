@@ -553,7 +553,8 @@ Coverage
 
 ``dv/tests/top/coverage.mk`` defines ``make coverage-top``. It builds the
 same testbench and cocotb tests under Verilator with line, branch and user
-coverage, runs ``top_COVER_MODULES`` (all modules by default), and reports
+coverage, runs ``top_COVER_MODULES`` (all modules by default, with 30
+random jobs set by ``COVERAGE_RANDOM_JOBS``), and reports
 line and branch coverage of every file under ``rtl/`` with
 ``verilator_coverage`` (``build/coverage/top/coverage.txt``, and an
 annotated copy of the sources). It fails below ``COVERAGE_MIN`` percent
