@@ -483,15 +483,17 @@ These runs were made with the model as it stands.
        ``REF_EXP``, 100 drift-free trials in 7 minutes. The layers agree
        to 0.01 dB on PCND and on both PCDD statistics, and no FFT frame
        or grid sum saturated.
+   * - ``python3 dv/model/stats.py layers --jobs 4``, the layer part of
+       ``make stats``
+     - Layer and gain targets met after the changes, in 463 seconds
    * - ``make acceptance``
-     - Acceptance case 1 met, right cell in 10 of 10 seeds (see Acceptance
+     - Acceptance case 1 met, right cell in 20 of 20 seeds (see Acceptance
        case 1)
 
 The statistical targets, as measured by ``make stats`` with the
 parameters above (100 trials per drift, 200 per offset) before the wipe
 and grid changes, and the gain again by ``make stats-gain`` after them.
-The drifted layer runs and the offset sweep were not repeated after the
-changes.
+The drifted layer runs were repeated after the changes (below).
 
 .. list-table::
    :header-rows: 1
@@ -505,9 +507,9 @@ changes.
      - within 0.5 dB
      - largest difference below 0.01 dB
      - met
-   * - The same for PCDD (magnitude)
+   * - The same for PCDD, magnitude and real part, after the changes
      - within 0.5 dB
-     - largest difference below 0.01 dB
+     - largest difference 0.01 dB
      - met
    * - PSNR against offset, T = 1.001 ms
      - sinc² within 1 dB down to 10 dB below the peak
@@ -539,7 +541,9 @@ changes.
 GPCDD is not built (``DETECTOR`` 3 is refused at push), so it has no
 figure.
 
-The mean PSNR of each layer, in dB at the largest cell:
+The mean PSNR of each layer, in dB at the largest cell, from
+``make stats`` run as ``stats.py layers`` after the wipe and grid changes
+(463 seconds on four processes):
 
 .. list-table::
    :header-rows: 1
@@ -547,20 +551,23 @@ The mean PSNR of each layer, in dB at the largest cell:
    * - Drift (Hz/s)
      - PCND float
      - PCND bit
-     - PCDD float
-     - PCDD bit
-     - PCDD real part, bit
+     - PCDD magnitude float
+     - PCDD magnitude bit
+     - PCDD real part float
+     - PCDD real part bit
    * - 0
      - 6.67
      - 6.66
      - 8.77
      - 8.76
      - 7.80
+     - 7.79
    * - 25
      - 6.68
      - 6.67
      - 8.76
      - 8.76
+     - 7.81
      - 7.81
    * - 50
      - 6.72
@@ -568,18 +575,24 @@ The mean PSNR of each layer, in dB at the largest cell:
      - 8.84
      - 8.84
      - 7.88
+     - 7.88
    * - 100
      - 6.64
      - 6.64
      - 8.63
      - 8.63
      - 7.69
+     - 7.68
    * - 300
      - 6.64
      - 6.64
      - 8.57
      - 8.57
      - 7.38
+     - 7.37
+
+The largest difference between the layers is 0.01 dB for every statistic
+and drift, and no FFT stage or grid sum saturated in any trial.
 
 Taken at the largest cell instead of the signal's, the gains are 1.13 dB
 (real part) and 2.10 dB (magnitude), because the largest cell is often a
