@@ -715,7 +715,8 @@ Coverage
 
 ``dv/tests/top/coverage.mk`` defines ``make coverage-top``. It builds the
 same testbench and cocotb tests under Verilator with line, branch and user
-coverage, runs ``top_COVER_MODULES`` (all modules by default), and reports
+coverage, runs ``top_COVER_MODULES`` (all modules by default, with 30
+random jobs set by ``COVERAGE_RANDOM_JOBS``), and reports
 line and branch coverage of every file under ``rtl/`` with
 ``verilator_coverage`` (``build/coverage/top/coverage.txt``, and an
 annotated copy of the sources). It fails below ``COVERAGE_MIN`` percent
@@ -773,6 +774,9 @@ other runs.
 
    * - Run
      - Outcome
+   * - ``make -j4 test-top``
+     - All 41 tests of the nine groups pass in the simulator, in 914
+       seconds of wall time
    * - ``make coverage-top``
      - All 40 tests pass under Verilator, 30 random jobs among them. 96.8 %
        of lines (4,222 of 4,363) and 92.2 % of branches (1,610 of 1,746)
