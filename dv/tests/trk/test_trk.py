@@ -594,3 +594,36 @@ async def handoff(dut):
     assert status & 3 == 0 and status >> 9 & 1, f"channel 16 STATUS {status:#x} after a missed start"
     await scenario.finish()
     scenario.check_dumps(minimum=3)
+
+
+@cocotb.test()
+@watchdog(150_000)
+async def data_wipe(dut):
+    """Five-epoch dumps with the data wipe on: the bits of DATA_BITS undo the signal's data epoch by
+    epoch, so the prompt adds coherently, bit-exact to the model."""
+    env = TrkEnv(dut)
+    await env.start("data_wipe")
+    rng = np.random.default_rng(env.seed * 11 + 9)
+    first, last = 0, 30_000
+    scenario = Scenario(env, first, last)
+    bits = (0, 1, 1, 0, 1)
+    plan, signal = short_plan(10, 0, trksig.RATE_20M, rng, 700, steps=0.8, dump_ms=5, cn0=58.0)
+    period = int(np.floor(signal.code_chips([700])[0] / 127)) + 1
+    data = np.array([bits[(p - period) % 5] for p in range(period + 400)], dtype=np.int64)
+    signal.components[0].data = data
+    signal.components[0].data_chips = 127
+    plan.config.data_wipe = True
+    plan.config.data_bits = sum(b << k for k, b in enumerate(bits))
+    unwiped, _ = short_plan(11, 0, trksig.RATE_20M, rng, 700, steps=0.8, dump_ms=5)
+    unwiped.config = trk.ChannelConfig(**{**plan.config.__dict__, "data_wipe": False})
+    unwiped.start = plan.start
+    scenario.plans += [plan, unwiped]
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=5)
+    wiped = [abs(d.p_i) + abs(d.p_q) for d in dumps if d.ch == 10][1:]
+    plain = [abs(d.p_i) + abs(d.p_q) for d in dumps if d.ch == 11][1:]
+    assert all(d.flags & 4 for d in dumps if d.ch == 10), "data wipe flag missing"
+    assert np.mean(wiped) > 2.5 * np.mean(plain), f"wiped prompt {np.mean(wiped):.0f}, unwiped {np.mean(plain):.0f}"
