@@ -87,7 +87,7 @@ class ChannelState:
     w_code: int = 0
     prev: tuple = None
     prev_sign: int = 0
-    epoch: int = 0
+    epoch: int = 1
     lock_avg: int = 16384
     plock: bool = False
     clock: bool = False
@@ -121,7 +121,16 @@ class LoopAssist:
         self.coefficients = [Coefficients() for _ in range(24)]
         self.override = 0
         self.state = [ChannelState() for _ in range(24)]
+        self.noted = [None] * 24
         self.counts = dict(stale=0, gap=0, dumps=0)
+
+    def bump_override(self, channel, trk_gen):
+        """An OVERRIDE change of the channel: note the generation it leads to."""
+        base = self.noted[channel] if self.noted[channel] is not None else trk_gen
+        self.noted[channel] = (base + 1) % 16
+
+    def handoff_taken(self, channel):
+        self.noted[channel] = None
 
     def handle(self, dump, trk_gen):
         """One dump from the queue; trk_gen is the channel's generation as it leaves the queue.
@@ -130,15 +139,23 @@ class LoopAssist:
         """
         out = Outcome()
         self.counts["dumps"] += 1
+        st = self.state[dump.ch]
         if dump.gen != trk_gen:
             self.counts["stale"] += 1
             out.stale = True
+            # its epochs did pass in the channel, so a stale dump of the last generation still counts
+            if st.gen is not None and dump.gen == st.gen:
+                st.epoch = (st.epoch + dump.ms) % 20
             return out
-        st = self.state[dump.ch]
         settings = self.settings
         if st.gen is None or st.gen != dump.gen:
-            st = self.state[dump.ch] = ChannelState(gen=dump.gen, w_carr=(dump.carr_freq << 24) % MOD56,
-                                                    w_code=(dump.code_freq << 24) % MOD56)
+            fresh = ChannelState(gen=dump.gen, w_carr=(dump.carr_freq << 24) % MOD56,
+                                 w_code=(dump.code_freq << 24) % MOD56)
+            if st.gen is not None and self.noted[dump.ch] == dump.gen:
+                # a generation that an OVERRIDE change began keeps the epoch count and bit sync
+                fresh.epoch, fresh.bins, fresh.total, fresh.bitsync = st.epoch, st.bins, st.total, st.bitsync
+            self.noted[dump.ch] = None
+            st = self.state[dump.ch] = fresh
         ms = dump.ms
         if dump.flags & 1:
             self.counts["gap"] += 1

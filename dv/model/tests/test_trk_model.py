@@ -254,7 +254,9 @@ def test_bit_sync_lands_on_data_edges():
     dumps, outcomes = trkloop.close_loop(channel, stream, assist)
     first_period = math.floor(signal.code_chips([dumps[0].first_tick])[0] / 1023)
     decisions = [o.bitsync for o in outcomes if o.bitsync is not None]
-    assert decisions == [(-first_period) % 20], f"decision {decisions}, true edge {(-first_period) % 20}"
+    # the first dump begins on epoch 1 of the channel's numbering
+    edge = (1 - first_period) % 20
+    assert decisions == [edge], f"decision {decisions}, true edge {edge}"
     aligned = [d for d in dumps if d.flags & 2]
     assert aligned
     starts = {math.floor(signal.code_chips([d.first_tick])[0] / 1023) % 20 for d in aligned}

@@ -31,10 +31,11 @@ test-top-confirm-long:
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
 
 # By hand: acceptance case 6 under Verilator, the loop-assist checker left out until it builds there.
-#   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600]
+#   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
 .PHONY: acceptance-trk
 acceptance-trk:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk --files dv/tests/top/long.f \
 	  --modules test_top_trk_long --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),100) \
-	  --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) 2>&1 | tee $(BUILD)/long/trk.log; exit $${PIPESTATUS[0]}
+	  --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) --env MGN_ACCEPT6_CH=$(or $(MGN_ACCEPT6_CH),0) \
+	  $(ACCEPT6_ARGS) 2>&1 | tee $(BUILD)/long/trk.log; exit $${PIPESTATUS[0]}

@@ -257,6 +257,8 @@ async def override_and_release(tb):
     updates = []
     for k, dump in enumerate(watched.dumps):
         e = expected[k]
+        if k and dump.gen != watched.dumps[k - 1].gen:
+            assist.bump_override(5, watched.dumps[k - 1].gen)
         assist.override = (1 << 5) if dump.gen == 2 else 0
         queue_gen = 1 if dump.tick < override_tick else 2 if dump.tick < release_tick else 3
         bus = trkloop.BusDump(ch=5, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
@@ -389,7 +391,7 @@ async def handoff_from_outer_bin(tb):
     # the new run on the loaded words, with the old dumps dropped as stale
     new = Watched(channel=20, stream=0, config=target_config,
                   start=trk.Start(tick=got["tick"], chip=got["chip"], code_phase=got["code_phase"], carr_phase=0,
-                                  carr_freq=got["carr_freq"], code_freq=got["code_freq"]), gen=4)
+                                  carr_freq=got["carr_freq"], code_freq=got["code_freq"]), gen=3)
     new.words = [(new.start.tick, new.start.carr_freq, new.start.code_freq)]
     top.watched[20] = new
     top.waiting.clear()
@@ -399,8 +401,9 @@ async def handoff_from_outer_bin(tb):
         "a loop word other than the hand-off's reached the channel"
     # the old run's last dump may still sit in the page; the new run's dumps follow it
     new.dumps = [d for d in new.dumps if d.tick >= new.start.tick]
-    assert new.dumps and new.dumps[0].gen == 4, \
-        f"first dump of the new run has generation {new.dumps[0].gen if new.dumps else None}, expected 4"
+    # start 1, stop 2, the hand-off's start 3
+    assert new.dumps and new.dumps[0].gen == 3, \
+        f"first dump of the new run has generation {new.dumps[0].gen if new.dumps else None}, expected 3"
     first_seq = new.dumps[0].seq
     expected = top.model_run(new).dumps
     problems = top.compare_dumps(new, expected, first_seq=first_seq)
@@ -438,7 +441,8 @@ async def lock_loss_and_bit_sync(tb):
     cut, cut_signal = make_channel(top, rng, 8, 0, steps)
     cut_signal.cut_tick = 20_000
     sync, sync_signal = make_channel(top, rng, 3, 0, steps)
-    # sign changes at epoch counts 25, 31, 37, 45 and 65 of the first dump's count
+    # sign changes at the starts of dumps 25, 31, 37, 45 and 65, which the channel numbers 26, 32, 38, 46
+    # and 66 (the first dump begins on epoch 1), so epochs 6, 12, 18, 6 and 6 modulo 20
     first_period = int(np.floor(sync_signal.code_chips([start_local])[0] / 127)) + 1
     changes = (25, 31, 37, 45, 65)
     data = np.zeros(first_period + 200, dtype=np.int64)
@@ -471,7 +475,7 @@ async def lock_loss_and_bit_sync(tb):
         out = assist.handle(bus, dump.gen)
         if out.bitsync is not None and decision is None:
             decision = (k, out.bitsync)
-    assert decision is not None and decision[1] == 25 % 20, f"model decision {decision}"
+    assert decision is not None and decision[1] == 6, f"model decision {decision}"
     assert decision[0] == 65, f"the model decides after dump {decision[0]}, the data gives the tie at 45 and the decision at 65"
 
     # both channels bit-exact through the loops; the bit-sync pulse lands within a dump of the decision
@@ -488,12 +492,12 @@ async def lock_loss_and_bit_sync(tb):
         top.env.log.error(text)
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
     status = await top.lpa_read(0x280 + 4 * 3)
-    assert status >> 2 & 1 and status >> 4 & 0x1F == 5, f"CH_STATUS {status:#x}: no decision on epoch 5"
+    assert status >> 2 & 1 and status >> 4 & 0x1F == 6, f"CH_STATUS {status:#x}: no decision on epoch 6"
     assert decided_at is not None and decided_at >= sync.dumps[65].seq, \
         f"bit sync seen after dump {decided_at}, before the model's decision at dump {sync.dumps[65].seq}"
     assert decided_at <= sync.dumps[65].seq + 2, f"bit sync seen only after dump {decided_at}"
     trk_status = await top.trk_read(PAGE * 3 + TRK_REG["STATUS"])
-    assert trk_status >> 2 & 1 and trk_status >> 3 & 0x1F == 5, f"tracking STATUS {trk_status:#x}"
+    assert trk_status >> 2 & 1 and trk_status >> 3 & 0x1F == 6, f"tracking STATUS {trk_status:#x}"
     assert (await top.lpa_read("BITSYNC_EVT")) >> 3 & 1
 
     # loss of lock after the cut

@@ -21,9 +21,11 @@ SAMPLES_PER_MS = 20_460
 @cocotb.test()
 async def acceptance_handoff_to_lock(tb):
     """A PCND job over MGN_ACCEPT6_PASSES passes finds an L1 C/A signal in rotation bin +6; the hand-off
-    starts channel 0 on it and the loops run for MGN_ACCEPT6_MS milliseconds of 1 ms dumps."""
+    starts channel MGN_ACCEPT6_CH (0 unless set) on it and the loops run for MGN_ACCEPT6_MS milliseconds
+    of 1 ms dumps."""
     passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "100"))
     track_ms = int(os.environ.get("MGN_ACCEPT6_MS", "600"))
+    ch = int(os.environ.get("MGN_ACCEPT6_CH", "0"))
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
     rng = np.random.default_rng(seed + 60)
     top = TrackingTop(tb)
@@ -55,12 +57,12 @@ async def acceptance_handoff_to_lock(tb):
     ck1, ck2, ckf, cg = trkloop.carrier_coefficients(rate_hz, 1e-3, pll_bn=15.0, fll_bn=10.0)
     dk1, dk2, dg = trkloop.code_coefficients(rate_hz, 1e-3, dll_bn=1.0)
     coefficients = lpa.Coefficients(ck1=ck1, ck2=ck2, ckf=ckf, cg=cg, dk1=dk1, dk2=dk2, dg=dg)
-    await top.set_coefficients(0, coefficients)
+    await top.set_coefficients(ch, coefficients)
     for name, value in config.register_writes(0):
-        await top.trk_write(TRK_PAGE_OFFSETS[name], value)
+        await top.trk_write(PAGE * ch + TRK_PAGE_OFFSETS[name], value)
     await top.lpa_write("HO_SEQ", report.seq)
     command_tick = top.now_tick()
-    await top.lpa_write("HO_CTRL", 0 | 0 << 8 | 1 << 31)
+    await top.lpa_write("HO_CTRL", ch | 0 << 8 | 1 << 31)
     waited = 0
     while (status := await top.lpa_read("HO_STATUS")) & 1:
         assert waited < 20_000, "hand-off still busy after 20,000 cycles"
@@ -97,16 +99,16 @@ async def acceptance_handoff_to_lock(tb):
     assert got["tick"] - command_tick < 20_460, "start more than one code period after the command"
     assert abs(error) < half_sample, f"phase {error:+.4f} chips off the reported one, limit {half_sample}"
 
-    watched = Watched(channel=0, stream=0, config=config, gen=2,
+    watched = Watched(channel=ch, stream=0, config=config, gen=1,
                       start=trk.Start(tick=got["tick"], chip=got["chip"], code_phase=got["code_phase"],
                                       carr_phase=0, carr_freq=got["carr_freq"], code_freq=got["code_freq"]))
     watched.words = [(watched.start.tick, watched.start.carr_freq, watched.start.code_freq)]
-    top.watched[0] = watched
+    top.watched[ch] = watched
     lock_tick = None
     decided_tick = None
     while top.now_tick() < top.t0 + samples - 3 * SAMPLES_PER_MS:
-        await top.follow([0], top.now_tick() + 2_000)
-        status = await top.lpa_read(0x280)
+        await top.follow([ch], top.now_tick() + 2_000)
+        status = await top.lpa_read(0x280 + 4 * ch)
         if lock_tick is None and status & 1:
             lock_tick = top.now_tick()
         if decided_tick is None and status >> 2 & 1:
@@ -114,23 +116,23 @@ async def acceptance_handoff_to_lock(tb):
 
     # bit-exact chain through the loops, with the bit-sync pulse after the deciding dump
     assist = lpa.LoopAssist()
-    assist.coefficients[0] = coefficients
+    assist.coefficients[ch] = coefficients
     decision = None
     first = min(range(len(watched.dumps)), key=lambda k: watched.dumps[k].seq)
     dumps = watched.dumps[first:]
-    channel = trk.Channel(config, watched.start, freq_changes=watched.words[1:], gens=[(0, 2)])
+    channel = trk.Channel(config, watched.start, freq_changes=watched.words[1:], gens=[(0, 1)])
     for k, dump in enumerate(dumps):
-        bus = trkloop.BusDump(ch=0, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
+        bus = trkloop.BusDump(ch=ch, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
                               e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6],
                               l_q=dump.sums[7], carr_freq=0, code_freq=0)
-        out = assist.handle(bus, 2)
+        out = assist.handle(bus, 1)
         if out.bitsync is not None and decision is None:
             decision = (k, out.bitsync)
     if decision is not None:
         channel.bitsync = [(dumps[decision[0]].tick + 1000, decision[1])]
     expected = channel.run(top.outputs[0]).dumps
     problems = top.compare_dumps(watched, expected)
-    found, _ = top.check_loop_words(watched, expected, trk_loop_assist(coefficients))
+    found, _ = top.check_loop_words(watched, expected, trk_loop_assist(ch, coefficients))
     problems += found
     for text in problems[:12]:
         top.env.log.error(text)
@@ -138,10 +140,10 @@ async def acceptance_handoff_to_lock(tb):
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
     # lock, C/N0, bit sync
-    status = await top.lpa_read(0x280)
+    status = await top.lpa_read(0x280 + 4 * ch)
     cn0 = 10 * math.log10(max(status >> 16, 1) / 256 / 1e-3)
     first_period = math.floor(signal.code_chips([expected[0].first_tick - top.t0])[0] / 1023)
-    edge = (-first_period) % 20
+    edge = (1 - first_period) % 20
     tb._log.info(f"phase lock {((lock_tick or 0) - got['tick']) / 20460:.0f} ms after the start, C/N0 {cn0:.1f} dB-Hz, "
                  f"bit sync {((decided_tick or 0) - got['tick']) / 20460:.0f} ms after the start on epoch "
                  f"{status >> 4 & 0x1F} (data edge at {edge})")
@@ -153,7 +155,7 @@ async def acceptance_handoff_to_lock(tb):
     assert starts == {0}, f"aligned dumps begin at code periods {starts} modulo 20, the data bits at 0"
 
 
-def trk_loop_assist(coefficients):
+def trk_loop_assist(channel, coefficients):
     assist = lpa.LoopAssist()
-    assist.coefficients[0] = coefficients
+    assist.coefficients[channel] = coefficients
     return assist
