@@ -486,10 +486,12 @@ dump of C/A.
    * - ``lock_loss_and_bit_sync``
      - One channel loses phase lock and C/N0 lock when its signal is cut
        (events and interrupt status). The other carries data whose sign
-       changes fall on epoch counts 25, 31, 37, 45 and 65, so that with
-       ``BS_MIN`` = 2 the histogram ties at 45 and decides on epoch 5 at
-       65. The decision, ``BS_MS`` and the tracking channel's bit edge
-       follow the model, and both channels are bit-exact.
+       changes fall at the starts of dumps 25, 31, 37, 45 and 65, which the
+       channel numbers as epochs 6, 12, 18, 6 and 6 (modulo 20), so that
+       with ``BS_MIN`` = 2 the histogram ties at dump 45 and decides on
+       epoch 6 at dump 65. The decision, ``BS_MS`` and the tracking
+       channel's bit edge follow the model, and both channels are
+       bit-exact.
      - loss of lock, bit sync
 
 Acceptance case 6 runs at full C/A length under Verilator by hand
