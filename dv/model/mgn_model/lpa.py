@@ -129,6 +129,11 @@ class LoopAssist:
         base = self.noted[channel] if self.noted[channel] is not None else trk_gen
         self.noted[channel] = (base + 1) % 16
 
+    def bump(self, channel, trk_gen, override=True):
+        """A generation bump sent to the tracking unit; only OVERRIDE changes send one."""
+        if override:
+            self.bump_override(channel, trk_gen)
+
     def handoff_taken(self, channel):
         self.noted[channel] = None
 
