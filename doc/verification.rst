@@ -651,6 +651,45 @@ The acceptance case and the review case were run on their own afterwards
        signal's cells reach at most 2.1 noise deviations above the noise
        mean. Both jobs are bit-exact to the model.
 
+The tracking tests were run on their own with seed 1, with every bound
+checker in, on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-trk``
+     - All five tests pass, in 344 seconds of simulation (10.8 ms of
+       simulated time). ``closed_loops_bit_exact`` compared 369 dumps and
+       368 loop words. ``epochs_on_both_streams`` compared 52 epochs of four
+       channels through 247 firmware word changes. ``override_and_release``
+       stepped the carrier by 965 Hz at the release, the proportional and
+       integral terms of one dump at this dump length, against a bound of
+       966 Hz. ``handoff_from_outer_bin`` started the channel 1,005 ticks
+       after the command, with the loaded phase 0.00005 chips from the
+       reported one and 0.265 chips from the signal (the grid's point is
+       half a chip wide).
+   * - ``make test-trk``
+     - All ten unit tests pass, in 279 seconds of simulation.
+   * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=60``
+     - Fails. The job and its report are right (peak in bin 14, PSNR
+       12.9 dB after four passes), but the tracking checker's
+       ``phase_held`` assertion stops the run while the channel is set up
+       for the hand-off, both with channel 0 and with channel 2, so
+       neither lock nor bit sync was reached under Verilator. The full
+       case (100 passes, 600 ms) was not run. Under Verilator the bench
+       ran at about 5,000 core cycles a second on the loaded machine,
+       because cocotb drives both clocks there, so the full case would
+       need about 2.5 hours.
+
+Pull-in, lock, the C/N0 estimate, loss of lock and the bit-sync decision
+at full C/A length were run on the model only (``dv/model/tests/
+test_trk_model.py``, 45 and 48 dB-Hz at 2.046 Msps), where the channel
+locks within 250 dumps from a 60 Hz error, the C/N0 estimate is within
+2 dB, and the aligned dumps begin on the data bit edges.
+
 One coverage run was made with the register, reset, queue, job and corner
 modules. The grid unit's checker stopped it at the first abort (Verilator
 stops on a failed assertion), so the last four corner tests did not run.
