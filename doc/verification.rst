@@ -664,7 +664,7 @@ checker in, on a machine shared with other runs.
      - All five tests pass, in 344 seconds of simulation (10.8 ms of
        simulated time). ``closed_loops_bit_exact`` compared 369 dumps and
        368 loop words. ``epochs_on_both_streams`` compared 52 epochs of four
-       channels through 247 firmware word changes. ``override_and_release``
+       channels through 247 firmware changes of both words. ``override_and_release``
        stepped the carrier by 965 Hz at the release, the proportional and
        integral terms of one dump at this dump length, against a bound of
        966 Hz. ``handoff_from_outer_bin`` started the channel 1,005 ticks
