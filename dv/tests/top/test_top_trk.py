@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 import top_jobs
+from mgn_watchdog import watchdog
 from mgn_model import cgen as model_cgen
 from mgn_model import codes
 from mgn_model import firmware as model_fw
@@ -50,6 +51,7 @@ async def start_on(top, watched, signal, local_tick, freq_error=0.0):
 
 
 @cocotb.test()
+@watchdog(500_000)
 async def closed_loops_bit_exact(tb):
     """Four channels on both streams at 20.46 Msps pull in from a carrier error with the loops closed;
     every dump and every loop word equals the model chain, and every channel ends in phase lock."""
@@ -113,6 +115,7 @@ async def firmware_words(top, watched, carr, code):
 
 
 @cocotb.test()
+@watchdog(300_000)
 async def epochs_on_both_streams(tb):
     """Measurement epochs from the time base with channels on stream A at 20.46 Msps and on stream B at
     a decimated rate: every latch refers to the same tick, 9 modulo 10, and equals the integral of the
@@ -190,6 +193,7 @@ async def epochs_on_both_streams(tb):
 
 
 @cocotb.test()
+@watchdog(800_000)
 async def override_and_release(tb):
     """A locked channel is taken over by firmware for 200 dumps while its word is moved, then released:
     the dumps of the old generation are dropped as stale, the filters do not integrate under override,
@@ -287,6 +291,7 @@ async def override_and_release(tb):
 
 
 @cocotb.test()
+@watchdog(600_000)
 async def handoff_from_outer_bin(tb):
     """A PCND job finds a signal in rotation bin -7; the hand-off starts a channel on it while the dumps
     of the signal that channel tracked before wait in the queue behind twelve other channels.
@@ -422,6 +427,7 @@ def loop_assist(channel, coefficients):
 
 
 @cocotb.test()
+@watchdog(400_000)
 async def lock_loss_and_bit_sync(tb):
     """Two channels with closed loops. One loses phase and C/N0 lock when its signal is cut. The other
     carries data whose sign changes fall on chosen epochs, so that the bit-sync histogram reaches a tie
