@@ -652,10 +652,12 @@ dump of C/A.
    * - ``lock_loss_and_bit_sync``
      - One channel loses phase lock and C/N0 lock when its signal is cut
        (events and interrupt status). The other carries data whose sign
-       changes fall on epoch counts 25, 31, 37, 45 and 65, so that with
-       ``BS_MIN`` = 2 the histogram ties at 45 and decides on epoch 5 at
-       65. The decision, ``BS_MS`` and the tracking channel's bit edge
-       follow the model, and both channels are bit-exact.
+       changes fall at the starts of dumps 25, 31, 37, 45 and 65, which the
+       channel numbers as epochs 6, 12, 18, 6 and 6 (modulo 20), so that
+       with ``BS_MIN`` = 2 the histogram ties at dump 45 and decides on
+       epoch 6 at dump 65. The decision, ``BS_MS`` and the tracking
+       channel's bit edge follow the model, and both channels are
+       bit-exact.
      - loss of lock, bit sync
 
 Acceptance case 6 runs at full C/A length under Verilator by hand
@@ -857,6 +859,45 @@ The acceptance case and the review case were run on their own afterwards
        strongest peak is a noise cell (bin 0, point 30, 6.6 dB) and the
        signal's cells reach at most 2.1 noise deviations above the noise
        mean. Both jobs are bit-exact to the model.
+
+The tracking tests were run on their own with seed 1, with every bound
+checker in, on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-trk``
+     - All five tests pass, in 344 seconds of simulation (10.8 ms of
+       simulated time). ``closed_loops_bit_exact`` compared 369 dumps and
+       368 loop words. ``epochs_on_both_streams`` compared 52 epochs of four
+       channels through 247 firmware changes of both words. ``override_and_release``
+       stepped the carrier by 965 Hz at the release, the proportional and
+       integral terms of one dump at this dump length, against a bound of
+       966 Hz. ``handoff_from_outer_bin`` started the channel 1,005 ticks
+       after the command, with the loaded phase 0.00005 chips from the
+       reported one and 0.265 chips from the signal (the grid's point is
+       half a chip wide).
+   * - ``make test-trk``
+     - All ten unit tests pass, in 279 seconds of simulation.
+   * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=60``
+     - Fails. The job and its report are right (peak in bin 14, PSNR
+       12.9 dB after four passes), but the tracking checker's
+       ``phase_held`` assertion stops the run while the channel is set up
+       for the hand-off, both with channel 0 and with channel 2, so
+       neither lock nor bit sync was reached under Verilator. The full
+       case (100 passes, 600 ms) was not run. Under Verilator the bench
+       ran at about 5,000 core cycles a second on the loaded machine,
+       because cocotb drives both clocks there, so the full case would
+       need about 2.5 hours.
+
+Pull-in, lock, the C/N0 estimate, loss of lock and the bit-sync decision
+at full C/A length were run on the model only (``dv/model/tests/
+test_trk_model.py``, 45 and 48 dB-Hz at 2.046 Msps), where the channel
+locks within 250 dumps from a 60 Hz error, the C/N0 estimate is within
+2 dB, and the aligned dumps begin on the data bit edges.
 
 One coverage run was made with the register, reset, queue, job and corner
 modules. The grid unit's checker stopped it at the first abort (Verilator
