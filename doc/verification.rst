@@ -427,6 +427,44 @@ with ``THRESH`` at 2^18.
        the cell the model finds on the same samples without the tone.
      - COVER_R4, tone on a spectral line
 
+These two groups were run with ``make test-top-gpc`` and ``make
+test-top-icm`` (seed 1) on a machine loaded with other simulations, and
+``make test-top-gpc-perf`` by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``gpcdd_table_jobs``
+     - Passes. Before the fix of the lag-16 history read, the M = 16 job
+       reported larger ``STAT`` values than the lag-sum definition while
+       M = 2 and M = 10 were exact.
+   * - ``gpcdd_previous_peaks_and_abort``
+     - Passes
+   * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
+     - Pass. The phase is right at every offset tried.
+   * - ``mcdd_nh_transition_mid_block``
+     - TRANSITION_OUTCOME
+   * - ``gpcdd_pass_time_target``
+     - Passes. Intervals between pass completions of 34,776 to 34,845
+       cycles over 17 intervals (the last, with no forward frame after it,
+       32,775), so the worst is 34,845 against the 36,000 target.
+       ``STALLS`` read 0, so the tap never held the engine. The report
+       equals the model's.
+   * - ``snapshot_sweeps_two_and_four_tones``, ``tone_appears_and_vanishes``
+     - ICM_SNAP_OUTCOME
+   * - ``tap_sweep_and_notch_tracking``
+     - Passes. The notch stayed within 1.4 kHz of the drifting tone over
+       eight readings 0.6 ms apart (largest error 1,312 Hz).
+   * - ``tone_on_spectral_line_excised``
+     - Passes
+
+The groups took 30 to 40 minutes of wall time each on that machine, for
+about 38 ms (``test-top-gpc``) and 33 ms (``test-top-icm``) of simulated
+time, which is 2.3 and 2.0 million core cycles.
+
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,6 +540,12 @@ Running
        snapshot wrap and two more random jobs
    * - ``make coverage-top``
      - The same tests under Verilator with coverage
+   * - ``make test-top-gpc-perf``
+     - The GPCDD pass-time run, by hand (about 1.2 million core cycles)
+   * - ``make test-top-confirm-long``
+     - The confirmation and interference groups and the GPCDD pass-time
+       run with ``MGN_LONG=1`` under Verilator: every NH phase at three
+       residual carriers, and acceptance cases 2 and 5 on the design
 
 Known limits of the bench
 -------------------------
@@ -511,9 +555,8 @@ Known limits of the bench
   unit bench.
 * The AXI memory answers only ``OKAY`` and ``SLVERR``; ``DECERR`` is not
   injected.
-* Tracking, hand-off, GPCDD, MCDD, excision and segmented jobs are not in
-  this release, so COVER_R3, COVER_R4, COVER_R5, COVER_R6, COVER_R11 and
-  COVER_R19 have no top-level test. COVER_R15 and COVER_R17 are statistical
+* Tracking, hand-off and segmented jobs are not in this release, so
+  COVER_R3, COVER_R6 and COVER_R11 have no top-level test. COVER_R15 and COVER_R17 are statistical
   targets of the model; the top-level tests check PSNR bit-exact against
   the model only.
 
