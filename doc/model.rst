@@ -517,8 +517,8 @@ parameters above (100 trials per drift, 200 per offset):
      - 2.42 dB
      - reported
 
-GPCDD is not built (``DETECTOR`` 3 is refused at push), so it has no
-figure.
+The GPCDD figures come from ``make stats-confirm`` (see Confirmation and
+tone runs).
 
 The mean PSNR of each layer, in dB at the largest cell:
 
@@ -768,6 +768,94 @@ second (250 Hz at L1), which smears its peak over 1.3 points in 4 s, and
 that is how seed 7 ends up 1.03 points off. A 2.046 Msps job would have
 3.3 bits more room in the sums, but the top-level bench plays jobs at
 20.46 Msps only, and we kept the rate that the design test repeats.
+
+Confirmation and tone runs
+--------------------------
+
+``dv/model/confirm_runs.py`` measures the GPCDD targets and judges
+acceptance cases 2 and 5 on the bit-accurate layer. ``make stats-confirm``
+(from ``dv/model/model.mk``) runs the layer comparison and the loss, and
+``make acceptance-confirm`` (from ``dv/model/acceptance.mk``) the two
+cases. Both are run by hand and exit non-zero on a miss.
+
+GPCDD layers and loss
+~~~~~~~~~~~~~~~~~~~~~
+
+The trials are those of the PCND and PCDD runs (C/A PRN 1, 2.046 Msps,
+2048 points, 1 ms blocks, 400 passes, three 1 kHz bins, 25 dB-Hz, seeds 0
+to 99 under each drift of 0, 25, 50, 100 and 300 Hz/s), run as GPCDD jobs
+with M = 10 and ``LAG_SHIFT`` 2. The confirmation unit only takes 64
+cells, so the run applies its arithmetic (tap scaling, lag sums, 16-point
+DFT, ``STAT``) to every cell of the three bins, and the PSNR is that of
+the ``STAT`` grid at its largest cell. The floating-point layer forms the
+same statistic, max |F(k)|², from the exact coherent outputs.
+
+The loss is taken from the drift-free trials at the signal's cell with the
+reference document's statistic, the real part of F(0) = Σ D(m), against
+the PCND sum of the same trials, both averaged as linear ratios. The
+document's loss factors, sqrt(2 Nr) for PCND and
+Nr / sqrt(M (Nr − (M + 1)/2)) for GPCDD (*New Enhanced Sensitivity
+Detection Techniques for GPS L1 C/A and Modernized Signal Acquisition*,
+Sections 3.6.3 and 3.6.6), share the factor sqrt(2) discussed above, so we
+compare the measured GPCDD loss (PCND's factor less the measured gain)
+with the GPCDD factor, 8.04 dB at M = 10 and Nr = 400.
+
+LAYERS_RESULTS
+
+Acceptance case 2
+~~~~~~~~~~~~~~~~~
+
+Case 2 asks for GPCDD fine frequency at 16 dB-Hz over 1 s. Each seed puts
+C/A PRN 11 with 20 ms data bits at a random code phase and carrier phase,
+with a residual carrier drawn from ±400 Hz of the centre of three 1 kHz
+bins. The GPCDD job has M = 16, 1,000 passes of 1 ms and 64 candidates:
+21 points around the signal in each of the three bins, and one far cell.
+A seed counts when the best candidate is the signal's cell (right bin,
+within one point) and the fine frequency, bin carrier plus K/(16 T) with
+the ambiguity flags applied, is within 1/(M T) = 62.5 Hz of the residual,
+the document's resolution (Section 3.5.2). The case needs 18 of 20 seeds.
+
+It is not met. ``make acceptance-confirm`` found the right cell in 1 of 20
+seeds. The same case at 20 dB-Hz gave 6 of 10 seeds and at 24 dB-Hz 10 of
+10 (``python3 dv/model/confirm_runs.py fine --cn0 20 --seeds 10``). This
+follows from the statistics: at 16 dB-Hz a 1 ms block has an SNR of
+−14.5 dB after the 2-bit snapshot, the data bits cost M = 16 another
+2.4 dB (the document's L_D(M)), and the signal cell then stands about
+5 dB above the noise of the combined statistic, below the largest of 63
+noise candidates. The reference document's own blind test at 16 dB-Hz
+(Section 3.7.3, M = 10) also missed four of seven satellites.
+
+The design runs the first 18 passes of the same job at 20.46 Msps
+(``acceptance_fine_frequency_16dbhz`` in ``test_top_gpc_perf``, with
+``MGN_LONG=1``), bit-exact against this layer.
+
+Acceptance case 5
+~~~~~~~~~~~~~~~~~
+
+Case 5 asks that tone detection and excision restore the tone-free peak.
+Each seed puts C/A PRN 3 at 38 dB-Hz (2.046 Msps, Doppler within ±300 Hz)
+and one tone of the noise power on a C/A spectral line (150, −230, 310, 75
+or −402 kHz). One sweep with K = 2^11 on the snapshot samples fills the
+tone table (``THRESH`` 2^18, because snapshot levels are small). A PCND
+job of 20 passes over three bins with ``EXCISE`` then runs on the same
+samples, and the same job runs on samples made from the same noise without
+the tone. A seed counts when the tone is in the table, an applied range
+covers its bin, and the excised job's strongest peak is the tone-free
+job's cell. The mean PSNR with the tone excised must stay within 1.5 dB of
+the tone-free PSNR, because the 2-bit snapshot loses SNR to a tone of the
+noise power before any excision.
+
+``make acceptance-confirm`` met the case in all 10 seeds: every tone was
+found and excised, every excised peak was the tone-free cell, and the mean
+PSNR loss was 0.85 dB (largest 1.60 dB, seed 1). Without excision the
+strongest peak was another cell in 5 of the 10 seeds.
+
+The design runs a full-length job with excision after a sweep at
+20.46 Msps (``acceptance_tone_excision_ca`` in ``test_top_icm``, with
+``MGN_LONG=1``), bit-exact against this layer. At that rate a table entry
+is only good to a monitor bin of 20 kHz, 20 bins of a C/A block, so that
+job widens the ranges (``HALF`` 12 bins, ``MAX`` 32). The default
+``EXC_CFG`` suits 2.046 Msps, where a monitor bin is 2 kHz.
 
 Findings
 --------
