@@ -669,6 +669,47 @@ estimate within 2 dB, the bit-sync decision against the data and that the
 aligned dumps begin on data bit edges. ``dv/tests/top/long.f`` leaves the
 loop-assist checker out, because it does not build under Verilator.
 
+Confirmation and interference results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These two groups were run with ``make test-top-gpc`` and ``make
+test-top-icm`` (seed 1) on a machine loaded with other simulations, and
+``make test-top-gpc-perf`` by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``gpcdd_table_jobs``
+     - Passes. Before the fix of the lag-16 history read, the M = 16 job
+       reported larger ``STAT`` values than the lag-sum definition while
+       M = 2 and M = 10 were exact.
+   * - ``gpcdd_previous_peaks_and_abort``
+     - Passes
+   * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
+     - Pass. The phase is right at every offset tried.
+   * - ``mcdd_nh_transition_mid_block``
+     - TRANSITION_OUTCOME
+   * - ``gpcdd_pass_time_target``
+     - Passes. Intervals between pass completions of 34,776 to 34,845
+       cycles over 17 intervals (the last, with no forward frame after it,
+       32,775), so the worst is 34,845 against the 36,000 target.
+       ``STALLS`` read 0, so the tap never held the engine. The report
+       equals the model's.
+   * - ``snapshot_sweeps_two_and_four_tones``, ``tone_appears_and_vanishes``
+     - ICM_SNAP_OUTCOME
+   * - ``tap_sweep_and_notch_tracking``
+     - Passes. The notch stayed within 1.4 kHz of the drifting tone over
+       eight readings 0.6 ms apart (largest error 1,312 Hz).
+   * - ``tone_on_spectral_line_excised``
+     - Passes
+
+The groups took 30 to 40 minutes of wall time each on that machine, for
+about 38 ms (``test-top-gpc``) and 33 ms (``test-top-icm``) of simulated
+time, which is 2.3 and 2.0 million core cycles.
+
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -749,6 +790,12 @@ Running
      - The two 1,990-pass jobs under Verilator
    * - ``make acceptance-rtl``
      - Acceptance case 1 at full length under Verilator
+   * - ``make test-top-gpc-perf``
+     - The GPCDD pass-time run, by hand (about 1.2 million core cycles)
+   * - ``make test-top-confirm-long``
+     - The confirmation and interference groups and the GPCDD pass-time
+       run with ``MGN_LONG=1`` under Verilator: every NH phase at three
+       residual carriers, and acceptance cases 2 and 5 on the design
 
 Known limits of the bench
 -------------------------
@@ -756,9 +803,8 @@ Known limits of the bench
 * Most job tests run at 20.46 Msps with DC removal off and no IF. Only
   ``test_top_frontend`` runs the decimating rates, DC removal and the
   mixer at the top level.
-* Tracking, hand-off, GPCDD, MCDD, excision and segmented jobs are not in
-  this release, so COVER_R3, COVER_R4, COVER_R5, COVER_R6, COVER_R11 and
-  COVER_R19 have no top-level test. COVER_R15 and COVER_R17 are statistical
+* Segmented jobs are refused at push in this release, so COVER_R6 has no
+  top-level test. COVER_R15 and COVER_R17 are statistical
   targets of the model; the top-level tests check PSNR bit-exact against
   the model only.
 
