@@ -483,17 +483,19 @@ These runs were made with the model as it stands.
        ``REF_EXP``, 100 drift-free trials in 7 minutes. The layers agree
        to 0.01 dB on PCND and on both PCDD statistics, and no FFT frame
        or grid sum saturated.
-   * - ``python3 dv/model/stats.py layers --jobs 4``, the layer part of
+   * - ``python3 dv/model/stats.py layers --jobs 4`` and
+       ``python3 dv/model/stats.py sinc --jobs 4``, the two parts of
        ``make stats``
-     - Layer and gain targets met after the changes, in 463 seconds
+     - Every target met again after the changes, in 463 and 102 seconds.
+       The sweep gives the same figures as before, with no FFT or grid
+       saturation.
    * - ``make acceptance``
      - Acceptance case 1 met, right cell in 20 of 20 seeds (see Acceptance
        case 1)
 
 The statistical targets, as measured by ``make stats`` with the
-parameters above (100 trials per drift, 200 per offset) before the wipe
-and grid changes, and the gain again by ``make stats-gain`` after them.
-The drifted layer runs were repeated after the changes (below).
+parameters above (100 trials per drift, 200 per offset) after the wipe
+and grid changes:
 
 .. list-table::
    :header-rows: 1
