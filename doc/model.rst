@@ -509,7 +509,7 @@ and grid changes:
      - within 0.5 dB
      - largest difference below 0.01 dB
      - met
-   * - The same for PCDD, magnitude and real part, after the changes
+   * - The same for PCDD, magnitude and real part
      - within 0.5 dB
      - largest difference 0.01 dB
      - met
