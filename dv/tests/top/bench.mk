@@ -30,6 +30,12 @@ test-top-confirm-long:
 	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
 
+# Segmented jobs are refused at push until the segmented wipe and grid are built,
+# so they stay out of test-top and the coverage run and are run by hand.
+.PHONY: test-top-segmented
+test-top-segmented: top_MODULES := test_top_segmented
+test-top-segmented: ; $(call sim_run,top,1,$(BUILD)/sim/top/segmented)
+
 # By hand: acceptance case 6 under Verilator, the loop-assist checker left out until it builds there.
 #   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
 .PHONY: acceptance-trk
