@@ -371,11 +371,11 @@ neighbours and cells beside it are always among them.
        GPCDD job is bit-exact.
      - ``CAND_SRC``, abort
    * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
-     - MCDD jobs of 40 passes that start on successive code periods of one
+     - MCDD jobs of 30 passes that start on successive code periods of one
        capture, so that each sees another overlay phase. NH20 at a 50 Hz
-       residual carrier on phases 1, 7 and 14, NH10 at 250 Hz on phases 4
-       and 9. The model's phase must be the signal's. ``MGN_LONG=1`` runs
-       every phase of both codes at 0, 50 and 250 Hz.
+       residual carrier on phases 1 and 14, NH10 at 250 Hz on phase 9. The
+       model's phase must be the signal's. ``MGN_LONG=1`` runs every phase
+       of both codes at 0, 50 and 250 Hz.
      - COVER_R5, COVER_R19
    * - ``mcdd_nh_transition_mid_block``
      - The job starts half a code period late, so every block straddles an

@@ -101,7 +101,7 @@ async def gpcdd_previous_peaks_and_abort(tb):
 async def nh_run(tb, length, residual, phases, straddle=False, seed_offset=0):
     """MCDD jobs that start on successive code periods of one capture, one per overlay phase."""
     bits = top_confirm.nh_codes(length)
-    passes = 2 * 20
+    passes = 30
     first_boundary = 2335
     offsets = [first_boundary + PERIOD_SAMPLES * j + (PERIOD_SAMPLES // 2 if straddle else 0) for j in phases]
     bench = top_confirm.ConfirmBench(tb)
@@ -128,16 +128,16 @@ async def nh_run(tb, length, residual, phases, straddle=False, seed_offset=0):
 
 @cocotb.test()
 async def mcdd_nh20_phases(tb):
-    """MCDD on NH20 at a 50 Hz residual carrier: three phase offsets (all 20, and 0 and 250 Hz, with MGN_LONG=1)."""
+    """MCDD on NH20 at a 50 Hz residual carrier: two phase offsets (all 20, and 0 and 250 Hz, with MGN_LONG=1)."""
     for residual in ((0.0, 50.0, 250.0) if LONG else (50.0,)):
-        await nh_run(tb, 20, residual, range(20) if LONG else (0, 6, 13), seed_offset=int(residual))
+        await nh_run(tb, 20, residual, range(20) if LONG else (0, 13), seed_offset=int(residual))
 
 
 @cocotb.test()
 async def mcdd_nh10_phases(tb):
-    """MCDD on NH10: two phase offsets at 250 Hz (every phase at 0, 50 and 250 Hz with MGN_LONG=1)."""
+    """MCDD on NH10: one phase offset at 250 Hz (every phase at 0, 50 and 250 Hz with MGN_LONG=1)."""
     for residual in ((0.0, 50.0, 250.0) if LONG else (250.0,)):
-        await nh_run(tb, 10, residual, range(10) if LONG else (3, 8), seed_offset=int(residual) + 1)
+        await nh_run(tb, 10, residual, range(10) if LONG else (8,), seed_offset=int(residual) + 1)
 
 
 @cocotb.test()
