@@ -454,7 +454,10 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        ``STALLS`` read 0, so the tap never held the engine. The report
        equals the model's.
    * - ``snapshot_sweeps_two_and_four_tones``, ``tone_appears_and_vanishes``
-     - ICM_SNAP_OUTCOME
+     - Pass. The first runs failed only on the bench's own reader 1 check,
+       which compared the running ``RD1_COUNT`` and ``RD1_SIG`` with one
+       sweep's window; the check now continues from their values before
+       the sweep.
    * - ``tap_sweep_and_notch_tracking``
      - Passes. The notch stayed within 1.4 kHz of the drifting tone over
        eight readings 0.6 ms apart (largest error 1,312 Hz).
