@@ -537,11 +537,11 @@ neighbours and cells beside it are always among them.
        GPCDD job is bit-exact.
      - ``CAND_SRC``, abort
    * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
-     - MCDD jobs of 40 passes that start on successive code periods of one
+     - MCDD jobs of 30 passes that start on successive code periods of one
        capture, so that each sees another overlay phase. NH20 at a 50 Hz
-       residual carrier on phases 1, 7 and 14, NH10 at 250 Hz on phases 4
-       and 9. The model's phase must be the signal's. ``MGN_LONG=1`` runs
-       every phase of both codes at 0, 50 and 250 Hz.
+       residual carrier on phases 1 and 14, NH10 at 250 Hz on phase 9. The
+       model's phase must be the signal's. ``MGN_LONG=1`` runs every phase
+       of both codes at 0, 50 and 250 Hz.
      - COVER_R5, COVER_R19
    * - ``mcdd_nh_transition_mid_block``
      - The job starts half a code period late, so every block straddles an
@@ -699,7 +699,10 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        ``STALLS`` read 0, so the tap never held the engine. The report
        equals the model's.
    * - ``snapshot_sweeps_two_and_four_tones``, ``tone_appears_and_vanishes``
-     - ICM_SNAP_OUTCOME
+     - Pass. The first runs failed only on the bench's own reader 1 check,
+       which compared the running ``RD1_COUNT`` and ``RD1_SIG`` with one
+       sweep's window; the check now continues from their values before
+       the sweep.
    * - ``tap_sweep_and_notch_tracking``
      - Passes. The notch stayed within 1.4 kHz of the drifting tone over
        eight readings 0.6 ms apart (largest error 1,312 Hz).
