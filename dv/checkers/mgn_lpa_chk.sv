@@ -88,7 +88,7 @@ module mgn_lpa_chk (
   else $error("mgn_lpa: NCO update longer than one cycle");
 
   nco_not_under_override :
-  assert property (lpa_nco_valid |-> !$past(cfg_override[lpa_nco_ch]))
+  assert property (lpa_nco_valid |-> !(($past(cfg_override) >> lpa_nco_ch) & 24'd1))
   else $error("mgn_lpa: NCO update for a channel under firmware override");
 
   nco_channel_range :
