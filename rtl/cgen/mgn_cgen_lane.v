@@ -96,12 +96,11 @@ module mgn_cgen_lane (
   wire [2:0] seek_ready = req_pend_q & ~seek_cancel_mask;
   wire seek_start = !seek_busy && (seek_ready != 3'd0);
   wire [1:0] seek_pick = seek_ready[0] ? 2'd0 : (seek_ready[1] ? 2'd1 : 2'd2);
-  wire [1:0] seek_cfg_slot = seek_start ? seek_pick : seek_slot_q;
-  wire [19:0] seek_epoch_steps = (seek_cfg_slot == 2'd0) ? cfg_epoch_steps[19:0] :
-      ((seek_cfg_slot == 2'd1) ? cfg_epoch_steps[39:20] : cfg_epoch_steps[59:40]);
+  wire [19:0] seek_epoch_steps = (seek_pick == 2'd0) ? cfg_epoch_steps[19:0] :
+      ((seek_pick == 2'd1) ? cfg_epoch_steps[39:20] : cfg_epoch_steps[59:40]);
   wire seek_abort = seek_cancel && seek_busy && (seek_cancel_slot == seek_slot_q);
 
-  wire [31:0] seek_ctrl = `TRK_PICK3(cfg_ctrl_q, seek_cfg_slot);
+  wire [31:0] seek_ctrl = `TRK_PICK3(cfg_ctrl_q, seek_pick);
   wire [26:0] seek_out_g1;
   wire [26:0] seek_out_g2;
   wire [19:0] seek_out_index;
@@ -121,15 +120,15 @@ module mgn_cgen_lane (
       .cfg_l2c_sel       (seek_ctrl[TRK_GEN_L2C_LSB+:2]),
       .cfg_g1_len        (seek_ctrl[MGN_GEN_G1_LEN_LSB+:5]),
       .cfg_g2_len        (seek_ctrl[MGN_GEN_G2_LEN_LSB+:5]),
-      .cfg_g1_taps       (`TRK_PICK3(cfg_g1_taps_q, seek_cfg_slot)),
-      .cfg_g1_init       (`TRK_PICK3(cfg_g1_init_q, seek_cfg_slot)),
-      .cfg_g2_taps       (`TRK_PICK3(cfg_g2_taps_q, seek_cfg_slot)),
-      .cfg_g2_init       (`TRK_PICK3(cfg_g2_init_q, seek_cfg_slot)),
-      .cfg_code_last     (`TRK_PICK3(cfg_len_q, seek_cfg_slot)),
-      .cfg_g1_reset      (`TRK_PICK3(cfg_g1_reset_q, seek_cfg_slot)),
+      .cfg_g1_taps       (`TRK_PICK3(cfg_g1_taps_q, seek_pick)),
+      .cfg_g1_init       (`TRK_PICK3(cfg_g1_init_q, seek_pick)),
+      .cfg_g2_taps       (`TRK_PICK3(cfg_g2_taps_q, seek_pick)),
+      .cfg_g2_init       (`TRK_PICK3(cfg_g2_init_q, seek_pick)),
+      .cfg_code_last     (`TRK_PICK3(cfg_len_q, seek_pick)),
+      .cfg_g1_reset      (`TRK_PICK3(cfg_g1_reset_q, seek_pick)),
       .cfg_ovl_en        (seek_ctrl[MGN_GEN_OVL_EN]),
       .cfg_ovl_len       (seek_ctrl[MGN_GEN_OVL_LEN_LSB+:5]),
-      .cfg_overlay       (`TRK_PICK3(cfg_overlay_q, seek_cfg_slot)),
+      .cfg_overlay       (`TRK_PICK3(cfg_overlay_q, seek_pick)),
       .cfg_epoch_steps   (seek_epoch_steps),
       .seek_start        (seek_start),
       .seek_chip         (`TRK_PICK3(req_chip_q, seek_pick)),

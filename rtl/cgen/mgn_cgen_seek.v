@@ -3,6 +3,8 @@
 // five replica values and the epoch step count, until the generator stands
 // three chips past the prompt's start position. Near index 0 it starts one
 // code period early so that the late taps see the end of the previous period.
+// The channel's generator registers are copied in at the start, so the step
+// chain runs from the engine's own flops only.
 
 module mgn_cgen_seek (
     input  wire        clk,
@@ -70,6 +72,22 @@ module mgn_cgen_seek (
   reg seek_pilot_q;
   reg [1:0] seek_slot_sel_q;
 
+  // generator registers of the channel, copied at the start
+  reg [1:0] seek_mode_q;
+  reg [1:0] seek_l2c_sel_q;
+  reg [4:0] seek_g1_len_q;
+  reg [4:0] seek_g2_len_q;
+  reg [26:0] seek_g1_taps_q;
+  reg [26:0] seek_g1_init_q;
+  reg [26:0] seek_g2_taps_q;
+  reg [26:0] seek_g2_init_q;
+  reg [19:0] seek_code_last_q;
+  reg [19:0] seek_g1_reset_q;
+  reg seek_ovl_en_q;
+  reg [4:0] seek_ovl_len_q;
+  reg [19:0] seek_overlay_q;
+  reg [19:0] seek_epoch_steps_q;
+
   // four chained steps per cycle
   localparam integer RATE = 4;
 
@@ -105,19 +123,19 @@ module mgn_cgen_seek (
       wire [TRK_EPOCH_W-1:0] epoch_inc = epoch_now + 1'b1;
 
       mgn_cgen_step u_step (
-          .cfg_mode      (cfg_mode),
-          .cfg_l2c_sel   (cfg_l2c_sel),
-          .cfg_g1_len    (cfg_g1_len),
-          .cfg_g2_len    (cfg_g2_len),
-          .cfg_g1_taps   (cfg_g1_taps),
-          .cfg_g1_init   (cfg_g1_init),
-          .cfg_g2_taps   (cfg_g2_taps),
-          .cfg_g2_init   (cfg_g2_init),
-          .cfg_code_last (cfg_code_last),
-          .cfg_g1_reset  (cfg_g1_reset),
-          .cfg_ovl_en    (cfg_ovl_en),
-          .cfg_ovl_len   (cfg_ovl_len),
-          .cfg_overlay   (cfg_overlay),
+          .cfg_mode      (seek_mode_q),
+          .cfg_l2c_sel   (seek_l2c_sel_q),
+          .cfg_g1_len    (seek_g1_len_q),
+          .cfg_g2_len    (seek_g2_len_q),
+          .cfg_g1_taps   (seek_g1_taps_q),
+          .cfg_g1_init   (seek_g1_init_q),
+          .cfg_g2_taps   (seek_g2_taps_q),
+          .cfg_g2_init   (seek_g2_init_q),
+          .cfg_code_last (seek_code_last_q),
+          .cfg_g1_reset  (seek_g1_reset_q),
+          .cfg_ovl_en    (seek_ovl_en_q),
+          .cfg_ovl_len   (seek_ovl_len_q),
+          .cfg_overlay   (seek_overlay_q),
           .state_g1      (chain_g1[link*27+:27]),
           .state_g2      (chain_g2[link*27+:27]),
           .state_index   (chain_index[link*20+:20]),
@@ -140,7 +158,7 @@ module mgn_cgen_seek (
       wire step_masked = chain_pair[link] && ((seek_slot_sel_q == SLOT_CM && chain_slot[link]) ||
           (seek_slot_sel_q == SLOT_CL && !chain_slot[link]));
       wire [1:0] step_replica = {step_masked, step_chip ^ (seek_pilot_q && step_ovl)};
-      wire step_zero = step_wrap || (epoch_inc == {1'b0, cfg_epoch_steps});
+      wire step_zero = step_wrap || (epoch_inc == {1'b0, seek_epoch_steps_q});
 
       assign chain_hist[(link+1)*10+:10] = {chain_hist[link*10+:8], step_replica};
       assign chain_epoch[(link+1)*TRK_EPOCH_W+:TRK_EPOCH_W] = step_zero ? {TRK_EPOCH_W{1'b0}} :
@@ -241,6 +259,20 @@ module mgn_cgen_seek (
       seek_wrapped_q       <= 1'b0;
       seek_pilot_q         <= 1'b0;
       seek_slot_sel_q      <= 2'd0;
+      seek_mode_q          <= 2'd0;
+      seek_l2c_sel_q       <= 2'd0;
+      seek_g1_len_q        <= 5'd0;
+      seek_g2_len_q        <= 5'd0;
+      seek_g1_taps_q       <= 27'd0;
+      seek_g1_init_q       <= 27'd0;
+      seek_g2_taps_q       <= 27'd0;
+      seek_g2_init_q       <= 27'd0;
+      seek_code_last_q     <= 20'd0;
+      seek_g1_reset_q      <= 20'd0;
+      seek_ovl_en_q        <= 1'b0;
+      seek_ovl_len_q       <= 5'd0;
+      seek_overlay_q       <= 20'd0;
+      seek_epoch_steps_q   <= 20'd0;
     end else if (seek_cancel) begin
       seek_state_q <= SEEK_IDLE;
     end else if (seek_start) begin
@@ -260,6 +292,20 @@ module mgn_cgen_seek (
       seek_wrapped_q       <= 1'b0;
       seek_pilot_q         <= seek_pilot;
       seek_slot_sel_q      <= seek_slot_sel;
+      seek_mode_q          <= cfg_mode;
+      seek_l2c_sel_q       <= cfg_l2c_sel;
+      seek_g1_len_q        <= cfg_g1_len;
+      seek_g2_len_q        <= cfg_g2_len;
+      seek_g1_taps_q       <= cfg_g1_taps;
+      seek_g1_init_q       <= cfg_g1_init;
+      seek_g2_taps_q       <= cfg_g2_taps;
+      seek_g2_init_q       <= cfg_g2_init;
+      seek_code_last_q     <= cfg_code_last;
+      seek_g1_reset_q      <= cfg_g1_reset;
+      seek_ovl_en_q        <= cfg_ovl_en;
+      seek_ovl_len_q       <= cfg_ovl_len;
+      seek_overlay_q       <= cfg_overlay;
+      seek_epoch_steps_q   <= cfg_epoch_steps;
     end else begin
       if (walk_step) begin
         seek_hist_q     <= walk_hist;
