@@ -21,7 +21,8 @@ module mgn_trk_chk (
     input logic [ 4:0] scan_ch,
     input logic        cmd_valid,
     input logic        fw_valid_q,
-    input logic        fw_apply
+    input logic        fw_apply,
+    input logic [15:0] lane_slots
 );
 
   default clocking @(posedge clk_core);
@@ -71,6 +72,11 @@ module mgn_trk_chk (
   command_not_lost :
   assert property (cmd_valid |-> !fw_valid_q || fw_apply)
   else $error("mgn_trk: firmware command overwritten before it was applied");
+
+  // the lanes' own slot counters stay in step
+  lanes_in_step :
+  assert property (lane_slots == {8{lane_slots[1:0]}})
+  else $error("mgn_trk: lane slot counters disagree (%h)", lane_slots);
 
   epoch_done_pulse :
   assert property (trk_epoch_done |=> !trk_epoch_done)
@@ -165,32 +171,42 @@ module mgn_trk_lane_chk (
 endmodule
 
 bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
-    .clk_core      (clk_core),
-    .core_rst_n    (core_rst_n),
-    .ctl_rb_req    (ctl_rb_req),
-    .trk_rb_ack    (trk_rb_ack),
-    .trk_rb_rdata  (trk_rb_rdata),
-    .trk_rb_err    (trk_rb_err),
+    .clk_core(clk_core),
+    .core_rst_n(core_rst_n),
+    .ctl_rb_req(ctl_rb_req),
+    .trk_rb_ack(trk_rb_ack),
+    .trk_rb_rdata(trk_rb_rdata),
+    .trk_rb_err(trk_rb_err),
     .trk_dump_valid(trk_dump_valid),
-    .trk_dump_ch   (trk_dump_ch),
-    .trk_dump_ms   (trk_dump_ms),
-    .lpa_ho_valid  (lpa_ho_valid),
-    .trk_ho_ack    (trk_ho_ack),
-    .ho_pend_q     (ho_pend_q),
-    .ho_accept     (ho_accept),
+    .trk_dump_ch(trk_dump_ch),
+    .trk_dump_ms(trk_dump_ms),
+    .lpa_ho_valid(lpa_ho_valid),
+    .trk_ho_ack(trk_ho_ack),
+    .ho_pend_q(ho_pend_q),
+    .ho_accept(ho_accept),
     .trk_epoch_done(trk_epoch_done),
-    .chan_pend     (chan_pend),
-    .scan_valid    (scan_valid),
-    .scan_ch       (scan_ch),
-    .cmd_valid     (cmd_valid),
-    .fw_valid_q    (fw_valid_q),
-    .fw_apply      (fw_apply)
+    .chan_pend(chan_pend),
+    .scan_valid(scan_valid),
+    .scan_ch(scan_ch),
+    .cmd_valid(cmd_valid),
+    .fw_valid_q(fw_valid_q),
+    .fw_apply(fw_apply),
+    .lane_slots({
+      g_lane[7].u_lane.lane_slot_q,
+      g_lane[6].u_lane.lane_slot_q,
+      g_lane[5].u_lane.lane_slot_q,
+      g_lane[4].u_lane.lane_slot_q,
+      g_lane[3].u_lane.lane_slot_q,
+      g_lane[2].u_lane.lane_slot_q,
+      g_lane[1].u_lane.lane_slot_q,
+      g_lane[0].u_lane.lane_slot_q
+    })
 );
 
 bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .lane_slot    (lane_slot),
+    .lane_slot    (lane_slot_q),
     .state        (state),
     .s0_take      (s0_take),
     .start_valid  (start_valid),

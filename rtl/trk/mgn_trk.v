@@ -106,17 +106,6 @@ module mgn_trk (
     end
   endfunction
 
-  // slot counter
-  reg [1:0] trk_slot_q;
-
-  always @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      trk_slot_q <= 2'd0;
-    end else begin
-      trk_slot_q <= (trk_slot_q == 2'd2) ? 2'd0 : trk_slot_q + 2'd1;
-    end
-  end
-
   // stream buffers
   reg [TRK_ENTRY_W-1:0] buf_a_q[0:TRK_BUF_DEPTH-1];
   reg [TRK_ENTRY_W-1:0] buf_b_q[0:TRK_BUF_DEPTH-1];
@@ -343,7 +332,6 @@ module mgn_trk (
   // dump scanner: lowest pending channel first
   reg            scan_valid;
   reg     [ 2:0] scan_lane;
-  reg     [ 1:0] scan_slot;
   reg     [ 4:0] scan_ch;
   integer        scan_lane_index;
   integer        scan_slot_index;
@@ -352,7 +340,6 @@ module mgn_trk (
   always @(*) begin
     scan_valid = 1'b0;
     scan_lane  = 3'd0;
-    scan_slot  = 2'd0;
     scan_ch    = 5'd0;
     for (
         scan_lane_index = MGN_LANES - 1; scan_lane_index >= 0; scan_lane_index = scan_lane_index - 1
@@ -366,7 +353,6 @@ module mgn_trk (
         if (chan_pend[scan_index]) begin
           scan_valid = 1'b1;
           scan_lane  = scan_lane_index[2:0];
-          scan_slot  = scan_slot_index[1:0];
           scan_ch    = scan_index;
         end
       end
@@ -438,7 +424,6 @@ module mgn_trk (
       mgn_trk_lane u_lane (
           .clk             (clk_core),
           .rst_n           (core_rst_n),
-          .lane_slot       (trk_slot_q),
           .buf_a           (buf_a_bus),
           .buf_b           (buf_b_bus),
           .buf_a_wr        (buf_a_wr_q),
@@ -478,12 +463,10 @@ module mgn_trk (
           .rd_sel          (lane_rd_sel),
           .rd_data         (lane_rd_data[lane*32+:32]),
           .rd_mark         (lane_rd_mark && lane_rd_lane == LANE_INDEX),
-          .view_slot       (scan_slot),
           .view_sums       (lane_view_sums[lane]),
           .view_meta       (lane_view_meta[lane]),
           .view_freq       (lane_view_freq[lane]),
           .sent            (scan_valid && scan_lane == LANE_INDEX),
-          .sent_slot       (scan_slot),
           .pend            (chan_pend[lane*3+:3]),
           .unread          (chan_unread[lane*3+:3]),
           .state           (chan_state[lane*6+:6]),

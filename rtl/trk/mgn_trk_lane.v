@@ -7,7 +7,6 @@
 module mgn_trk_lane (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [  1:0] lane_slot,
     input  wire [519:0] buf_a,
     input  wire [519:0] buf_b,
     input  wire [  4:0] buf_a_wr,
@@ -47,12 +46,10 @@ module mgn_trk_lane (
     input  wire [  5:0] rd_sel,
     output reg  [ 31:0] rd_data,
     input  wire         rd_mark,
-    input  wire [  1:0] view_slot,
     output wire [319:0] view_sums,
     output wire [ 65:0] view_meta,
     output wire [ 63:0] view_freq,
     input  wire         sent,
-    input  wire [  1:0] sent_slot,
     output wire [  2:0] pend,
     output wire [  2:0] unread,
     output wire [  5:0] state,
@@ -76,44 +73,57 @@ module mgn_trk_lane (
   localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
 
   // registers and state of three channels
-  reg  [31:0] ctrl_q                                      [0:LANE_CH-1];
-  reg  [31:0] carr_freq_q                                 [0:LANE_CH-1];
-  reg  [31:0] code_freq_q                                 [0:LANE_CH-1];
-  reg  [19:0] epoch_steps_q                               [0:LANE_CH-1];
-  reg  [31:0] spacing_q                                   [0:LANE_CH-1];
-  reg  [19:0] data_bits_q                                 [0:LANE_CH-1];
-  reg  [31:0] freq_tick_q                                 [0:LANE_CH-1];
-  reg         fresh_q                                     [0:LANE_CH-1];
-  reg  [ 1:0] state_q                                     [0:LANE_CH-1];
-  reg  [ 3:0] gen_q                                       [0:LANE_CH-1];
-  reg         stream_q                                    [0:LANE_CH-1];
-  reg         pilot_q                                     [0:LANE_CH-1];
-  reg  [ 4:0] rd_q                                        [0:LANE_CH-1];
-  reg  [47:0] start_tick_q                                [0:LANE_CH-1];
-  reg  [47:0] stop_tick_q                                 [0:LANE_CH-1];
-  reg         stop_armed_q                                [0:LANE_CH-1];
-  reg         seek_done_q                                 [0:LANE_CH-1];
-  reg  [63:0] carr_q                                      [0:LANE_CH-1];
-  reg  [31:0] code_q                                      [0:LANE_CH-1];
-  reg  [ 4:0] num_q                                       [0:LANE_CH-1];
-  reg         bitsync_q                                   [0:LANE_CH-1];
-  reg  [ 4:0] edge_q                                      [0:LANE_CH-1];
-  reg         window_q                                    [0:LANE_CH-1];
-  reg  [ 4:0] ms_q                                        [0:LANE_CH-1];
-  reg  [19:0] data_copy_q                                 [0:LANE_CH-1];
-  reg         data_wipe_q                                 [0:LANE_CH-1];
-  reg         aligned_q                                   [0:LANE_CH-1];
-  reg         gap_pend_q                                  [0:LANE_CH-1];
-  reg  [ 3:0] dump_gen_q                                  [0:LANE_CH-1];
-  reg  [47:0] last_tick_q                                 [0:LANE_CH-1];
-  reg  [ 3:0] sticky_q                                    [0:LANE_CH-1];
-  reg  [25:0] latch_chip_q                                [0:LANE_CH-1];
-  reg  [31:0] latch_code_q                                [0:LANE_CH-1];
-  reg  [63:0] latch_carr_q                                [0:LANE_CH-1];
-  reg  [ 2:0] latch_valid_q;
-  reg  [ 2:0] passed_q;
+  reg [31:0] ctrl_q        [0:LANE_CH-1];
+  reg [31:0] carr_freq_q   [0:LANE_CH-1];
+  reg [31:0] code_freq_q   [0:LANE_CH-1];
+  reg [19:0] epoch_steps_q [0:LANE_CH-1];
+  reg [31:0] spacing_q     [0:LANE_CH-1];
+  reg [19:0] data_bits_q   [0:LANE_CH-1];
+  reg [31:0] freq_tick_q   [0:LANE_CH-1];
+  reg        fresh_q       [0:LANE_CH-1];
+  reg [ 1:0] state_q       [0:LANE_CH-1];
+  reg [ 3:0] gen_q         [0:LANE_CH-1];
+  reg        stream_q      [0:LANE_CH-1];
+  reg        pilot_q       [0:LANE_CH-1];
+  reg [ 4:0] rd_q          [0:LANE_CH-1];
+  reg [47:0] start_tick_q  [0:LANE_CH-1];
+  reg [47:0] stop_tick_q   [0:LANE_CH-1];
+  reg        stop_armed_q  [0:LANE_CH-1];
+  reg        seek_done_q   [0:LANE_CH-1];
+  reg [63:0] carr_q        [0:LANE_CH-1];
+  reg [31:0] code_q        [0:LANE_CH-1];
+  reg [ 4:0] num_q         [0:LANE_CH-1];
+  reg        bitsync_q     [0:LANE_CH-1];
+  reg [ 4:0] edge_q        [0:LANE_CH-1];
+  reg        window_q      [0:LANE_CH-1];
+  reg [ 4:0] ms_q          [0:LANE_CH-1];
+  reg [19:0] data_copy_q   [0:LANE_CH-1];
+  reg        data_wipe_q   [0:LANE_CH-1];
+  reg        aligned_q     [0:LANE_CH-1];
+  reg        gap_pend_q    [0:LANE_CH-1];
+  reg [ 3:0] dump_gen_q    [0:LANE_CH-1];
+  reg [47:0] last_tick_q   [0:LANE_CH-1];
+  reg [ 3:0] sticky_q      [0:LANE_CH-1];
+  reg [25:0] latch_chip_q  [0:LANE_CH-1];
+  reg [31:0] latch_code_q  [0:LANE_CH-1];
+  reg [63:0] latch_carr_q  [0:LANE_CH-1];
+  reg [ 2:0] latch_valid_q;
+  reg [ 2:0] passed_q;
 
-  wire [ 1:0] s0 = lane_slot;
+  // slot counter
+  // Each lane keeps its own copy to hold the slot select's fanout inside the
+  // lane. All copies leave reset at slot 0, so they stay in step.
+  reg [ 1:0] lane_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_slot_q <= 2'd0;
+    end else begin
+      lane_slot_q <= (lane_slot_q == 2'd2) ? 2'd0 : lane_slot_q + 2'd1;
+    end
+  end
+
+  wire [ 1:0] s0 = lane_slot_q;
 
   // code generator slice
   wire [31:0] cgen_rd_data;
@@ -350,6 +360,12 @@ module mgn_trk_lane (
       .wipe_q_s4    (wipe_q_s4)
   );
 
+  // dump view of the lowest pending channel
+  // The unit top sends the lowest pending channel of the unit, which in the
+  // lane it picks is that lane's lowest pending slot. Each lane finds it from
+  // its own bits, so no slot select crosses the unit.
+  wire [ 1:0] view_slot = pend[0] ? 2'd0 : (pend[1] ? 2'd1 : 2'd2);
+
   wire [31:0] corr_rd_data;
   wire [15:0] corr_ovr_count;
   wire        corr_ev_close;
@@ -383,7 +399,7 @@ module mgn_trk_lane (
       .mark_read     (rd_mark),
       .mark_slot     (rd_slot),
       .sent          (sent),
-      .sent_slot     (sent_slot),
+      .sent_slot     (view_slot),
       .pend          (pend),
       .unread        (unread),
       .ev_close      (corr_ev_close),
