@@ -16,7 +16,8 @@ if {[llength [get_ports -quiet clk_fe]] > 0} {
 # for the minimum, on every data port of its clock.
 set core_inputs {}
 set fe_inputs {}
-foreach port [get_object_name [all_inputs]] {
+foreach port_object [all_inputs] {
+  set port [get_full_name $port_object]
   if {[string match clk_* $port] || [string match rst_* $port]} { continue }
   if {[string match fe_a_* $port] || [string match fe_b_* $port]} {
     lappend fe_inputs $port
