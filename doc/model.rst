@@ -800,7 +800,43 @@ Sections 3.6.3 and 3.6.6), share the factor sqrt(2) discussed above, so we
 compare the measured GPCDD loss (PCND's factor less the measured gain)
 with the GPCDD factor, 8.04 dB at M = 10 and Nr = 400.
 
-LAYERS_RESULTS
+``make stats-confirm`` met both targets. It took 103 minutes on five
+processes of a heavily loaded machine (about 65 minutes of CPU time). No
+lag sum or DFT output saturated in any trial.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drift (Hz/s)
+     - GPCDD float (dB)
+     - GPCDD bit (dB)
+     - Difference (dB)
+   * - 0
+     - 20.42
+     - 20.42
+     - 0.00
+   * - 25
+     - 20.37
+     - 20.37
+     - 0.00
+   * - 50
+     - 20.26
+     - 20.25
+     - −0.00
+   * - 100
+     - 18.83
+     - 18.83
+     - 0.00
+   * - 300
+     - 13.80
+     - 13.80
+     - 0.00
+
+The measured gain of GPCDD over PCND at the signal's cell is 6.46 dB on
+both layers, so the measured GPCDD loss is 14.52 − 6.46 = 8.06 dB against
+the document's 8.04 dB, within the 0.5 dB target. The drop at 300 Hz/s is
+the document's too (its Table 3.9 gives 21.5 dB at 0 Hz/s and 15.6 dB at
+300 Hz/s for M = 10 with 1 ms blocks).
 
 Acceptance case 2
 ~~~~~~~~~~~~~~~~~

@@ -446,7 +446,9 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
    * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
      - Pass. The phase is right at every offset tried.
    * - ``mcdd_nh_transition_mid_block``
-     - TRANSITION_OUTCOME
+     - Passes. With every block across the bit edge the design and the
+       model decide phase 5 with a margin about 40 times smaller than on
+       aligned blocks.
    * - ``gpcdd_pass_time_target``
      - Passes. Intervals between pass completions of 34,776 to 34,845
        cycles over 17 intervals (the last, with no forward frame after it,
@@ -464,9 +466,14 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
    * - ``tone_on_spectral_line_excised``
      - Passes
 
-The groups took 30 to 40 minutes of wall time each on that machine, for
-about 38 ms (``test-top-gpc``) and 33 ms (``test-top-icm``) of simulated
-time, which is 2.3 and 2.0 million core cycles.
+``mcdd_nh20_phases`` and ``mcdd_nh10_phases`` also passed with 40 passes
+on phases 1, 7 and 14 and on phases 4 and 9. That first run of the whole
+group reached the 3,000 s limit of the bench in its fifth test on the
+loaded machine, so the default run now has 30 passes and three phases, and
+its three MCDD tests took 18 minutes of wall time for 25.4 ms of simulated
+time. In all, ``test-top-gpc`` simulates about 36 ms (2.2 million core
+cycles) and ``test-top-icm`` 33 ms (2.0 million), which took 40 minutes of
+wall time on that machine.
 
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
