@@ -386,6 +386,11 @@ neighbours and cells beside it are always among them.
        candidates: every pass interval under 36,000 cycles, the report
        bit-exact, ``STALLS`` logged.
      - Pass-time target with confirmation
+   * - ``acceptance_fine_frequency_16dbhz`` (``test_top_gpc_perf``, long)
+     - The first 18 passes of acceptance case 2 (GPCDD, M = 16, the case's
+       64 candidates, PRN 11 at 16 dB-Hz with data bits) at 20.46 Msps,
+       bit-exact. Detection is judged by the model's run.
+     - Acceptance case 2
 
 Interference (``test_top_icm``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -426,6 +431,12 @@ with ``THRESH`` at 2^18.
        included), an applied range covers the tone's bin, and the peak is
        the cell the model finds on the same samples without the tone.
      - COVER_R4, tone on a spectral line
+   * - ``acceptance_tone_excision_ca`` (long)
+     - Acceptance case 5 at full C/A length on the design: a sweep finds a
+       tone of the noise power at 150 kHz beside PRN 3, and a two-pass PCND
+       job with ``EXCISE`` (``HALF`` 12 bins, ``MAX`` 32) is bit-exact in its
+       report and whole grid dump.
+     - Acceptance case 5
 
 These two groups were run with ``make test-top-gpc`` and ``make
 test-top-icm`` (seed 1) on a machine loaded with other simulations, and
