@@ -55,8 +55,24 @@ Modules
    * - ``job``
      - One job from descriptor and snapshot samples to dump words and
        report words
+   * - ``segment``
+     - Segmented long-code jobs: code segments, per-bin data blocks,
+       zero-padded frames, segment sums, descriptor fields
    * - ``floatmodel``
      - The floating-point layer and its PSNR estimate
+   * - ``trksig``
+     - Tracking signals (L1 C/A with data, L2C CM and CL multiplexed chip by
+       chip, L5 I5 and Q5 with NH10 and NH20, test codes) on both streams at
+       every rate, as 8-bit stream samples or 4-bit port samples
+   * - ``trk``
+     - Bit-accurate tracking channel: NCOs, carrier wipe, taps, epochs,
+       dumps, data and pilot wipe, latches, start words for a signal
+   * - ``lpa``
+     - Bit-accurate loop assist: normalization, CORDIC, discriminators, loop
+       filters, lock detectors, C/N0, bit sync, time base, hand-off
+   * - ``trkloop``
+     - A channel and the loop assist in a closed loop, and loop
+       coefficients from loop bandwidths
    * - ``gpc``
      - Candidate tap, GPCDD lag sums and DFT combining, ambiguity flags,
        MCDD overlay phase scoring and report words 28 to 31, in both layers
@@ -164,7 +180,8 @@ from the inverse transform, which has no 1/N. The code block stands for
 chips of +1 and -1, so no factor of 2^14 enters. For a C/A job at
 2.046 Msps and 2048 points this is 2^24.4, and at 20.46 Msps 2^26.1.
 ``REF_EXP`` and ``PREV_EXP`` are then chosen to put the noise at these
-levels, each clamped to the 6-bit range:
+levels, with ``REF_EXP`` clamped to its 8-bit range and ``PREV_EXP`` to
+its 6-bit range:
 
 .. list-table::
    :header-rows: 1
@@ -181,12 +198,12 @@ levels, each clamped to the 6-bit range:
      - rms 2^20 per component, with the stored previous output at an rms
        of 2^10 to 2^11
 
-The C/A jobs of 400 passes and more want a PCND ``REF_EXP`` above 31.
-With the clamp the noise mean of a 400-pass job is 2^27.4 at 2.046 Msps
-(a peak up to 24 times the noise mean fits) and 2^30.8 at 20.46 Msps
-(2.3 times). A 20.46 Msps C/A PCND job of more than about 940 passes
-saturates the grid on noise alone, because its noise mean passes 2^32
-even with ``REF_EXP`` at 31.
+These are the grid document's recommended formulas, and the model test
+``test_det_scaling.py`` checks them against its table of worst cases.
+Long jobs need a ``REF_EXP`` well above 31. The acceptance job of 1,000
+PCDD passes at 20.46 Msps gets 39, and a 2,000-pass PCND job of 8192
+points at P = 20 gets 48. ``Job`` also takes ``pcdd_real``, which sets
+``PCDD_REAL`` (``CTRL`` bit 11) for the real-part PCDD statistic.
 
 ``report_fields`` decodes a 32-word report record, and ``refusal`` gives
 the reason code a push gets, applying the controller's checks in their
@@ -220,9 +237,50 @@ register writes during a run and the histograms are not modelled.
 from a reset, the stream settings and ``THRESH`` give the job's dump and
 report words, which is what a top-level test compares with memory.
 
+The wipe normalizes each data block so that its largest part has its
+leading one in bit 13, and halves (rounding half up) a block whose largest
+stored part reaches 2^14. The grid takes ``REF_EXP`` as an 8-bit signed
+field. With ``PCDD_REAL`` set the PCDD statistic is the real part of the
+sum plus 2^31, so a first pass gives 2^31, and the dump words keep the
+plain sums.
+
 ``job.engine`` and ``job.accumulate`` split a job at the engine output, so
 a statistical run can feed the same frames to several detectors. The
 engine model transforms blocks in batches, one frame per array row.
+
+Segmented jobs
+~~~~~~~~~~~~~~
+
+``segment.run`` follows the segmented sections of the wipe, engine and
+grid documents. For every pass and plane it takes the code segments j in
+order, each as H replica points followed by H zeros, and after each one
+the data blocks of every kept row and bin, rows outer. A data block holds
+data segments j + ρ and j + ρ + 1 of the pass's code period, wiped with
+its bin's carrier and resampled with its bin's ``SPP`` and
+``POINT_RATE``. Every data block gives one inverse frame without
+rotation, and only its outputs with a natural index below H are kept. The
+grid model adds them into the complex segment sums at ``SEG_EXP`` and,
+after segment S − 1, feeds the sum clipped to 16 bits into the detector
+arithmetic of the other jobs at exponent ``SEG_EXP``. Write-backs, the
+peak list, the zone and the dump use the window index c = q × H + τ, and
+distances are taken modulo the code period of S × H points.
+
+``segment.fields`` turns a ``Job`` whose code period spans S segments
+into the descriptor. It sets ``SEGMENT``, ``SEGMENTS``, ``NSUB`` and ``P``
+to 1, ``SPP`` per segment, ``POINT_RATE`` = H / ``SPP``, ``ROT_FREQ`` to
+the bin step, and ``CODE_SLIP`` and ``SUB_SLIP`` to the change of ``SPP``
+and ``POINT_RATE`` per bin that the bin's code Doppler implies. The
+default ``SEG_EXP`` puts the noise of a whole-period sum near 2^11, and
+the default ``DET_SCALE`` treats that sum as the detector input of a block
+of S × ``SPP`` samples.
+
+Three points are not fixed by the documents yet, and the model takes the
+simplest reading. A cell update counts once in ``det_sat_count`` however
+many of u, Z, y' and the sums clipped. ``REF_TICK`` uses the formula of
+the peak document unchanged, with ``SPP`` per segment. The peak list
+excludes neighbours by code-phase distance modulo S × H, as the zone
+does. The L2 CM replica with its CL slots at zero and CL plane seeks are
+not in the code generator document, so the model has no CM or CL job yet.
 
 Floating-point layer
 --------------------
@@ -314,7 +372,7 @@ Tests of the model
 ``dv/model/tests`` holds the pytest tests of the model itself. Run them
 from the repository root with ``make model-test`` (from
 ``dv/model/model.mk``) or ``python3 -m pytest dv/model/tests``. They take
-about 20 seconds.
+about 30 seconds on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +390,18 @@ about 20 seconds.
        and rotation
    * - ``test_wipe.py``
      - The worked example of the wipe document, the NCO closed form
-       against a running sum, the code block and normalization
+       against a running sum, the code block, normalization to bit 13 and
+       the halving of a block that reaches bit 14
+   * - ``test_segment.py``
+     - A zero-padded frame against the partial correlation it stands for,
+       and a 1023-chip code searched with 512-point frames (S = 4) in
+       coherent, PCND and PCDD jobs over three bins, and with a window of
+       two rows: peak at the signal's code phase and bin, no saturation,
+       pass count and dump size
+   * - ``test_det_scaling.py``
+     - The recommended ``REF_EXP`` of the grid document's scaling table
+       at 2,000 passes, the 8-bit field, and the ``PCDD_REAL`` statistic,
+       first pass and dump words
    * - ``test_det_pk.py``
      - The offset example, detector updates, window and dump order, the
        PSNR example and its accuracy, peak list rules
@@ -401,22 +470,25 @@ snapshot samples.
 The layers are compared on the PSNR each gives at its largest cell. For
 the bit-accurate layer this is the report's ``PSNR`` field, and for the
 floating-point layer (peak − noise mean) / noise std of its grid. The mean
-over trials is taken in dB. PCND and PCDD as the grid computes it (the
-magnitude of the complex sum) are judged, and the real part of the PCDD
-sum is listed too.
+over trials is taken in dB. PCND and both PCDD statistics of the grid are
+judged: the magnitude of the complex sum (``PCDD_REAL`` clear) and the
+real part (``PCDD_REAL`` set), each from its own report.
 
 The PCND-to-PCDD gain is taken from the drift-free trials at the signal's
 own cell, with the reference document's PCDD statistic, the real part of
-the complex differential sum. It is read from the dump words of the
-bit-accurate PCDD grid. With no residual carrier the signal's differential
-phase is zero, so the real part lies along it and its noise has zero
-mean. The ratio (cell − noise mean) / noise std is averaged over trials as
-a linear value, as eq. (3.115) of the document compares expectations, and
-the gain is the difference of the PCDD and PCND averages in dB. The C/A
-peak straddles two points by a share that changes from trial to trial, so
-the signal's cell is taken from a noise-free copy of the same signal. The
-magnitude statistic's gain and both gains at the largest cell are printed
-beside it.
+the complex differential sum, which the grid reports with ``PCDD_REAL``
+set. It is read from the grid's own statistics of that job. With no
+residual carrier the signal's differential phase is zero, so the real
+part lies along it and its noise has zero mean. The ratio (cell − noise
+mean) / noise std is averaged over trials as a linear value, as eq.
+(3.115) of the document compares expectations, and the gain is the
+difference of the PCDD and PCND averages in dB. The 2^31 offset of the
+real-part statistic drops out of that ratio. The C/A peak straddles two
+points by a share that changes from trial to trial, so the signal's cell
+is taken from a noise-free copy of the same signal. The magnitude
+statistic's gain and both gains at the largest cell are printed beside it.
+``make stats-gain`` runs the drift-free trials alone, which is all the
+gain needs.
 
 Offset sweep
 ~~~~~~~~~~~~
@@ -462,19 +534,32 @@ These runs were made with the model as it stands.
    * - Run
      - Result
    * - ``make model-test``
-     - 238 passed
+     - 253 passed
    * - ``make test-fft-seed1 fft_MODULES=test_fft_model``
      - 6 passed, so the engine matches the model bit for bit at every size
        with the clamped twiddle table
    * - ``make stats``
      - Every target met (tables below), in 19 minutes on eight processes
-       of a shared machine
+       of a shared machine, with the wipe normalizing to bit 14 and
+       ``REF_EXP`` limited to six bits
+   * - ``make stats-gain MODEL_JOBS=3``
+     - Gain target met with the wipe normalizing to bit 13 and the 8-bit
+       ``REF_EXP``, 100 drift-free trials in 7 minutes. The layers agree
+       to 0.01 dB on PCND and on both PCDD statistics, and no FFT frame
+       or grid sum saturated.
+   * - ``python3 dv/model/stats.py layers --jobs 4`` and
+       ``python3 dv/model/stats.py sinc --jobs 4``, the two parts of
+       ``make stats``
+     - Every target met again after the changes, in 463 and 102 seconds.
+       The sweep gives the same figures as before, with no FFT or grid
+       saturation.
    * - ``make acceptance``
-     - Acceptance case 1 met, right cell in 10 of 10 seeds (see Acceptance
+     - Acceptance case 1 met, right cell in 20 of 20 seeds (see Acceptance
        case 1)
 
 The statistical targets, as measured by ``make stats`` with the
-parameters above (100 trials per drift, 200 per offset):
+parameters above (100 trials per drift, 200 per offset) after the wipe
+and grid changes:
 
 .. list-table::
    :header-rows: 1
@@ -488,9 +573,9 @@ parameters above (100 trials per drift, 200 per offset):
      - within 0.5 dB
      - largest difference below 0.01 dB
      - met
-   * - The same for PCDD (magnitude)
+   * - The same for PCDD, magnitude and real part
      - within 0.5 dB
-     - largest difference below 0.01 dB
+     - largest difference 0.01 dB
      - met
    * - PSNR against offset, T = 1.001 ms
      - sinc² within 1 dB down to 10 dB below the peak
@@ -508,11 +593,13 @@ parameters above (100 trials per drift, 200 per offset):
      - at 1/T = 499.5 Hz
      - 501 Hz (lowest offset 500 Hz)
      - met
-   * - PCND-to-PCDD gain, document's statistic (real part, signal cell)
+   * - PCND-to-PCDD gain, the document's statistic as the grid reports it
+       (``PCDD_REAL`` set, signal cell), ``make stats-gain``
      - 1.50 dB ± 0.5 dB
      - 1.50 dB
      - met
-   * - PCND-to-PCDD gain, grid's statistic (magnitude, signal cell)
+   * - PCND-to-PCDD gain, magnitude statistic (``PCDD_REAL`` clear,
+       signal cell), ``make stats-gain``
      - not a target
      - 2.42 dB
      - reported
@@ -520,7 +607,9 @@ parameters above (100 trials per drift, 200 per offset):
 The GPCDD figures come from ``make stats-confirm`` (see Confirmation and
 tone runs).
 
-The mean PSNR of each layer, in dB at the largest cell:
+The mean PSNR of each layer, in dB at the largest cell, from
+``make stats`` run as ``stats.py layers`` after the wipe and grid changes
+(463 seconds on four processes):
 
 .. list-table::
    :header-rows: 1
@@ -528,20 +617,23 @@ The mean PSNR of each layer, in dB at the largest cell:
    * - Drift (Hz/s)
      - PCND float
      - PCND bit
-     - PCDD float
-     - PCDD bit
-     - PCDD real part, bit
+     - PCDD magnitude float
+     - PCDD magnitude bit
+     - PCDD real part float
+     - PCDD real part bit
    * - 0
      - 6.67
      - 6.66
      - 8.77
      - 8.76
      - 7.80
+     - 7.79
    * - 25
      - 6.68
      - 6.67
      - 8.76
      - 8.76
+     - 7.81
      - 7.81
    * - 50
      - 6.72
@@ -549,18 +641,24 @@ The mean PSNR of each layer, in dB at the largest cell:
      - 8.84
      - 8.84
      - 7.88
+     - 7.88
    * - 100
      - 6.64
      - 6.64
      - 8.63
      - 8.63
      - 7.69
+     - 7.68
    * - 300
      - 6.64
      - 6.64
      - 8.57
      - 8.57
      - 7.38
+     - 7.37
+
+The largest difference between the layers is 0.01 dB for every statistic
+and drift, and no FFT stage or grid sum saturated in any trial.
 
 Taken at the largest cell instead of the signal's, the gains are 1.13 dB
 (real part) and 2.10 dB (magnitude), because the largest cell is often a
@@ -571,14 +669,12 @@ Acceptance case 1
 -----------------
 
 Acceptance case 1 asks that a weak-signal L1 C/A cold search reports the
-right code phase and Doppler bin at 25 dB-Hz. A full search takes seconds
-of signal and cannot be simulated, so we judge it on the bit-accurate
-layer, which the design matches bit for bit. The top-level test
-``acceptance_cold_search_25dbhz`` runs the first passes of the same
-descriptor on the design and compares its report and dump with this layer.
-``dv/model/acceptance.py`` runs the search, and ``make acceptance`` (from
-``dv/model/acceptance.mk``) runs it on eight processes and exits non-zero
-on a miss. It is run by hand, not in CI.
+right code phase and Doppler bin at 25 dB-Hz. ``dv/model/acceptance.py``
+runs the search on the bit-accurate layer over seeded trials, and
+``make acceptance`` (from ``dv/model/acceptance.mk``) runs it on eight
+processes and exits non-zero on a miss. ``make acceptance-rtl`` runs the
+same descriptor once at full length through ``mgn_top`` under Verilator
+(see the verification document). Both are run by hand, not in CI.
 
 1 ms blocks are not enough at this level. PCND reaches a mean PSNR of 6.7
 dB after 400 passes (see Layers and gain), which is about where the
@@ -599,7 +695,8 @@ The job
    * - Field
      - Value
    * - ``CTRL``
-     - Stream A, L1, 20.46 Msps, PCDD, ``LOG2N`` 11 (2048 points)
+     - Stream A, L1, 20.46 Msps, PCDD (magnitude statistic), ``LOG2N`` 11
+       (2048 points)
    * - ``NROT``, ``NSUB``
      - 8 and 2, so 16 bins
    * - ``ROT_FIRST``, ``ROT_STEP``
@@ -616,9 +713,9 @@ The job
    * - ``PLANES``, window
      - One plane, all 2048 points (32,768 cells)
    * - ``DET_SCALE``
-     - ``0x101F`` (``REF_EXP`` 31, ``PREV_EXP`` 16), the firmware default
+     - ``0x1027`` (``REF_EXP`` 39, ``PREV_EXP`` 16), the firmware default
    * - ``THRESH``
-     - 8.0 dB
+     - 8.13 (``0x0821``) dB, set from the noise-only trials (see Threshold)
    * - ``EXCL``
      - 3 points, 1 bin
    * - Code fields
@@ -627,9 +724,8 @@ The job
 The signal is PRN 7 at 25 dB-Hz with navigation data bits (random, 20 ms)
 and no drift. Each seed draws its Doppler uniformly from ±4 kHz and its
 code phase and carrier phase uniformly. The snapshot codes come straight
-from the generator's 2-bit quantizer, as in the statistical runs. Seeds 0
-to 9 carry the signal, and six more trials (seeds 1000 to 1005) have
-noise only.
+from the generator's 2-bit quantizer, as in the statistical runs. Signal
+trials use seeds from 0 up and noise-only trials seeds from 1000 up.
 
 A seed counts as found when the report's strongest peak lies within one
 point of the signal's code phase at ``REF_TICK`` and in the bin nearest
@@ -639,135 +735,63 @@ than 50 Hz from the edge between two bins. The signal's point is
 −c × 2048 / 1023 − 1/2, modulo 2048, where c is its chip at
 ``REF_TICK``. The half point comes from the wipe, because a point sums
 the samples from its own start to the next point while the replica takes
-the chip at the point's start. The case is met when 9 of the 10 seeds are
-found. ``DECISION`` is listed but not judged (see below).
+the chip at the point's start. The case is met when 90 % of the seeds are
+found. A search is declared when, in addition, its PSNR reaches
+``THRESH``.
+
+Threshold
+~~~~~~~~~
+
+``THRESH`` is chosen for a false-alarm rate of 1 % per search: the
+noise-only trials give the PSNR of their strongest cell, and ``THRESH`` is
+the lowest Q8.8 value that at most 1 % of them reach. ``acceptance.py``
+prints it with ``--false-alarm`` (0.01 by default) and counts the signal
+seeds found at or above it.
+
+We ran 100 noise-only trials (seeds 1000 to 1099). Their strongest cells
+reached 6.40 to 8.27 dB, 7.12 dB on average, and the two largest were
+8.27 and 8.13 dB. The lowest threshold that at most one of them reaches is
+therefore 8.13 dB (``0x0821``), which one trial of the 100 reaches (1 %).
+The former threshold of 8.0 dB was reached by two (2 %). The trials do
+not pin the rate down more finely than this, and a rate of 0.1 % would
+need about ten times as many.
 
 Results
 ~~~~~~~
 
-``make acceptance`` took 161 seconds on eight processes of a shared
-machine (15 minutes of CPU time). The strongest peak was the right cell
-for all ten seeds, so the case is met, and every one of them also set
-``DECISION``.
+The trials were run as two invocations of ``acceptance.py`` on three to
+four processes of a shared machine: signal seeds 0 to 19 with noise seeds
+1000 to 1003, and then noise seeds 1004 to 1099 (``--seeds 0
+--noise-trials 96 --noise-base 1004``, 1,835 seconds). Together they are
+the trials of ``make acceptance ACCEPT_ARGS="--seeds 20
+--noise-trials 100"``, because every trial depends on its seed alone.
 
 .. list-table::
    :header-rows: 1
+   :widths: 50 50
 
-   * - Seed
-     - Doppler (Hz)
-     - Signal point
-     - Peak point
-     - Peak bin (Hz)
-     - PSNR (dB)
-   * - 0
-     - 1095.7
-     - 1493.9
-     - 1494
-     - 1250
-     - 11.62
-   * - 1
-     - 94.6
-     - 101.1
-     - 101
-     - 250
-     - 11.22
-   * - 2
-     - −1907.1
-     - 1439.0
-     - 1439
-     - −1750
-     - 10.80
-   * - 3
-     - −3314.8
-     - 1567.1
-     - 1567
-     - −3250
-     - 11.55
-   * - 4
-     - 3544.4
-     - 996.0
-     - 996
-     - 3750
-     - 11.07
-   * - 5
-     - 2440.0
-     - 390.0
-     - 390
-     - 2250
-     - 10.08
-   * - 6
-     - 305.3
-     - 1344.4
-     - 1344
-     - 250
-     - 12.80
-   * - 7
-     - 1000.8
-     - 209.0
-     - 209
-     - 1250
-     - 9.63
-   * - 8
-     - −1384.2
-     - 27.7
-     - 28
-     - −1250
-     - 11.49
-   * - 9
-     - 2962.0
-     - 1456.5
-     - 1457
-     - 2750
-     - 11.05
+   * - Quantity
+     - Result
+   * - Right cell, strongest peak
+     - 20 of 20 signal seeds
+   * - Right cell and PSNR at or above 8.13 dB (detection rate at a 1 %
+       false-alarm rate)
+     - 20 of 20 seeds
+   * - Lowest signal PSNR
+     - 9.06 dB (seed 11), then 9.61 dB (seed 7, within 1 Hz of a bin edge)
+   * - Noise-only trials at or above 8.13 dB
+     - 1 of 100
+   * - Grid saturation
+     - none in the noise-only trials (the first invocation was stopped
+       after its trials, before it printed the saturation counts of the
+       signal seeds)
 
-The six noise-only trials gave PSNR values of 6.77 to 7.71 dB, so none set
-``DECISION``. Seeds 0 and 8 saturated 29 and 4 grid updates at their peak
-cells, and no other trial saturated the grid.
+With ``REF_EXP`` at 39 instead of 31 the sums have eight more bits of
+room. Seeds 0 and 8, which saturated 29 and 4 updates before, now reach
+11.99 and 11.53 dB, against 11.62 and 11.49 dB then.
 
-The margin is small. The lowest signal PSNR is 9.63 dB (seed 7, within
-1 Hz of a bin edge, where the 2 ms fold loses 3.9 dB), and the noise-only
-values reach 7.71 dB. Over the 18 noise-only trials of the three runs
-below the largest was 8.12 dB, so a threshold of 8.0 dB passes noise now
-and then.
-
-The same seeds with other pass counts:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Passes
-     - Right cell
-     - Right cell with ``DECISION``
-     - Noise-only PSNR (dB)
-     - Seeds with grid saturation
-     - Run time
-   * - 500 (1 s)
-     - 9 of 10 (seed 7 missed)
-     - 8
-     - 6.87 to 8.12, one above ``THRESH``
-     - none
-     - 71 s
-   * - 1,000 (2 s)
-     - 10 of 10
-     - 10
-     - 6.77 to 7.71
-     - 2
-     - 161 s
-   * - 2,000 (4 s)
-     - 9 of 10 (seed 7 at 1.03 points)
-     - 9
-     - 6.74 to 7.56
-     - 10
-     - 270 s
-
-Longer jobs do not help at 20.46 Msps. ``REF_EXP`` cannot go above 31, so
-the noise of 2,000 passes fills the 32-bit sums far enough that every
-signal peak clips, and the PSNR stays near 10 to 11 dB. A signal at a bin
-edge also drifts against its bin's code-phase offset by 0.3 points per
-second (250 Hz at L1), which smears its peak over 1.3 points in 4 s, and
-that is how seed 7 ends up 1.03 points off. A 2.046 Msps job would have
-3.3 bits more room in the sums, but the top-level bench plays jobs at
-20.46 Msps only, and we kept the rate that the design test repeats.
+The run on the design at full length is described in the verification
+document (``make acceptance-rtl``).
 
 Confirmation and tone runs
 --------------------------
@@ -896,14 +920,15 @@ job widens the ranges (``HALF`` 12 bins, ``MAX`` 32). The default
 Findings
 --------
 
-The forward frames of a noisy block clip about once per frame (43,189
-clamps in the 40,000 forward frames of the drift-free C/A trials), so nearly
-every job has ``FFT_SAT`` set. The wipe puts the largest
-component of a block in bit 14, so a sample with both components near
-that size has a magnitude of up to sqrt(2) × 2^15, and the first twiddle
-multiply that turns it towards an axis must clamp it. Each clamp trims one
-value of the frame by a few percent and the layers still agree to 0.01 dB,
-but ``FFT_SAT`` no longer tells firmware that a schedule is too weak.
-
-The PCND ``REF_EXP`` range runs out for long jobs at 20.46 Msps, as
-described under firmware helpers.
+Two findings of the earlier runs are settled by the wipe and grid
+changes. The forward frames of a noisy block used to clip about once per
+frame (43,189 clamps in the 40,000 forward frames of the drift-free C/A
+trials), because the wipe put the largest part of a block in bit 14 and a
+twiddle stage could turn a sample with both parts near that size onto an
+axis. With the leading one in bit 13 no frame clipped in the 100
+drift-free trials of ``make stats-gain``, and at the top level
+``FFT_SAT`` stays clear on the default schedule and is set on a weak one.
+A 20.46 Msps C/A PCND job of more than about 940 passes used to saturate
+on noise, because ``REF_EXP`` stopped at 31. The 8-bit field now takes
+the recommended 40, and the 1,990-pass jobs of ``make test-top-long``
+hold their noise where the scaling puts it.

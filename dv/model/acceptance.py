@@ -19,8 +19,13 @@ SEARCH_HZ = 4000.0
 SEEDS = 10
 REQUIRED_SHARE = 0.9
 NOISE_TRIALS = 6
+# share of noise-only searches allowed to reach the threshold
+FALSE_ALARM = 0.01
 PASSES = 1000
-THRESH_DB = 8.0
+# Set for a false-alarm rate of 1 % per search: 100 noise-only trials (seeds 1000 to
+# 1099) gave strongest-cell PSNRs up to 8.27 dB, and 0x0821 is the lowest threshold
+# that at most one of them reaches.
+THRESH_DB = 8.13
 
 # 16 bins of 500 Hz from -3.75 to +3.75 kHz: eight 1 kHz rotations by two sub-offsets
 CARRIER_HZ = 250.0
@@ -176,11 +181,23 @@ def self_check():
     return run_streamed(desc, i_codes, q_codes) == job.run(desc, i_codes, q_codes).report
 
 
+def threshold_for(noise_psnrs, rate):
+    """Lowest Q8.8 threshold that at most rate x trials of the noise-only PSNRs reach."""
+    ordered = sorted(noise_psnrs, reverse=True)
+    allowed = int(math.floor(rate * len(ordered)))
+    if allowed >= len(ordered):
+        return min(ordered)
+    return ordered[allowed] + 1.0 / 256.0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seeds", type=int, default=SEEDS)
     parser.add_argument("--passes", type=int, default=PASSES)
     parser.add_argument("--noise-trials", type=int, default=NOISE_TRIALS, help="trials without a signal")
+    parser.add_argument("--noise-base", type=int, default=NOISE_SEED_BASE, help="seed of the first noise-only trial")
+    parser.add_argument("--false-alarm", type=float, default=FALSE_ALARM,
+                        help="share of noise-only trials allowed to reach the threshold it derives")
     parser.add_argument("--jobs", type=int, default=8)
     args = parser.parse_args()
     started = time.time()
@@ -196,9 +213,15 @@ def main():
         return 1
 
     tasks = [(seed, args.passes, True) for seed in range(args.seeds)]
-    tasks += [(NOISE_SEED_BASE + seed, args.passes, False) for seed in range(args.noise_trials)]
+    tasks += [(args.noise_base + seed, args.passes, False) for seed in range(args.noise_trials)]
+    results = []
     with multiprocessing.Pool(args.jobs) as pool:
-        results = sorted(pool.imap_unordered(trial, tasks), key=lambda r: (not r["signal"], r["seed"]))
+        for result in pool.imap_unordered(trial, tasks):
+            # one line per finished trial, so a run cut short still leaves its trials
+            print(f"trial seed {result['seed']} signal {int(result['signal'])} psnr {result['psnr']:.3f} "
+                  f"detected {int(result['detected'])}", flush=True)
+            results.append(result)
+    results.sort(key=lambda r: (not r["signal"], r["seed"]))
 
     print(f"{'seed':>5} {'Doppler Hz':>11} {'true pt':>8} {'peak pt':>8} {'peak Hz':>8} {'PSNR dB':>8} "
           f"{'decision':>9} {'grid sat':>9} {'result':>9}")
@@ -221,6 +244,15 @@ def main():
     print(f"right cell in {detected} of {args.seeds} (need {required}), {declared} of them above "
           f"THRESH {THRESH_DB} dB; {alarms} of {args.noise_trials} noise-only trials above THRESH; "
           f"{time.time() - started:.0f} s: {'PASS' if ok else 'FAIL'}")
+    noise = [r["psnr"] for r in results if not r["signal"]]
+    if noise:
+        threshold = threshold_for(noise, args.false_alarm)
+        alarms = sum(psnr >= threshold for psnr in noise)
+        found = sum(r["detected"] and r["psnr"] >= threshold for r in results if r["signal"])
+        print(f"threshold for a false-alarm rate of {args.false_alarm:g}: {threshold:.3f} dB "
+              f"(0x{round(threshold * 256):04x}); {alarms} of {len(noise)} noise-only trials reach it "
+              f"({alarms / len(noise):.3f}); right cell at or above it in {found} of {args.seeds} seeds "
+              f"({found / max(args.seeds, 1):.2f})")
     return 0 if ok else 1
 
 

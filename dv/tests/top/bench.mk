@@ -7,11 +7,11 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_gpc,test_top_icm
+top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling,test_top_trk,test_top_gpc,test_top_icm
 top_COVER_MODULES := $(top_ALL_MODULES)
 
 # The other module groups are separate simulations so that they run side by side.
-TOP_GROUPS := queue jobs corners perf review gpc icm
+TOP_GROUPS := queue jobs corners perf review frontend errors scaling trk gpc icm
 .PHONY: $(addprefix test-top-,$(TOP_GROUPS))
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
@@ -29,3 +29,19 @@ test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
 test-top-confirm-long:
 	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
+
+# Segmented jobs are refused at push until the segmented wipe and grid are built,
+# so they stay out of test-top and the coverage run and are run by hand.
+.PHONY: test-top-segmented
+test-top-segmented: top_MODULES := test_top_segmented
+test-top-segmented: ; $(call sim_run,top,1,$(BUILD)/sim/top/segmented)
+
+# By hand: acceptance case 6 under Verilator, the loop-assist checker left out until it builds there.
+#   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
+.PHONY: acceptance-trk
+acceptance-trk:
+	@mkdir -p $(BUILD)/long
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk --files dv/tests/top/long.f \
+	  --modules test_top_trk_long --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),100) \
+	  --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) --env MGN_ACCEPT6_CH=$(or $(MGN_ACCEPT6_CH),0) \
+	  $(ACCEPT6_ARGS) 2>&1 | tee $(BUILD)/long/trk.log; exit $${PIPESTATUS[0]}
