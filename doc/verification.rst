@@ -552,6 +552,11 @@ neighbours and cells beside it are always among them.
        candidates: every pass interval under 36,000 cycles, the report
        bit-exact, ``STALLS`` logged.
      - Pass-time target with confirmation
+   * - ``acceptance_fine_frequency_16dbhz`` (``test_top_gpc_perf``, long)
+     - The first 18 passes of acceptance case 2 (GPCDD, M = 16, the case's
+       64 candidates, PRN 11 at 16 dB-Hz with data bits) at 20.46 Msps,
+       bit-exact. Detection is judged by the model's run.
+     - Acceptance case 2
 
 Interference (``test_top_icm``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -592,6 +597,12 @@ with ``THRESH`` at 2^18.
        included), an applied range covers the tone's bin, and the peak is
        the cell the model finds on the same samples without the tone.
      - COVER_R4, tone on a spectral line
+   * - ``acceptance_tone_excision_ca`` (long)
+     - Acceptance case 5 at full C/A length on the design: a sweep finds a
+       tone of the noise power at 150 kHz beside PRN 3, and a two-pass PCND
+       job with ``EXCISE`` (``HALF`` 12 bins, ``MAX`` 32) is bit-exact in its
+       report and whole grid dump.
+     - Acceptance case 5
 
 Tracking and loop assist (``test_top_trk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -691,7 +702,9 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
    * - ``mcdd_nh20_phases``, ``mcdd_nh10_phases``
      - Pass. The phase is right at every offset tried.
    * - ``mcdd_nh_transition_mid_block``
-     - TRANSITION_OUTCOME
+     - Passes. With every block across the bit edge the design and the
+       model decide phase 5 with a margin about 40 times smaller than on
+       aligned blocks.
    * - ``gpcdd_pass_time_target``
      - Passes. Intervals between pass completions of 34,776 to 34,845
        cycles over 17 intervals (the last, with no forward frame after it,
@@ -709,9 +722,14 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
    * - ``tone_on_spectral_line_excised``
      - Passes
 
-The groups took 30 to 40 minutes of wall time each on that machine, for
-about 38 ms (``test-top-gpc``) and 33 ms (``test-top-icm``) of simulated
-time, which is 2.3 and 2.0 million core cycles.
+``mcdd_nh20_phases`` and ``mcdd_nh10_phases`` also passed with 40 passes
+on phases 1, 7 and 14 and on phases 4 and 9. That first run of the whole
+group reached the 3,000 s limit of the bench in its fifth test on the
+loaded machine, so the default run now has 30 passes and three phases, and
+its three MCDD tests took 18 minutes of wall time for 25.4 ms of simulated
+time. In all, ``test-top-gpc`` simulates about 36 ms (2.2 million core
+cycles) and ``test-top-icm`` 33 ms (2.0 million), which took 40 minutes of
+wall time on that machine.
 
 Planned for units not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
