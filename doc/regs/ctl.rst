@@ -182,8 +182,8 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DETECTOR`` above 4
    * - 11
      - ``UNSUPPORTED``
-     - ``EXCISE`` or ``SEGMENT`` is set. These need units that this
-       release does not contain.
+     - ``SEGMENT`` is set. Segmented jobs need the segmented wipe and grid,
+       which this release does not run at the top level.
    * - 12
      - ``GEN``
      - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or
