@@ -514,3 +514,70 @@ async def lock_loss_and_bit_sync(tb):
     assert events & 0xF == 0xF, f"IRQ_STATUS {events:#x}: lock, loss, C/N0 loss and bit sync expected"
     cut_status = await top.lpa_read(0x280 + 4 * 8)
     assert not cut_status & 3, f"channel 8 CH_STATUS {cut_status:#x} after the cut"
+
+
+@cocotb.test()
+async def handoff_on_decimated_stream(tb):
+    """A short PCND job on stream A at 2.046 Msps, then a hand-off of channel 0 on its peak after the bench
+    writes the channel's page: the bound checkers stay quiet through the page writes and the start, the
+    loaded words equal the model of the hand-off arithmetic, and the dumps of the new run are bit-exact."""
+    top = TrackingTop(tb)
+    rate = trksig.RATE_2M
+    await top.start(rate_a=rate, rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 11)
+    samples = 40_000
+    job = top_jobs.short_job_model(code=127, log2n=8, passes=2, detector=model_fw.DET_PCND, nrot=16,
+                                   rot_first=-8, tag=0x52, thresh_db=6.0, rate=rate)
+    bin_hz = job.rate_hz / job.spp_exact()
+    fields = model_cgen.test127_fields()
+    code = model_cgen.Generator(fields).chips(0, 127)
+    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=3 * bin_hz,
+                               code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
+    await top.play([target], [], samples, rng)
+    job.start_tick = top.t0 + 200
+    desc = job.descriptor()
+    result = await top.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await top.fw.wait_reports(1, timeout_cycles=200_000, poll_cycles=1000)
+    await top.fw.consume(1)
+    assert report.status == 0 and report.peaks_valid > 0, f"job status {report.status}, {report.peaks_valid} peaks"
+    peak = report.peaks[0]
+
+    # the page as acceptance case 6 writes it, then the hand-off
+    config = trk.ChannelConfig(fields=fields, dump_ms=1, epoch_steps=0, spacing_el=128, spacing_v=256)
+    for name, value in config.register_writes(0):
+        await top.trk_write(TRK_PAGE_OFFSETS[name], value)
+    await top.lpa_write("HO_SEQ", report.seq)
+    await top.lpa_write("HO_CTRL", 0 | 0 << 8 | 1 << 31)
+    waited = 0
+    while (status := await top.lpa_read("HO_STATUS")) & 1:
+        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
+        await top.env.cycles(50)
+        waited += 50
+    assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
+    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
+               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
+               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
+    unpack = model_fw.unpack
+    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
+                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
+                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
+                               gen_len=unpack(desc, "gen_len"))
+    model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"],
+                        await top.lpa_read("HO_RATIO"))
+    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
+                carr_freq=model.carr_freq)
+    assert got == want, f"hand-off words {got}, model {want}"
+
+    # the new run, with the loops left out
+    new = Watched(channel=0, stream=0, config=config,
+                  start=trk.Start(tick=got["tick"], chip=got["chip"], code_phase=got["code_phase"], carr_phase=0,
+                                  carr_freq=got["carr_freq"], code_freq=got["code_freq"]), gen=1)
+    new.words = [(new.start.tick, new.start.carr_freq, new.start.code_freq)]
+    top.watched[0] = new
+    await top.follow([0], got["tick"] + 4 * 2540, loops=False)
+    assert await top.trk_read(TRK_REG["CARR_FREQ"]) == got["carr_freq"], \
+        "a loop word other than the hand-off's reached the channel"
+    assert len(new.dumps) >= 2, f"{len(new.dumps)} dumps"
+    problems = top.compare_dumps(new, top.model_run(new).dumps)
+    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
