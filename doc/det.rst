@@ -299,8 +299,9 @@ In the first pass of a PCDD plane the sums are zero, so the statistic is
 Segmented jobs
 --------------
 
-This section specifies how the grid will sum the segments of a long-code
-job. It is not built yet, and push refuses ``SEGMENT`` jobs.
+The grid sums the segments of a long-code job in its own pipeline
+(``mgn_det_seg``). Push still refuses ``SEGMENT`` jobs, because the wipe
+does not build their blocks yet.
 
 In a segmented job (``SEGMENT`` set) every inverse frame is the
 correlation of one code segment j with two data segments, and only its
@@ -321,20 +322,36 @@ Es = ``SEG_EXP`` and y, e the cell and frame exponent::
 After the update of segment j = S - 1 the code period is complete, and
 the cell's detector sums are updated as in Detector arithmetic with the
 input y' = satS(Z, 16) per component, exponent Es and pass p of the frame.
-PCDD keeps y' as its previous output. Every clip of u, Z or y' counts as
-one saturated cell update, as the other clips do. Firmware chooses Es so
-that the noise of a whole-period sum sits near 2^11, as the noise of an
-inverse frame does.
+PCDD keeps satS(rs(y', Es - Ev), 16) as its previous output. Firmware
+chooses Es so that the noise of a whole-period sum sits near 2^11, as the
+noise of an inverse frame does.
+
+A kept cell of any frame is one cell update for ``det_sat_count``. It is
+saturated when a clip changed u or Z, or, in a frame with j = S - 1, y',
+the detector term, a detector sum or the stored previous output. The
+detector clips follow the rules for other jobs, so the first pass of a
+PCDD plane counts only the clips of u, Z, y' and the previous output. For
+example, a cell whose u clips in segment 0 and whose y' clips in segment
+S - 1 adds two to the count over that period.
 
 Only the updates at j = S - 1 are sent on the write-back stream, with
-``det_wb_point`` carrying c (the interface widens to 14 bits with
-segmented jobs) and ``det_wb_final`` set in the last pass. A frame with
+``det_wb_point`` (14 bits) carrying c and ``det_wb_final`` set in the last
+pass. A frame with
 j < S - 1 sends ``det_wb_eof`` alone. ``det_passes_done`` counts the frames
 with plane ``PLANES`` - 1, bin B - 1, the last kept row and j = S - 1.
 The dump sends, per plane and bin, window indices c = 0 to R × H - 1 with
 the words of the job's detector. The peak zone of a cell holds the kept
 cells of its plane whose bins differ from its own by at most EB and whose
-code phases a are within EP points, circularly modulo S × H.
+code phases a are within EP points, circularly modulo S × H. The zone
+request names the peak by its window index, so ``pk_zone_point`` (14
+bits) carries c0, and a cell c is in the zone when
+min((c - c0) mod (S × H), (c0 - c) mod (S × H)) <= EP.
+
+Each kept cell is read from all three stores on its op cycle and written
+back nine cycles later. Frames are aligned to one clock phase as for
+other jobs, so reads and writes never meet. A cell is updated again only
+by a later frame, at least N cycles on, so no write has to be forwarded
+to a read.
 
 There are at most 16,384 kept cells, half the short-code limit, because
 every cell then owns one 64-bit word in each store. Cell
@@ -405,7 +422,7 @@ in ``mgn_top`` like their other ports:
      - pk to det
      - With ``pk_zone_req``: there is no peak, skip the read-back
    * - ``pk_zone_plane``, ``pk_zone_bin``, ``pk_zone_point``
-     - 5, 7, 13
+     - 5, 7, 14
      - pk to det
      - The peak cell, valid with ``pk_zone_req``
    * - ``det_zone_valid``
@@ -522,6 +539,12 @@ the first row of the scaling table (L = 21.4, 256 points) with the
 recommended scaling. The PCND noise mean ends at 2^23.77 against the
 predicted 2^23.76, the real PCDD sum has a noise rms of 2^19.68 against
 2^19.8, and neither job saturates. The run takes about five minutes.
-Segmented jobs are not built, and the timing of the unit has only been
-estimated by a trial synthesis. The candidate tap of GPCDD and MCDD jobs
+``test_det_seg.py`` runs segmented jobs against the segment-sum reference
+(``dv/tests/common/det_seg_ref.py``): every detector with kept rows that
+wrap past the end of the code period, 256- and 512-point frames, random
+exponents and frame gaps, clips of u, Z and y', the dump, the zone
+read-back, the pass and saturation counters and debug reads of the
+segment words. Segmented jobs have not run behind the real engine and
+wipe, and the timing of the unit has only been estimated by a trial
+synthesis. The candidate tap of GPCDD and MCDD jobs
 (``mgn_det_tap``) is specified in :doc:`gpc` and tested with that unit.

@@ -308,7 +308,8 @@ Grid to peaks and to the dump writer
 ------------------------------------
 
 Write-back stream, one cell per clock, no back-pressure: ``det_wb_valid``,
-``det_wb_value`` (32, unsigned statistic), ``det_wb_point`` (13),
+``det_wb_value`` (32, unsigned statistic), ``det_wb_point`` (14, the
+window index c in segmented jobs and a point below 2^13 otherwise),
 ``det_wb_bin`` (7), ``det_wb_plane`` (5), ``det_wb_final`` (the cell's plane
 is on its last pass), ``det_wb_eof`` (last cell of a frame).
 
@@ -320,7 +321,10 @@ Between ``mgn_det`` and ``mgn_pk`` run the end-of-accumulation pulse
 ``det_acc_done`` with the pass count ``det_passes_done`` (16), and the peak
 zone read-back (``pk_zone_req``, ``pk_zone_none``, ``pk_zone_plane``,
 ``pk_zone_bin``, ``pk_zone_point``, ``det_zone_valid``, ``det_zone_value``),
-which :doc:`det` specifies.
+which :doc:`det` specifies. ``mgn_pk`` keeps 13-bit points, so ``mgn_top``
+passes it the low 13 bits of ``det_wb_point`` and a zero top bit on
+``pk_zone_point``. This is exact for every job that push accepts, because
+segmented jobs are still refused.
 
 ``det_done`` pulses once the job's last frame is accumulated, the dump
 stream has delivered its last word and the peak zone has been read back.

@@ -215,8 +215,8 @@ module mgn_top (
   wire [            MGN_PASS_W-1:0] fft_out_pass;
   wire [           MGN_PLANE_W-1:0] fft_out_plane;
   wire [             MGN_BIN_W-1:0] fft_out_bin;
-  wire [             MGN_SEG_W-1:0] unused_fft_out_seg;
-  wire [             MGN_SEG_W-1:0] unused_fft_out_row;
+  wire [             MGN_SEG_W-1:0] fft_out_seg;
+  wire [             MGN_SEG_W-1:0] fft_out_row;
   wire [             MGN_EXP_W-1:0] fft_out_exp;
   wire                              fft_out_last_pass;
   wire                              fft_out_last;
@@ -227,6 +227,7 @@ module mgn_top (
   wire                              det_wb_valid;
   wire [                      31:0] det_wb_value;
   wire [           MGN_POINT_W-1:0] det_wb_point;
+  wire [             MGN_POINT_W:0] det_wb_cell;
   wire [             MGN_BIN_W-1:0] det_wb_bin;
   wire [           MGN_PLANE_W-1:0] det_wb_plane;
   wire                              det_wb_final;
@@ -543,8 +544,8 @@ module mgn_top (
       .fft_out_pass      (fft_out_pass),
       .fft_out_plane     (fft_out_plane),
       .fft_out_bin       (fft_out_bin),
-      .fft_out_seg       (unused_fft_out_seg),
-      .fft_out_row       (unused_fft_out_row),
+      .fft_out_seg       (fft_out_seg),
+      .fft_out_row       (fft_out_row),
       .fft_out_exp       (fft_out_exp),
       .fft_out_last_pass (fft_out_last_pass),
       .fft_out_last      (fft_out_last),
@@ -556,6 +557,11 @@ module mgn_top (
       .ctl_rpt_idx       (ctl_rpt_idx),
       .fft_rpt_word      (fft_rpt_word)
   );
+
+  // Segmented jobs are refused at push, so the window index of a write-back
+  // fits the peak search's 13-bit point.
+  assign det_wb_point = det_wb_cell[MGN_POINT_W-1:0];
+  wire unused_wb_cell = det_wb_cell[MGN_POINT_W];
 
   mgn_det u_det (
       .clk_core         (clk_core),
@@ -580,13 +586,15 @@ module mgn_top (
       .fft_out_pass     (fft_out_pass),
       .fft_out_plane    (fft_out_plane),
       .fft_out_bin      (fft_out_bin),
+      .fft_out_seg      (fft_out_seg),
+      .fft_out_row      (fft_out_row),
       .fft_out_exp      (fft_out_exp),
       .fft_out_last_pass(fft_out_last_pass),
       .fft_out_last     (fft_out_last),
       .det_frame_ready  (det_frame_ready),
       .det_wb_valid     (det_wb_valid),
       .det_wb_value     (det_wb_value),
-      .det_wb_point     (det_wb_point),
+      .det_wb_point     (det_wb_cell),
       .det_wb_bin       (det_wb_bin),
       .det_wb_plane     (det_wb_plane),
       .det_wb_final     (det_wb_final),
@@ -597,7 +605,7 @@ module mgn_top (
       .pk_zone_none     (pk_zone_none),
       .pk_zone_plane    (pk_zone_plane),
       .pk_zone_bin      (pk_zone_bin),
-      .pk_zone_point    (pk_zone_point),
+      .pk_zone_point    ({1'b0, pk_zone_point}),
       .det_zone_valid   (det_zone_valid),
       .det_zone_value   (det_zone_value),
       .det_dump_valid   (det_dump_valid),

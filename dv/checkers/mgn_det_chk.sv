@@ -24,7 +24,10 @@ module mgn_det_chk (
     input logic        prev_read,
     input logic        sum_read,
     input logic        prev_write,
-    input logic        sum_write
+    input logic        sum_write,
+    input logic        seg_read,
+    input logic        seg_write,
+    input logic        seg_store_en
 );
 
   default clocking @(posedge clk_core);
@@ -47,8 +50,16 @@ module mgn_det_chk (
   else $error("mgn_det: previous-output store read and write in one cycle");
 
   scan_not_during_accumulation :
-  assert property (!(scan_rd_en && (acc_sum_en || acc_prev_en)))
+  assert property (!(scan_rd_en && (acc_sum_en || acc_prev_en || seg_store_en)))
   else $error("mgn_det: scan and accumulation on the stores at once");
+
+  // segmented jobs read every store at R and write it at R+9
+  seg_read_write_apart :
+  assert property (!(seg_read && seg_write))
+  else $error("mgn_det: segmented read and write of the stores in one cycle");
+
+  cover_seg_write :
+  cover property (seg_write);
 
   // input frames arrive without gaps
   frame_without_gaps :
@@ -122,5 +133,8 @@ bind mgn_det mgn_det_chk u_mgn_det_chk (
     .prev_read     (u_accum.op_access_r && u_accum.is_pcdd),
     .sum_read      (u_accum.access_4),
     .prev_write    (u_accum.access_3 && u_accum.is_pcdd),
-    .sum_write     (u_accum.access_7)
+    .sum_write     (u_accum.access_7),
+    .seg_read      (u_seg.access_r),
+    .seg_write     (u_seg.access_p[9]),
+    .seg_store_en  (seg_sum_en || seg_prev_en)
 );

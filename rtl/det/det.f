@@ -4,6 +4,7 @@ rtl/det/mgn_det_shift.v
 rtl/det/mgn_det_offset.v
 rtl/det/mgn_det_store.v
 rtl/det/mgn_det_accum.v
+rtl/det/mgn_det_seg.v
 rtl/det/mgn_det_sqrt.v
 rtl/det/mgn_det_stat.v
 rtl/det/mgn_det_scan.v

@@ -33,6 +33,8 @@ module mgn_det (
     input  wire [10:0] fft_out_pass,
     input  wire [ 4:0] fft_out_plane,
     input  wire [ 6:0] fft_out_bin,
+    input  wire [ 7:0] fft_out_seg,
+    input  wire [ 7:0] fft_out_row,
     input  wire [ 5:0] fft_out_exp,
     input  wire        fft_out_last_pass,
     input  wire        fft_out_last,
@@ -41,7 +43,7 @@ module mgn_det (
     // write-back to the peak search
     output reg        det_wb_valid,
     output reg [31:0] det_wb_value,
-    output reg [12:0] det_wb_point,
+    output reg [13:0] det_wb_point,
     output reg [ 6:0] det_wb_bin,
     output reg [ 4:0] det_wb_plane,
     output reg        det_wb_final,
@@ -54,7 +56,7 @@ module mgn_det (
     input  wire        pk_zone_none,
     input  wire [ 4:0] pk_zone_plane,
     input  wire [ 6:0] pk_zone_bin,
-    input  wire [12:0] pk_zone_point,
+    input  wire [13:0] pk_zone_point,
     output reg         det_zone_valid,
     output reg  [31:0] det_zone_value,
 
@@ -128,6 +130,12 @@ module mgn_det (
   wire [ 2:0] desc_detector = desc_ctrl[MGN_CTRL_DET_LSB+:3];
   wire [15:0] desc_win_len = desc_window[MGN_WIN_LEN_LSB+:16];
   wire [13:0] desc_points = 14'd1 << desc_log2n;
+  wire [ 3:0] desc_log2h = desc_log2n - 4'd1;
+  wire [ 7:0] desc_segments = desc_ctrl[MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W];
+  wire [15:0] desc_win_start = desc_window[MGN_WIN_START_LSB+:16];
+  wire [15:0] desc_rows = desc_win_len >> desc_log2h;
+  wire [15:0] desc_row_first = desc_win_start >> desc_log2h;
+  wire [19:0] desc_code_points = {12'd0, desc_segments} << desc_log2h;
 
   // job settings
   reg  [ 1:0] cfg_mode;
@@ -152,6 +160,16 @@ module mgn_det (
   reg  [ 7:0] cfg_excl_bins;
   reg         bins_pending;
 
+  // segmented jobs
+  reg         cfg_segment;
+  reg  [ 7:0] cfg_segments;
+  reg  [ 7:0] cfg_seg_exp;
+  reg  [ 3:0] cfg_log2h;
+  reg  [ 7:0] cfg_rows;
+  reg  [ 7:0] cfg_row_first;
+  reg  [14:0] cfg_scan_len;
+  reg  [19:0] cfg_code_points;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_mode        <= MODE_COH;
@@ -175,31 +193,48 @@ module mgn_det (
       cfg_excl_points <= 13'd0;
       cfg_excl_bins   <= 8'd0;
       bins_pending    <= 1'b0;
+      cfg_segment     <= 1'b0;
+      cfg_segments    <= 8'd0;
+      cfg_seg_exp     <= 8'd0;
+      cfg_log2h       <= 4'd0;
+      cfg_rows        <= 8'd0;
+      cfg_row_first   <= 8'd0;
+      cfg_scan_len    <= 15'd0;
+      cfg_code_points <= 20'd0;
     end else if (ctl_job_start) begin
       case (desc_detector)
         MGN_DET_COH:  cfg_mode <= MODE_COH;
         MGN_DET_PCDD: cfg_mode <= MODE_PCDD;
         default:      cfg_mode <= MODE_PCND;
       endcase
-      cfg_dump        <= desc_ctrl[MGN_CTRL_DUMP];
-      cfg_point_mask  <= desc_points[12:0] - 13'd1;
+      cfg_dump <= desc_ctrl[MGN_CTRL_DUMP];
+      cfg_point_mask <= desc_points[12:0] - 13'd1;
       cfg_half_points <= desc_points[13:1];
-      cfg_nrot        <= desc_grid[MGN_GRID_NROT_LSB+:8];
-      cfg_nsub        <= desc_grid[MGN_GRID_NSUB_LSB+:4];
-      cfg_planes      <= desc_grid[MGN_GRID_PLANES_LSB+:5];
-      cfg_rot_first   <= desc_rot[MGN_ROT_FIRST_LSB+:16];
-      cfg_rot_step    <= desc_rot[MGN_ROT_STEP_LSB+:16];
-      cfg_win_start   <= desc_window[MGN_WIN_START_LSB+:13];
-      cfg_win_len     <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
-      cfg_code_slip   <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
-      cfg_sub_slip    <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
-      cfg_ref_exp     <= desc_scale[7:0];
-      cfg_prev_exp    <= desc_scale[13:8];
-      cfg_stat_shift  <= desc_scale[21:16];
-      cfg_pcdd_real   <= desc_ctrl[MGN_CTRL_PCDD_REAL];
+      cfg_nrot <= desc_grid[MGN_GRID_NROT_LSB+:8];
+      cfg_nsub <= desc_grid[MGN_GRID_NSUB_LSB+:4];
+      cfg_planes <= desc_grid[MGN_GRID_PLANES_LSB+:5];
+      cfg_rot_first <= desc_rot[MGN_ROT_FIRST_LSB+:16];
+      cfg_rot_step <= desc_rot[MGN_ROT_STEP_LSB+:16];
+      cfg_win_start <= desc_window[MGN_WIN_START_LSB+:13];
+      cfg_win_len <= (desc_win_len == 16'd0) ? desc_points : desc_win_len[13:0];
+      cfg_code_slip <= ctl_job_desc[32*MGN_DW_CODE_SLIP+:32];
+      cfg_sub_slip <= ctl_job_desc[32*MGN_DW_SUB_SLIP+:32];
+      cfg_ref_exp <= desc_scale[7:0];
+      cfg_prev_exp <= desc_scale[13:8];
+      cfg_stat_shift <= desc_scale[21:16];
+      cfg_pcdd_real <= desc_ctrl[MGN_CTRL_PCDD_REAL];
       cfg_excl_points <= desc_excl[MGN_EXCL_POINTS_LSB+:13];
-      cfg_excl_bins   <= desc_excl[MGN_EXCL_BINS_LSB+:8];
-      bins_pending    <= 1'b1;
+      cfg_excl_bins <= desc_excl[MGN_EXCL_BINS_LSB+:8];
+      bins_pending <= 1'b1;
+      cfg_segment <= desc_ctrl[MGN_CTRL_SEGMENT];
+      cfg_segments <= desc_segments;
+      cfg_seg_exp <= desc_scale[31:24];
+      cfg_log2h <= desc_log2h;
+      cfg_rows <= desc_rows[7:0];
+      cfg_row_first <= desc_row_first[7:0];
+      cfg_scan_len    <= desc_ctrl[MGN_CTRL_SEGMENT] ? desc_win_len[14:0] :
+          ((desc_win_len == 16'd0) ? {1'b0, desc_points} : desc_win_len[14:0]);
+      cfg_code_points <= desc_code_points;
     end else if (bins_pending) begin
       cfg_bins     <= cfg_nrot * cfg_nsub;
       bins_pending <= 1'b0;
@@ -212,7 +247,7 @@ module mgn_det (
   reg         zone_none_q;
   reg  [ 4:0] zone_plane_q;
   reg  [ 6:0] zone_bin_q;
-  reg  [12:0] zone_point_q;
+  reg  [13:0] zone_point_q;
   reg  [ 5:0] drain_count;
   wire        scan_busy;
   wire        dump_done;
@@ -229,7 +264,7 @@ module mgn_det (
       zone_none_q  <= 1'b0;
       zone_plane_q <= 5'd0;
       zone_bin_q   <= 7'd0;
-      zone_point_q <= 13'd0;
+      zone_point_q <= 14'd0;
       drain_count  <= 6'd0;
       det_acc_done <= 1'b0;
       det_done     <= 1'b0;
@@ -316,6 +351,8 @@ module mgn_det (
   reg [10:0] tag_pass_0;
   reg [4:0] tag_plane_0;
   reg [6:0] tag_bin_0;
+  reg [7:0] tag_seg_0;
+  reg [7:0] tag_row_0;
   reg [5:0] tag_exp_0;
   reg tag_last_pass_0;
   reg tag_last_0;
@@ -337,6 +374,8 @@ module mgn_det (
     tag_pass_0      <= fft_out_pass;
     tag_plane_0     <= fft_out_plane;
     tag_bin_0       <= fft_out_bin;
+    tag_seg_0       <= fft_out_seg;
+    tag_row_0       <= fft_out_row;
     tag_exp_0       <= fft_out_exp;
     tag_last_pass_0 <= fft_out_last_pass;
     tag_last_0      <= fft_out_last;
@@ -345,7 +384,7 @@ module mgn_det (
   assign in_last_eof = fft_out_valid && fft_out_eof && fft_out_last;
 
   // frame offset beside a cell delay of the same length
-  localparam integer TAG_W = 11 + 5 + 7 + 6 + 2;
+  localparam integer TAG_W = 11 + 5 + 7 + 6 + 2 + 8 + 8;
   wire             frame_valid;
   wire [TAG_W-1:0] frame_tag;
   wire [     12:0] frame_offset;
@@ -357,28 +396,37 @@ module mgn_det (
   mgn_det_offset #(
       .TAG_W(TAG_W)
   ) u_offset (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .in_valid      (cell_valid_0 && cell_sof_0),
-      .in_bin        (tag_bin_0),
-      .in_pass       (tag_pass_0),
-      .in_plane      (tag_plane_0),
-      .in_tag        ({tag_last_0, tag_last_pass_0, tag_exp_0, tag_bin_0, tag_plane_0, tag_pass_0}),
-      .cfg_nsub      (cfg_nsub),
-      .cfg_bins      (cfg_bins),
-      .cfg_win_len   (cfg_win_len),
-      .cfg_rot_first (cfg_rot_first),
-      .cfg_rot_step  (cfg_rot_step),
-      .cfg_code_slip (cfg_code_slip),
-      .cfg_sub_slip  (cfg_sub_slip),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cell_valid_0 && cell_sof_0),
+      .in_bin(tag_bin_0),
+      .in_pass(tag_pass_0),
+      .in_plane(tag_plane_0),
+      .in_tag({
+        tag_row_0,
+        tag_seg_0,
+        tag_last_0,
+        tag_last_pass_0,
+        tag_exp_0,
+        tag_bin_0,
+        tag_plane_0,
+        tag_pass_0
+      }),
+      .cfg_nsub(cfg_nsub),
+      .cfg_bins(cfg_bins),
+      .cfg_win_len(cfg_win_len),
+      .cfg_rot_first(cfg_rot_first),
+      .cfg_rot_step(cfg_rot_step),
+      .cfg_code_slip(cfg_code_slip),
+      .cfg_sub_slip(cfg_sub_slip),
       .cfg_point_mask(cfg_point_mask),
-      .out_valid     (frame_valid),
-      .out_tag       (frame_tag),
-      .out_offset    (frame_offset),
-      .out_row       (frame_row),
-      .out_sub       (frame_sub),
-      .out_rot       (frame_rot),
-      .out_base      (frame_base)
+      .out_valid(frame_valid),
+      .out_tag(frame_tag),
+      .out_offset(frame_offset),
+      .out_row(frame_row),
+      .out_sub(frame_sub),
+      .out_rot(frame_rot),
+      .out_base(frame_base)
   );
 
   localparam integer DELAY_W = 16 + 16 + 13 + 1 + 1;
@@ -405,6 +453,15 @@ module mgn_det (
   end
 
   // stores
+  wire        seg_prev_en;
+  wire        seg_prev_we;
+  wire [13:0] seg_prev_addr;
+  wire [63:0] seg_prev_wdata;
+  wire        seg_sum_en;
+  wire        seg_sum_we;
+  wire [13:0] seg_sum_addr;
+  wire [63:0] seg_sum_re_wdata;
+  wire [63:0] seg_sum_im_wdata;
   wire        acc_prev_en;
   wire        acc_prev_we;
   wire [13:0] acc_prev_addr;
@@ -420,33 +477,44 @@ module mgn_det (
   wire [63:0] sum_re_rdata;
   wire [63:0] sum_im_rdata;
 
+  // the idle path never enables a store
+  wire        grid_sum_en = cfg_segment ? seg_sum_en : acc_sum_en;
+  wire        grid_sum_we = cfg_segment ? seg_sum_we : acc_sum_we;
+  wire [13:0] grid_sum_addr = cfg_segment ? seg_sum_addr : acc_sum_addr;
+  wire [63:0] grid_sum_re_wdata = cfg_segment ? seg_sum_re_wdata : acc_sum_re_wdata;
+  wire [63:0] grid_sum_im_wdata = cfg_segment ? seg_sum_im_wdata : acc_sum_im_wdata;
+  wire        grid_prev_en = cfg_segment ? seg_prev_en : acc_prev_en;
+  wire        grid_prev_we = cfg_segment ? seg_prev_we : acc_prev_we;
+  wire [13:0] grid_prev_addr = cfg_segment ? seg_prev_addr : acc_prev_addr;
+  wire [63:0] grid_prev_wdata = cfg_segment ? seg_prev_wdata : acc_prev_wdata;
+
   mgn_det_store u_store_re (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (acc_sum_en || scan_rd_en),
-      .we   (acc_sum_en && acc_sum_we),
-      .addr (acc_sum_en ? acc_sum_addr : scan_rd_addr),
-      .wdata(acc_sum_re_wdata),
+      .en   (grid_sum_en || scan_rd_en),
+      .we   (grid_sum_en && grid_sum_we),
+      .addr (grid_sum_en ? grid_sum_addr : scan_rd_addr),
+      .wdata(grid_sum_re_wdata),
       .rdata(sum_re_rdata)
   );
 
   mgn_det_store u_store_im (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (acc_sum_en || scan_rd_en),
-      .we   (acc_sum_en && acc_sum_we),
-      .addr (acc_sum_en ? acc_sum_addr : scan_rd_addr),
-      .wdata(acc_sum_im_wdata),
+      .en   (grid_sum_en || scan_rd_en),
+      .we   (grid_sum_en && grid_sum_we),
+      .addr (grid_sum_en ? grid_sum_addr : scan_rd_addr),
+      .wdata(grid_sum_im_wdata),
       .rdata(sum_im_rdata)
   );
 
   mgn_det_store u_store_prev (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (acc_prev_en || scan_rd_en),
-      .we   (acc_prev_en && acc_prev_we),
-      .addr (acc_prev_en ? acc_prev_addr : scan_rd_addr),
-      .wdata(acc_prev_wdata),
+      .en   (grid_prev_en || scan_rd_en),
+      .we   (grid_prev_en && grid_prev_we),
+      .addr (grid_prev_en ? grid_prev_addr : scan_rd_addr),
+      .wdata(grid_prev_wdata),
       .rdata(prev_rdata)
   );
 
@@ -474,7 +542,7 @@ module mgn_det (
       .cfg_win_start  (cfg_win_start),
       .cfg_win_len    (cfg_win_len),
       .cfg_half_points(cfg_half_points),
-      .in_valid       (delay_valid[CELL_DELAY-1]),
+      .in_valid       (delay_valid[CELL_DELAY-1] && !cfg_segment),
       .in_re          (delayed[0+:16]),
       .in_im          (delayed[16+:16]),
       .in_index       (delayed[32+:13]),
@@ -513,6 +581,88 @@ module mgn_det (
       .out_sat_count  (acc_sat_count)
   );
 
+  // segmented accumulation
+  wire        seg_valid;
+  wire        seg_eof;
+  wire        seg_last;
+  wire        seg_period;
+  wire [31:0] seg_sum_re;
+  wire [31:0] seg_sum_im;
+  wire [13:0] seg_point;
+  wire [ 6:0] seg_bin;
+  wire [ 4:0] seg_plane;
+  wire [10:0] seg_pass;
+  wire        seg_final;
+  wire        seg_sat;
+
+  mgn_det_seg u_seg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (ctl_job_abort),
+      .cfg_mode       (cfg_mode),
+      .cfg_ref_exp    (cfg_ref_exp),
+      .cfg_prev_exp   (cfg_prev_exp),
+      .cfg_seg_exp    (cfg_seg_exp),
+      .cfg_half_points(cfg_half_points),
+      .cfg_log2h      (cfg_log2h),
+      .cfg_bins       (cfg_bins),
+      .cfg_segments   (cfg_segments),
+      .cfg_rows       (cfg_rows),
+      .cfg_row_first  (cfg_row_first),
+      .in_valid       (delay_valid[CELL_DELAY-1] && cfg_segment),
+      .in_re          (delayed[0+:16]),
+      .in_im          (delayed[16+:16]),
+      .in_index       (delayed[32+:13]),
+      .in_sof         (delayed[45]),
+      .in_eof         (delayed[46]),
+      .in_exp         (frame_tag[23+:6]),
+      .in_pass        (frame_tag[0+:11]),
+      .in_plane       (frame_tag[11+:5]),
+      .in_bin         (frame_tag[16+:7]),
+      .in_seg         (frame_tag[31+:8]),
+      .in_row         (frame_tag[39+:8]),
+      .in_last_pass   (frame_tag[29]),
+      .in_last        (frame_tag[30]),
+      .prev_en        (seg_prev_en),
+      .prev_we        (seg_prev_we),
+      .prev_addr      (seg_prev_addr),
+      .prev_wdata     (seg_prev_wdata),
+      .prev_rdata     (prev_rdata),
+      .sum_en         (seg_sum_en),
+      .sum_we         (seg_sum_we),
+      .sum_addr       (seg_sum_addr),
+      .sum_re_wdata   (seg_sum_re_wdata),
+      .sum_im_wdata   (seg_sum_im_wdata),
+      .sum_re_rdata   (sum_re_rdata),
+      .sum_im_rdata   (sum_im_rdata),
+      .out_valid      (seg_valid),
+      .out_eof        (seg_eof),
+      .out_last       (seg_last),
+      .out_period     (seg_period),
+      .out_sum_re     (seg_sum_re),
+      .out_sum_im     (seg_sum_im),
+      .out_point      (seg_point),
+      .out_bin        (seg_bin),
+      .out_plane      (seg_plane),
+      .out_pass       (seg_pass),
+      .out_final      (seg_final),
+      .out_sat        (seg_sat)
+  );
+
+  // updated cells of either path
+  wire        cell_valid = cfg_segment ? seg_valid : acc_valid;
+  wire        cell_eof = cfg_segment ? seg_eof : acc_eof;
+  wire        cell_last = cfg_segment ? seg_last : acc_last;
+  wire [31:0] cell_sum_re = cfg_segment ? seg_sum_re : acc_sum_re;
+  wire [31:0] cell_sum_im = cfg_segment ? seg_sum_im : acc_sum_im;
+  wire [13:0] cell_point = cfg_segment ? seg_point : {1'b0, acc_point};
+  wire [ 6:0] cell_bin = cfg_segment ? seg_bin : acc_bin;
+  wire [ 4:0] cell_plane = cfg_segment ? seg_plane : acc_plane;
+  wire [10:0] cell_pass = cfg_segment ? seg_pass : acc_pass;
+  wire        cell_final = cfg_segment ? seg_final : acc_final;
+  wire [ 1:0] cell_sat_count = cfg_segment ? {1'b0, seg_sat} : acc_sat_count;
+  wire        cell_pass_end = cfg_segment ? seg_period : acc_eof;
+
   // confirmation candidate tap
   mgn_det_tap u_tap (
       .clk              (clk),
@@ -526,7 +676,7 @@ module mgn_det (
       .cfg_win_start    (cfg_win_start),
       .cfg_win_len      (cfg_win_len),
       .cfg_prev_exp     (cfg_prev_exp),
-      .in_valid         (delay_valid[CELL_DELAY-1]),
+      .in_valid         (delay_valid[CELL_DELAY-1] && !cfg_segment),
       .in_re            (delayed[0+:16]),
       .in_im            (delayed[16+:16]),
       .in_index         (delayed[32+:13]),
@@ -537,7 +687,7 @@ module mgn_det (
       .in_bin           (frame_tag[16+:7]),
       .wb_valid         (det_wb_valid),
       .wb_value         (det_wb_value),
-      .wb_point         (det_wb_point),
+      .wb_point         (det_wb_point[12:0]),
       .wb_bin           (det_wb_bin),
       .wb_plane         (det_wb_plane),
       .wb_final         (det_wb_final),
@@ -574,7 +724,9 @@ module mgn_det (
       .cfg_mode       (cfg_mode),
       .cfg_point_mask (cfg_point_mask),
       .cfg_win_start  (cfg_win_start),
-      .cfg_win_len    (cfg_win_len),
+      .cfg_win_len    (cfg_scan_len),
+      .cfg_segment    (cfg_segment),
+      .cfg_code_points(cfg_code_points),
       .cfg_half_points(cfg_half_points),
       .cfg_bins       (cfg_bins),
       .cfg_planes     (cfg_planes),
@@ -609,7 +761,7 @@ module mgn_det (
   );
 
   // statistic of written-back and zone cells
-  localparam integer STAT_TAG_W = 13 + 7 + 5 + 5;
+  localparam integer STAT_TAG_W = 14 + 7 + 5 + 5;
   wire                  stat_valid;
   wire [          31:0] stat_value;
   wire [STAT_TAG_W-1:0] stat_tag;
@@ -624,20 +776,20 @@ module mgn_det (
       .cfg_mode(cfg_mode),
       .cfg_stat_shift(cfg_stat_shift),
       .cfg_pcdd_real(cfg_pcdd_real),
-      .in_valid(acc_valid || acc_eof || zone_cell_valid),
-      .in_sum_re(stat_in_zone ? zone_sum_re : acc_sum_re),
-      .in_sum_im(stat_in_zone ? zone_sum_im : acc_sum_im),
+      .in_valid(cell_valid || cell_eof || zone_cell_valid),
+      .in_sum_re(stat_in_zone ? zone_sum_re : cell_sum_re),
+      .in_sum_im(stat_in_zone ? zone_sum_im : cell_sum_im),
       .in_tag({
-        stat_in_zone, acc_last, acc_eof, acc_final, acc_valid, acc_plane, acc_bin, acc_point
+        stat_in_zone, cell_last, cell_eof, cell_final, cell_valid, cell_plane, cell_bin, cell_point
       }),
       .out_valid(stat_valid),
       .out_value(stat_value),
       .out_tag(stat_tag)
   );
 
-  wire stat_zone = stat_tag[29];
-  wire stat_kept = stat_tag[25];
-  assign stat_last = stat_valid && !stat_zone && stat_tag[28];
+  wire stat_zone = stat_tag[30];
+  wire stat_kept = stat_tag[26];
+  assign stat_last = stat_valid && !stat_zone && stat_tag[29];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -646,17 +798,17 @@ module mgn_det (
       det_zone_valid <= 1'b0;
     end else begin
       det_wb_valid   <= stat_valid && !stat_zone && stat_kept && !squash;
-      det_wb_eof     <= stat_valid && !stat_zone && stat_tag[27] && !squash;
+      det_wb_eof     <= stat_valid && !stat_zone && stat_tag[28] && !squash;
       det_zone_valid <= stat_valid && stat_zone && !squash;
     end
   end
 
   always @(posedge clk) begin
     det_wb_value   <= stat_value;
-    det_wb_point   <= stat_tag[0+:13];
-    det_wb_bin     <= stat_tag[13+:7];
-    det_wb_plane   <= stat_tag[20+:5];
-    det_wb_final   <= stat_tag[26];
+    det_wb_point   <= stat_tag[0+:14];
+    det_wb_bin     <= stat_tag[14+:7];
+    det_wb_plane   <= stat_tag[21+:5];
+    det_wb_final   <= stat_tag[27];
     det_zone_value <= stat_value;
   end
 
@@ -676,18 +828,19 @@ module mgn_det (
       det_passes_done <= 16'd0;
       det_sat_count   <= 32'd0;
     end else begin
-      if (acc_eof) begin
+      if (cell_eof) begin
         frames_q     <= frames_q + 32'd1;
-        last_frame_q <= {1'b0, acc_bin, 3'd0, acc_plane, 5'd0, acc_pass};
-        if (acc_plane == cfg_planes - 5'd1 && {1'b0, acc_bin} == cfg_bins - 8'd1) begin
+        last_frame_q <= {1'b0, cell_bin, 3'd0, cell_plane, 5'd0, cell_pass};
+        if (cell_pass_end && cell_plane == cfg_planes - 5'd1 &&
+            {1'b0, cell_bin} == cfg_bins - 8'd1) begin
           det_passes_done <= det_passes_done + 16'd1;
         end
       end
-      if (acc_sat_count != 2'd0) begin
+      if (cell_sat_count != 2'd0) begin
         if (det_sat_count > 32'hFFFF_FFFD) begin
           det_sat_count <= 32'hFFFF_FFFF;
         end else begin
-          det_sat_count <= det_sat_count + {30'd0, acc_sat_count};
+          det_sat_count <= det_sat_count + {30'd0, cell_sat_count};
         end
       end
     end
@@ -775,6 +928,8 @@ module mgn_det (
   // geometry outputs used only by the peak search
   wire unused_geometry = ^{frame_valid, frame_row, frame_sub, frame_rot};
   wire unused_fields = ^{
+    desc_rows[15:8],
+    desc_row_first[15:8],
     ctl_job_desc[959:896],
     ctl_job_desc[863:512],
     ctl_job_desc[479:160],

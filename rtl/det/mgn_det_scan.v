@@ -12,7 +12,9 @@ module mgn_det_scan (
     input wire [ 1:0] cfg_mode,
     input wire [12:0] cfg_point_mask,
     input wire [12:0] cfg_win_start,
-    input wire [13:0] cfg_win_len,
+    input wire [14:0] cfg_win_len,
+    input wire        cfg_segment,
+    input wire [19:0] cfg_code_points,
     input wire [12:0] cfg_half_points,
     input wire [ 7:0] cfg_bins,
     input wire [ 4:0] cfg_planes,
@@ -25,7 +27,7 @@ module mgn_det_scan (
     input  wire        zone_start,
     input  wire [ 4:0] zone_plane,
     input  wire [ 6:0] zone_bin,
-    input  wire [12:0] zone_point,
+    input  wire [13:0] zone_point,
     output reg         zone_done,
     input  wire        debug_start,
     input  wire [14:0] debug_slot,
@@ -72,32 +74,46 @@ module mgn_det_scan (
   reg  [ 2:0] state;
   reg  [ 1:0] kind_q;
   reg  [14:0] base_q;
-  reg  [12:0] index_q;
+  reg  [13:0] index_q;
   reg  [11:0] row_q;
   reg  [11:0] row_last_q;
   reg  [ 4:0] plane_q;
-  reg  [12:0] center_q;
+  reg  [13:0] center_q;
   reg  [11:0] grid_row_q;
 
   // cell under the counter
   wire [13:0] slot_word;
   wire        slot_half;
+  wire [14:0] cell_word = base_q + {1'b0, index_q};
 
   mgn_det_slot u_slot (
       .base       (base_q),
-      .index      (index_q),
-      .win_len    (cfg_win_len),
+      .index      (index_q[12:0]),
+      .win_len    (cfg_win_len[13:0]),
       .half_points(cfg_half_points),
       .word       (slot_word),
       .half       (slot_half)
   );
 
-  wire [         12:0] point = (cfg_win_start + index_q) & cfg_point_mask;
-  wire [         12:0] ahead = (point - center_q) & cfg_point_mask;
-  wire [         12:0] behind = (center_q - point) & cfg_point_mask;
-  wire                 in_zone = (ahead <= cfg_excl_points) || (behind <= cfg_excl_points);
-  wire                 index_end = {1'b0, index_q} == cfg_win_len - 14'd1;
-  wire                 row_end = row_q == row_last_q;
+  wire [12:0] point = (cfg_win_start + index_q[12:0]) & cfg_point_mask;
+  wire [12:0] ahead = (point - center_q[12:0]) & cfg_point_mask;
+  wire [12:0] behind = (center_q[12:0] - point) & cfg_point_mask;
+  wire in_zone_short = (ahead <= cfg_excl_points) || (behind <= cfg_excl_points);
+
+  // segmented jobs: circular distance of window indices modulo the code period
+  wire [20:0] index_wide = {7'd0, index_q};
+  wire [20:0] center_wide = {7'd0, center_q};
+  wire [20:0] period_wide = {1'b0, cfg_code_points};
+  wire index_below = index_q < center_q;
+  wire [         20:0] seg_ahead = index_below ? index_wide + period_wide - center_wide :
+      index_wide - center_wide;
+  wire [         20:0] seg_behind = index_below ? center_wide - index_wide :
+      center_wide + period_wide - index_wide;
+  wire                 in_zone_seg = (seg_ahead <= {8'd0, cfg_excl_points}) ||
+      (seg_behind <= {8'd0, cfg_excl_points});
+  wire in_zone = cfg_segment ? in_zone_seg : in_zone_short;
+  wire index_end = {1'b0, index_q} == cfg_win_len - 15'd1;
+  wire row_end = row_q == row_last_q;
 
   // dump credit
   wire [FIFO_ADDR_W:0] fifo_count;
@@ -121,11 +137,11 @@ module mgn_det_scan (
       state      <= ST_IDLE;
       kind_q     <= KIND_DUMP;
       base_q     <= 15'd0;
-      index_q    <= 13'd0;
+      index_q    <= 14'd0;
       row_q      <= 12'd0;
       row_last_q <= 12'd0;
       plane_q    <= 5'd0;
-      center_q   <= 13'd0;
+      center_q   <= 14'd0;
       grid_row_q <= 12'd0;
     end else if (flush) begin
       state <= ST_IDLE;
@@ -146,7 +162,7 @@ module mgn_det_scan (
         end
         ST_DUMP_SETUP: begin
           base_q     <= 15'd0;
-          index_q    <= 13'd0;
+          index_q    <= 14'd0;
           row_q      <= 12'd0;
           row_last_q <= cfg_planes * cfg_bins - 12'd1;
           state      <= ST_DUMP;
@@ -157,16 +173,16 @@ module mgn_det_scan (
         end
         ST_ZONE_BASE: begin
           base_q  <= grid_row_q * cfg_win_len;
-          index_q <= 13'd0;
+          index_q <= 14'd0;
           state   <= ST_ZONE;
         end
         ST_DUMP, ST_ZONE: begin
           if (step) begin
             if (!index_end) begin
-              index_q <= index_q + 13'd1;
+              index_q <= index_q + 14'd1;
             end else begin
-              index_q <= 13'd0;
-              base_q  <= base_q + {1'b0, cfg_win_len};
+              index_q <= 14'd0;
+              base_q  <= base_q + cfg_win_len;
               row_q   <= row_q + 12'd1;
               if (row_end) begin
                 state <= ST_DRAIN;
@@ -224,8 +240,8 @@ module mgn_det_scan (
       rd_addr <= debug_slot[14:1];
       half_1  <= debug_slot[0];
     end else begin
-      rd_addr <= slot_word;
-      half_1  <= slot_half;
+      rd_addr <= cfg_segment ? cell_word[13:0] : slot_word;
+      half_1  <= slot_half && !cfg_segment;
     end
     last_1 <= index_end && row_end;
     kind_1 <= kind_q;
@@ -315,7 +331,7 @@ module mgn_det_scan (
     end
   end
 
-  wire unused_fifo = fifo_in_ready;
+  wire unused_fifo = ^{fifo_in_ready, cell_word[14]};
 
   assign busy = state != ST_IDLE || draining || issue_1 || issue_2 || issue_3 || debug_1 ||
       debug_2 || debug_3;

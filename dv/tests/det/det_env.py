@@ -69,6 +69,8 @@ class DetBench:
         dut.fft_out_pass.value = 0
         dut.fft_out_plane.value = 0
         dut.fft_out_bin.value = 0
+        dut.fft_out_seg.value = 0
+        dut.fft_out_row.value = 0
         dut.fft_out_exp.value = 0
         dut.fft_out_last_pass.value = 0
         dut.fft_out_last.value = 0
@@ -162,6 +164,8 @@ class DetBench:
                 dut.fft_out_pass.value = frame.pass_index
                 dut.fft_out_plane.value = frame.plane
                 dut.fft_out_bin.value = frame.bin_index
+                dut.fft_out_seg.value = getattr(frame, "seg", 0)
+                dut.fft_out_row.value = getattr(frame, "row", 0)
                 dut.fft_out_exp.value = frame.exp & 63
                 dut.fft_out_last_pass.value = int(frame.last_pass)
                 dut.fft_out_last.value = int(frame.last)
@@ -214,9 +218,10 @@ class DetBench:
         raise AssertionError(f"register access at 0x{addr:03x} not answered within 16 cycles")
 
 
-async def run_job(bench, job, frames, gaps=(0,), zone=None, zone_none=False, limit=200000):
+async def run_job(bench, job, frames, gaps=(0,), zone=None, zone_none=False, limit=200000,
+                  grid=None):
     """Run a whole job; zone = (plane, bin, point) or None for the strongest final cell."""
-    grid = Grid(job)
+    grid = grid if grid is not None else Grid(job)
     for frame in frames:
         grid.frame(frame)
     start_wb = len(bench.writebacks)

@@ -32,6 +32,8 @@ module mgn_det_tb (
     input  wire [10:0] fft_out_pass,
     input  wire [ 4:0] fft_out_plane,
     input  wire [ 6:0] fft_out_bin,
+    input  wire [ 7:0] fft_out_seg,
+    input  wire [ 7:0] fft_out_row,
     input  wire [ 5:0] fft_out_exp,
     input  wire        fft_out_last_pass,
     input  wire        fft_out_last,
@@ -40,7 +42,7 @@ module mgn_det_tb (
 
     output wire        det_wb_valid,
     output wire [31:0] det_wb_value,
-    output wire [12:0] det_wb_point,
+    output wire [13:0] det_wb_point,
     output wire [ 6:0] det_wb_bin,
     output wire [ 4:0] det_wb_plane,
     output wire        det_wb_final,
@@ -52,7 +54,7 @@ module mgn_det_tb (
     input  wire        pk_zone_none,
     input  wire [ 4:0] pk_zone_plane,
     input  wire [ 6:0] pk_zone_bin,
-    input  wire [12:0] pk_zone_point,
+    input  wire [13:0] pk_zone_point,
     output wire        det_zone_valid,
     output wire [31:0] det_zone_value,
 
@@ -68,11 +70,11 @@ module mgn_det_tb (
     output wire [63:0] pk_rpt_word
 );
 
-  wire        unit_zone_req;
-  wire        unit_zone_none;
-  wire [ 4:0] unit_zone_plane;
-  wire [ 6:0] unit_zone_bin;
-  wire [12:0] unit_zone_point;
+  wire          unit_zone_req;
+  wire          unit_zone_none;
+  wire [   4:0] unit_zone_plane;
+  wire [   6:0] unit_zone_bin;
+  wire [  12:0] unit_zone_point;
 
   // confirmation tap: no candidates, frame issue never held
   wire [ 463:0] pk_peak_list;
@@ -113,6 +115,8 @@ module mgn_det_tb (
       .fft_out_pass     (fft_out_pass),
       .fft_out_plane    (fft_out_plane),
       .fft_out_bin      (fft_out_bin),
+      .fft_out_seg      (fft_out_seg),
+      .fft_out_row      (fft_out_row),
       .fft_out_exp      (fft_out_exp),
       .fft_out_last_pass(fft_out_last_pass),
       .fft_out_last     (fft_out_last),
@@ -130,7 +134,7 @@ module mgn_det_tb (
       .pk_zone_none     (use_pk ? unit_zone_none : pk_zone_none),
       .pk_zone_plane    (use_pk ? unit_zone_plane : pk_zone_plane),
       .pk_zone_bin      (use_pk ? unit_zone_bin : pk_zone_bin),
-      .pk_zone_point    (use_pk ? unit_zone_point : pk_zone_point),
+      .pk_zone_point    (use_pk ? {1'b0, unit_zone_point} : pk_zone_point),
       .det_zone_valid   (det_zone_valid),
       .det_zone_value   (det_zone_value),
       .det_dump_valid   (det_dump_valid),
@@ -173,7 +177,7 @@ module mgn_det_tb (
       .pk_idle        (pk_idle),
       .det_wb_valid   (det_wb_valid),
       .det_wb_value   (det_wb_value),
-      .det_wb_point   (det_wb_point),
+      .det_wb_point   (det_wb_point[12:0]),
       .det_wb_bin     (det_wb_bin),
       .det_wb_plane   (det_wb_plane),
       .det_wb_final   (det_wb_final),
