@@ -378,5 +378,6 @@ abort wait is not exercised, and no formal proof covers this unit yet.
 Limitations
 -----------
 
-Jobs that need segmentation are refused with ``UNSUPPORTED`` because the
-unit that runs them is not in this release.
+Segmented jobs pass their own range checks (see the refusal table) and
+are then refused with ``UNSUPPORTED``, because the wipe does not build
+their blocks yet.

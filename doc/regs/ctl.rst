@@ -156,8 +156,9 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``LOG2N`` below 8 or above 13
    * - 4
      - ``BINS``
-     - ``NROT`` is 0 or above 128, ``NSUB`` is 0 or above 8, or bins
-       (``NROT`` × ``NSUB``) above 128
+     - ``NROT`` is 0 or above 128, ``NSUB`` is 0 or above 8, bins
+       (``NROT`` × ``NSUB``) above 128, or ``NSUB`` other than 1 with
+       ``SEGMENT`` set
    * - 5
      - ``PLANES``
      - ``PLANES`` is 0 or above 20
@@ -166,10 +167,13 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``PASSES`` is 0 or above 2000
    * - 7
      - ``PREFILT``
-     - ``P`` is 0 or above 20
+     - ``P`` is 0 or above 20, or other than 1 with ``SEGMENT`` set
    * - 8
      - ``WINDOW``
-     - ``WIN_START`` ≥ N or ``WIN_LEN`` > N
+     - ``WIN_START`` ≥ N or ``WIN_LEN`` > N. With ``SEGMENT`` set instead:
+       ``SEGMENTS`` below 2, ``WIN_LEN`` 0, ``WIN_START`` or ``WIN_LEN``
+       not a multiple of N/2, ``WIN_START`` ≥ S × N/2 or ``WIN_LEN`` >
+       S × N/2 (S = ``SEGMENTS``)
    * - 3
      - ``CELLS``
      - Bins × window points × ``PLANES`` above 32,768, or above 16,384 with
@@ -182,8 +186,7 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DETECTOR`` above 4
    * - 11
      - ``UNSUPPORTED``
-     - ``EXCISE`` or ``SEGMENT`` is set. These need units that this
-       release does not contain.
+     - ``SEGMENT`` is set. The wipe does not build segmented blocks yet.
    * - 12
      - ``GEN``
      - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or

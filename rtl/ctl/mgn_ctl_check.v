@@ -16,6 +16,7 @@ module mgn_ctl_check (
   localparam integer POINTS_W = 17;
   localparam integer AREA_W = BINS_W + POINTS_W;
   localparam integer CELLS_W = AREA_W + 5;
+  localparam integer PERIOD_W = 21;
   localparam [4:0] GEN_LEN_MAX = 5'd27;
   localparam [4:0] OVL_LEN_MAX = 5'd20;
   localparam [CELLS_W-1:0] CELLS_MAX = {{(CELLS_W - 32) {1'b0}}, MGN_CELLS_MAX[31:0]};
@@ -49,6 +50,11 @@ module mgn_ctl_check (
   wire [         4:0] g2_len;
   wire [         4:0] ovl_len;
   wire [        16:0] points_n;
+  wire [        16:0] half_n;
+  wire [         7:0] segments;
+  wire [PERIOD_W-1:0] period_points;
+  wire                window_short_bad;
+  wire                window_seg_bad;
   wire [         4:0] gpc_m;
   wire [         6:0] cand_n;
 
@@ -104,6 +110,16 @@ module mgn_ctl_check (
   assign cand_n = ctl_stage_desc[32*MGN_DW_THRESH+MGN_THRESH_CAND_N_LSB+:7];
 
   assign points_n = 17'd1 << log2n;
+  assign half_n = {1'b0, points_n[16:1]};
+  assign segments = ctl_stage_desc[32*MGN_DW_CTRL+MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W];
+  assign period_points = {{(PERIOD_W - MGN_SEG_W) {1'b0}}, segments} << (log2n - 4'd1);
+
+  // A segmented window is whole rows of N/2 points inside one code period.
+  assign window_short_bad = ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
+  assign window_seg_bad = (segments < MGN_SEGMENTS_MIN[7:0]) |
+      ({5'd0, win_start} >= period_points) | ({5'd0, win_len} > period_points) |
+      (win_len == 16'd0) | (({1'b0, win_start} & (half_n - 17'd1)) != 17'd0) |
+      (({1'b0, win_len} & (half_n - 17'd1)) != 17'd0);
 
   // stage 1: field ranges, bins
   always @(posedge clk_core or negedge core_rst_n) begin
@@ -136,11 +152,12 @@ module mgn_ctl_check (
         planes_s1 <= planes;
         segment_s1 <= segment;
         log2n_bad_s1 <= (log2n < LOG2N_MIN) | (log2n > LOG2N_MAX);
-        nrot_nsub_bad_s1 <= (nrot == 8'd0) | (nrot > NROT_MAX) | (nsub == 4'd0) | (nsub > NSUB_MAX);
+        nrot_nsub_bad_s1 <= (nrot == 8'd0) | (nrot > NROT_MAX) | (nsub == 4'd0) | (nsub > NSUB_MAX) |
+            (segment & (nsub != 4'd1));
         planes_bad_s1 <= (planes == 5'd0) | (planes > PLANES_MAX);
         passes_bad_s1 <= (passes == 16'd0) | (passes > PASSES_MAX);
-        prefilt_bad_s1 <= (prefilt == 5'd0) | (prefilt > PREFILT_MAX);
-        window_bad_s1 <= ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
+        prefilt_bad_s1 <= (prefilt == 5'd0) | (prefilt > PREFILT_MAX) | (segment & (prefilt != 5'd1));
+        window_bad_s1 <= segment ? window_seg_bad : window_short_bad;
         rate_bad_s1 <= (rate == 2'd3);
         detector_bad_s1 <= (detector > MGN_DET_MCDD);
         unsupported_s1 <= segment;

@@ -80,8 +80,30 @@ LIMIT_CASES = [
     ({"WIN_LEN": 257}, "WINDOW"),
     ({"LOG2N": 9, "NROT": 64, "NSUB": 1, "WIN_LEN": 512}, "NONE"),
     ({"LOG2N": 9, "NROT": 99, "NSUB": 1, "WIN_LEN": 331}, "CELLS"),
-    ({"LOG2N": 12, "NROT": 4, "NSUB": 1, "WIN_LEN": 4096, "SEGMENT": 1}, "UNSUPPORTED"),
-    ({"LOG2N": 12, "NROT": 5, "NSUB": 1, "WIN_LEN": 3277, "SEGMENT": 1}, "CELLS"),
+    # segmented jobs pass their own checks and are then refused as not built
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 4, "NSUB": 1, "WIN_LEN": 4096, "SEGMENT": 1},
+     "UNSUPPORTED"),
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 5, "NSUB": 1, "WIN_LEN": 4096, "SEGMENT": 1}, "CELLS"),
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 5, "NSUB": 1, "WIN_LEN": 3277, "SEGMENT": 1}, "WINDOW"),
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 1, "NSUB": 1, "WIN_START": 18432, "WIN_LEN": 2048,
+      "SEGMENT": 1}, "UNSUPPORTED"),
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 1, "NSUB": 1, "WIN_START": 20480, "WIN_LEN": 2048,
+      "SEGMENT": 1}, "WINDOW"),
+    ({"LOG2N": 12, "SEGMENTS": 10, "NROT": 1, "NSUB": 1, "WIN_START": 1024, "WIN_LEN": 2048,
+      "SEGMENT": 1}, "WINDOW"),
+    ({"SEGMENTS": 10, "NROT": 2, "NSUB": 1, "WIN_START": 1152, "WIN_LEN": 1280, "SEGMENT": 1},
+     "UNSUPPORTED"),
+    ({"SEGMENTS": 10, "NROT": 2, "NSUB": 1, "WIN_LEN": 1408, "SEGMENT": 1}, "WINDOW"),
+    ({"SEGMENTS": 10, "NROT": 2, "NSUB": 1, "WIN_LEN": 0, "SEGMENT": 1}, "WINDOW"),
+    ({"SEGMENTS": 2, "NROT": 2, "NSUB": 1, "WIN_LEN": 128, "SEGMENT": 1}, "UNSUPPORTED"),
+    ({"SEGMENTS": 1, "NROT": 2, "NSUB": 1, "WIN_LEN": 128, "SEGMENT": 1}, "WINDOW"),
+    ({"SEGMENTS": 0, "NROT": 2, "NSUB": 1, "WIN_LEN": 128, "SEGMENT": 1}, "WINDOW"),
+    ({"SEGMENTS": 255, "NROT": 1, "NSUB": 1, "PLANES": 2, "WIN_LEN": 8192, "SEGMENT": 1},
+     "UNSUPPORTED"),
+    ({"SEGMENTS": 255, "NROT": 1, "NSUB": 1, "PLANES": 3, "WIN_LEN": 8192, "SEGMENT": 1},
+     "CELLS"),
+    ({"SEGMENTS": 4, "NROT": 2, "NSUB": 2, "WIN_LEN": 128, "SEGMENT": 1}, "BINS"),
+    ({"SEGMENTS": 4, "NROT": 2, "NSUB": 1, "P": 2, "WIN_LEN": 128, "SEGMENT": 1}, "PREFILT"),
     ({"RATE": 2}, "NONE"),
     ({"RATE": 3}, "RATE"),
     ({"DETECTOR": 2}, "NONE"),
@@ -121,7 +143,7 @@ LIMIT_CASES = [
 
 
 @cocotb.test()
-@watchdog(35_000)
+@watchdog(45_000)
 async def push_limits(dut):
     env = await setup(dut, stall=0.0)
     expected = []
