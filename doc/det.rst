@@ -543,8 +543,9 @@ predicted 2^23.76, the real PCDD sum has a noise rms of 2^19.68 against
 (``dv/tests/common/det_seg_ref.py``): every detector with kept rows that
 wrap past the end of the code period, 256- and 512-point frames, random
 exponents and frame gaps, clips of u, Z and y', the dump, the zone
-read-back, the pass and saturation counters and debug reads of the
-segment words. Segmented jobs have not run behind the real engine and
+read-back, the pass and saturation counters, debug reads of the segment
+words, an abort inside a last-segment frame, and a full grid of 16,384
+cells with 8192-point frames (about 85 seconds of the bench's run). Segmented jobs have not run behind the real engine and
 wipe, and the timing of the unit has only been estimated by a trial
 synthesis. The candidate tap of GPCDD and MCDD jobs
 (``mgn_det_tap``) is specified in :doc:`gpc` and tested with that unit.

@@ -92,3 +92,50 @@ async def seg_pcnd_after_short_job(dut):
                  dump=True)
     frames = seg_frames(job, bench.rng, amplitude=8000, exp_choices=(0, 1, 4))
     await run_seg_job(bench, job, frames, gaps=(0, 7))
+
+
+@cocotb.test()
+@watchdog(40_000)
+async def seg_abort_in_period_end(dut):
+    """Abort inside a last-segment frame, then a fresh segmented job on the same cells."""
+    from cocotb.triggers import ReadOnly, RisingEdge
+    bench = DetBench(dut, seed=15)
+    await bench.start()
+    job = SegJob(log2n=8, detector=MODE_PCDD, nrot=1, nsub=1, planes=1, passes=3, segments=2,
+                 win_start=0, win_len=256, seg_exp=0, ref_exp=5)
+    frames = seg_frames(job, bench.rng, amplitude=3000)
+    await bench.job_start(job)
+    # frames 2 and 3 are segment 1 of pass 0; the abort lands while frame 2 writes back
+    await bench.send_frames(job, frames, abort_at=(3, 20))
+    bench.watch_abort = False
+    for cycle in range(40):
+        await ReadOnly()
+        if cycle == 1:
+            bench.watch_abort = True
+        if dut.det_idle.value:
+            break
+        await RisingEdge(dut.clk_core)
+    else:
+        raise AssertionError("not idle 40 cycles after the abort")
+    for _ in range(80):
+        await RisingEdge(dut.clk_core)
+    assert bench.wb_after_abort == 0, f"{bench.wb_after_abort} write-backs after the abort"
+    bench.watch_abort = False
+    assert bench.done == 0 and bench.acc_done == 0
+    job = SegJob(log2n=8, detector=MODE_PCDD, nrot=1, nsub=1, planes=1, passes=3, segments=2,
+                 win_start=0, win_len=256, seg_exp=0, ref_exp=5, dump=True)
+    await run_seg_job(bench, job, seg_frames(job, bench.rng, amplitude=3000))
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def seg_full_grid(dut):
+    """8192-point frames and the full 16,384 segmented cells, so every store bank is used."""
+    bench = DetBench(dut, seed=16)
+    await bench.start()
+    job = SegJob(log2n=13, detector=MODE_COH, nrot=2, nsub=1, planes=1, passes=2, segments=3,
+                 win_start=2 * 4096, win_len=2 * 4096, seg_exp=0, ref_exp=0, stat_shift=8,
+                 excl_points=9, excl_bins=1, dump=True)
+    frames = seg_frames(job, bench.rng, amplitude=2000, exp_choices=(0, 1))
+    grid = await run_seg_job(bench, job, frames, gaps=(0, 1))
+    assert len(grid.cells) == 16384
