@@ -379,5 +379,5 @@ Limitations
 -----------
 
 Segmented jobs pass their own range checks (see the refusal table) and
-are then refused with ``UNSUPPORTED``, because the wipe does not build
-their blocks yet.
+are then refused with ``UNSUPPORTED``, because they have not yet run
+through the whole chain.

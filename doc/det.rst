@@ -300,8 +300,8 @@ Segmented jobs
 --------------
 
 The grid sums the segments of a long-code job in its own pipeline
-(``mgn_det_seg``). Push still refuses ``SEGMENT`` jobs, because the wipe
-does not build their blocks yet.
+(``mgn_det_seg``). Push still refuses ``SEGMENT`` jobs, because they have
+not yet run through the whole chain.
 
 In a segmented job (``SEGMENT`` set) every inverse frame is the
 correlation of one code segment j with two data segments, and only its

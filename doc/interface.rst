@@ -337,7 +337,7 @@ p × ``P`` + h × ``HOFF``.
      - [10]
      - ``SEGMENT``: long-code job in segments with zero padding (see
        Segmented jobs below). Refused at push with ``UNSUPPORTED`` until
-       the wipe part is built.
+       segmented jobs have run through the whole chain.
    * -
      -
      - [11]

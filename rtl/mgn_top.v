@@ -196,6 +196,9 @@ module mgn_top (
   wire [            MGN_PASS_W-1:0] wipe_blk_pass;
   wire [           MGN_PLANE_W-1:0] wipe_blk_plane;
   wire [                       2:0] wipe_blk_sub;
+  wire [             MGN_BIN_W-1:0] wipe_blk_bin;
+  wire [             MGN_SEG_W-1:0] wipe_blk_seg;
+  wire [             MGN_SEG_W-1:0] wipe_blk_row;
   wire                              wipe_blk_last_pass;
   wire                              wipe_blk_last;
   wire [             MGN_EXP_W-1:0] wipe_blk_exp;
@@ -491,6 +494,9 @@ module mgn_top (
       .wipe_blk_pass     (wipe_blk_pass),
       .wipe_blk_plane    (wipe_blk_plane),
       .wipe_blk_sub      (wipe_blk_sub),
+      .wipe_blk_bin      (wipe_blk_bin),
+      .wipe_blk_seg      (wipe_blk_seg),
+      .wipe_blk_row      (wipe_blk_row),
       .wipe_blk_last_pass(wipe_blk_last_pass),
       .wipe_blk_last     (wipe_blk_last),
       .wipe_blk_exp      (wipe_blk_exp),
@@ -499,11 +505,6 @@ module mgn_top (
       .wipe_out_re       (wipe_out_re),
       .wipe_out_im       (wipe_out_im)
   );
-
-  // Segmented jobs are refused at push, so no block carries segment tags yet.
-  wire [MGN_BIN_W-1:0] wipe_blk_bin = {MGN_BIN_W{1'b0}};
-  wire [MGN_SEG_W-1:0] wipe_blk_seg = {MGN_SEG_W{1'b0}};
-  wire [MGN_SEG_W-1:0] wipe_blk_row = {MGN_SEG_W{1'b0}};
 
   mgn_fft u_fft (
       .clk_core          (clk_core),

@@ -25,6 +25,7 @@ module mgn_wipe_chk (
     input logic        fft_blk_take,
     input logic        wipe_out_valid,
     input logic [ 3:0] cfg_log2n,
+    input logic        read_short,
     input logic        window_open,
     input logic        merge_push,
     input logic        queue_in_ready,
@@ -67,7 +68,8 @@ module mgn_wipe_chk (
       out_left  <= '0;
       out_delay <= '0;
     end else if (fft_blk_take && wipe_blk_ready) begin
-      out_left  <= 14'd1 << cfg_log2n;
+      // a segmented code block sends its N/2 code points only
+      out_left  <= 14'd1 << (cfg_log2n - {3'd0, read_short});
       out_delay <= 3'd2;
     end else if (out_delay != 0) begin
       out_delay <= out_delay - 3'd1;
@@ -120,7 +122,7 @@ module mgn_wipe_chk (
 
   out_burst :
   assert property (wipe_out_valid == (out_delay == 0 && out_left != 0))
-  else $error("mgn_wipe: output sample outside its N-cycle burst");
+  else $error("mgn_wipe: output sample outside its burst of N (or N/2) cycles");
 
   no_ready_while_reading :
   assert property (out_left != 0 |-> !wipe_blk_ready)
@@ -183,6 +185,7 @@ bind mgn_wipe mgn_wipe_chk u_wipe_chk (
     .fft_blk_take  (fft_blk_take),
     .wipe_out_valid(wipe_out_valid),
     .cfg_log2n     (cfg_log2n),
+    .read_short    (read_short),
     .window_open   (fill_window_open),
     .merge_push    (u_fill.merge_push),
     .queue_in_ready(u_fill.queue_in_ready),

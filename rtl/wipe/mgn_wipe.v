@@ -48,6 +48,9 @@ module mgn_wipe (
     output wire [10:0] wipe_blk_pass,
     output wire [ 4:0] wipe_blk_plane,
     output wire [ 2:0] wipe_blk_sub,
+    output wire [ 6:0] wipe_blk_bin,
+    output wire [ 7:0] wipe_blk_seg,
+    output wire [ 7:0] wipe_blk_row,
     output wire        wipe_blk_last_pass,
     output wire        wipe_blk_last,
     output wire [ 5:0] wipe_blk_exp,
@@ -76,6 +79,12 @@ module mgn_wipe (
   reg                    half_last_q      [0:1];
   reg  [            3:0] half_shift_q     [0:1];
   reg                    half_halve_q     [0:1];
+  reg  [            6:0] half_bin_q       [0:1];
+  reg  [            7:0] half_seg_q       [0:1];
+  reg  [            7:0] half_row_q       [0:1];
+  reg                    half_short_q     [0:1];
+  reg                    read_short_q;
+  wire                   read_short;
   reg                    fill_half_q;
   reg                    read_half_q;
   reg                    reading_half_q;
@@ -93,7 +102,15 @@ module mgn_wipe (
   wire                   setup_idle;
   wire [            3:0] cfg_log2n;
   wire [           17:0] cfg_point_limit;
-  wire [           31:0] cfg_point_rate;
+  wire                   cfg_segment;
+  wire [           31:0] prm_point_rate;
+  wire                   prm_code;
+  wire [            6:0] prm_bin;
+  wire [            7:0] prm_seg;
+  wire [            7:0] prm_row;
+  wire [            6:0] fill_bin;
+  wire [            7:0] fill_seg;
+  wire [            7:0] fill_row;
   wire [           31:0] cfg_carr_rate;
   wire [           31:0] cfg_chip_rate;
   wire [           19:0] cfg_code_phase;
@@ -155,10 +172,10 @@ module mgn_wipe (
       .setup_idle     (setup_idle),
       .cfg_log2n      (cfg_log2n),
       .cfg_point_limit(cfg_point_limit),
-      .cfg_point_rate (cfg_point_rate),
       .cfg_carr_rate  (cfg_carr_rate),
       .cfg_chip_rate  (cfg_chip_rate),
       .cfg_code_phase (cfg_code_phase),
+      .cfg_segment    (cfg_segment),
       .prm_valid      (prm_valid),
       .prm_take       (prm_take),
       .prm_tick       (prm_tick),
@@ -166,6 +183,11 @@ module mgn_wipe (
       .prm_phase      (prm_phase),
       .prm_freq       (prm_freq),
       .prm_phi        (prm_phi),
+      .prm_point_rate (prm_point_rate),
+      .prm_code       (prm_code),
+      .prm_bin        (prm_bin),
+      .prm_seg        (prm_seg),
+      .prm_row        (prm_row),
       .prm_pass       (prm_pass),
       .prm_plane      (prm_plane),
       .prm_sub        (prm_sub),
@@ -178,9 +200,10 @@ module mgn_wipe (
       .rst_n           (core_rst_n),
       .fill_clear      (job_drop),
       .ctl_job_start   (ctl_job_start),
+      .ctl_job_segment (ctl_job_desc[MGN_DW_CTRL*32+MGN_CTRL_SEGMENT]),
       .cfg_log2n       (cfg_log2n),
       .cfg_point_limit (cfg_point_limit),
-      .cfg_point_rate  (cfg_point_rate),
+      .cfg_segment     (cfg_segment),
       .cfg_carr_rate   (cfg_carr_rate),
       .cfg_chip_rate   (cfg_chip_rate),
       .cfg_code_phase  (cfg_code_phase),
@@ -196,6 +219,11 @@ module mgn_wipe (
       .prm_sub         (prm_sub),
       .prm_last_pass   (prm_last_pass),
       .prm_last        (prm_last),
+      .prm_point_rate  (prm_point_rate),
+      .prm_code        (prm_code),
+      .prm_bin         (prm_bin),
+      .prm_seg         (prm_seg),
+      .prm_row         (prm_row),
       .half_free       (half_free),
       .fill_start      (fill_start),
       .fill_done       (fill_done),
@@ -206,6 +234,9 @@ module mgn_wipe (
       .fill_sub        (fill_sub),
       .fill_last_pass  (fill_last_pass),
       .fill_last       (fill_last),
+      .fill_bin        (fill_bin),
+      .fill_seg        (fill_seg),
+      .fill_row        (fill_row),
       .fill_magnitude  (fill_magnitude),
       .fill_sat_inc    (fill_sat_inc),
       .wipe_rd_req     (wipe_rd_req),
@@ -320,14 +351,25 @@ module mgn_wipe (
       half_last_q[fill_half_q]      <= fill_last;
       half_shift_q[fill_half_q]     <= fill_shift;
       half_halve_q[fill_half_q]     <= fill_halve;
+      half_bin_q[fill_half_q]       <= fill_bin;
+      half_seg_q[fill_half_q]       <= fill_seg;
+      half_row_q[fill_half_q]       <= fill_row;
+      half_short_q[fill_half_q]     <= cfg_segment && (fill_kind == KIND_CODE);
+    end
+    if (take) begin
+      read_short_q <= half_short_q[read_half_q];
     end
   end
+
+  // a code block of a segmented job is read out as its N/2 code points
+  assign read_short = take ? half_short_q[read_half_q] : read_short_q;
 
   mgn_wipe_store u_store (
       .clk           (clk_core),
       .rst_n         (core_rst_n),
       .store_clear   (ctl_job_abort),
       .cfg_log2n     (cfg_log2n),
+      .read_short    (read_short),
       .fill_half     (fill_half_q),
       .fill_en       (fill_ram_en),
       .fill_we       (fill_ram_we),
@@ -389,6 +431,9 @@ module mgn_wipe (
   assign wipe_blk_sub = half_sub_q[read_half_q];
   assign wipe_blk_last_pass = half_last_pass_q[read_half_q];
   assign wipe_blk_last = half_last_q[read_half_q];
+  assign wipe_blk_bin = half_bin_q[read_half_q];
+  assign wipe_blk_seg = half_seg_q[read_half_q];
+  assign wipe_blk_row = half_row_q[read_half_q];
   // The replica stands for +-1 chips, so its exponent is fixed at -14 and
   // the code spectrum keeps the output exponents well inside their range.
   assign wipe_blk_exp = (half_kind_q[read_half_q] == KIND_CODE) ? CODE_BLOCK_EXP :

@@ -9,11 +9,12 @@ module mgn_wipe_fill (
     input wire rst_n,
     input wire fill_clear,
     input wire ctl_job_start,
+    input wire ctl_job_segment,
 
     // job fields
     input wire [ 3:0] cfg_log2n,
     input wire [17:0] cfg_point_limit,
-    input wire [31:0] cfg_point_rate,
+    input wire        cfg_segment,
     input wire [31:0] cfg_carr_rate,
     input wire [31:0] cfg_chip_rate,
     input wire [19:0] cfg_code_phase,
@@ -31,6 +32,11 @@ module mgn_wipe_fill (
     input  wire [ 2:0] prm_sub,
     input  wire        prm_last_pass,
     input  wire        prm_last,
+    input  wire [31:0] prm_point_rate,
+    input  wire        prm_code,
+    input  wire [ 6:0] prm_bin,
+    input  wire [ 7:0] prm_seg,
+    input  wire [ 7:0] prm_row,
 
     // store halves
     input  wire        half_free,
@@ -43,6 +49,9 @@ module mgn_wipe_fill (
     output wire [ 2:0] fill_sub,
     output wire        fill_last_pass,
     output wire        fill_last,
+    output wire [ 6:0] fill_bin,
+    output wire [ 7:0] fill_seg,
+    output wire [ 7:0] fill_row,
     output wire [14:0] fill_magnitude,
     output wire [ 2:0] fill_sat_inc,
 
@@ -108,6 +117,11 @@ module mgn_wipe_fill (
 
   reg         [           3:0] fl_state_q;
   reg                          blk_code_q;
+  reg         [          31:0] blk_point_rate_q;
+  reg         [           6:0] blk_bin_q;
+  reg         [           7:0] blk_seg_q;
+  reg         [           7:0] blk_row_q;
+  reg         [           4:0] pending_steps_q;
   reg         [          10:0] blk_pass_q;
   reg         [           4:0] blk_plane_q;
   reg         [           2:0] blk_sub_q;
@@ -286,7 +300,9 @@ module mgn_wipe_fill (
   // slot sources
   assign stream_go = (fl_state_q == FL_STREAM) && room && !zero_due;
   assign accept = stream_go && snap_rd0_valid;
-  assign code_point_last = (code_point_q == n_points[12:0] - 13'd1);
+  // a code block of a segmented job holds N/2 points
+  assign code_point_last = cfg_segment ? (code_point_q == half_words[12:0] - 13'd1) :
+      (code_point_q == n_points[12:0] - 13'd1);
   assign code_go = (fl_state_q == FL_CODE_RUN) && room && (steps_left_q == 5'd0);
   assign zero_go = room && ptr_open &&
       (((fl_state_q == FL_STREAM) && zero_due) || (fl_state_q == FL_TAIL));
@@ -319,7 +335,10 @@ module mgn_wipe_fill (
       fill_done_q <= 1'b0;
       case (fl_state_q)
         FL_IDLE: begin
-          if (ctl_job_start) begin
+          if (ctl_job_start && ctl_job_segment) begin
+            fl_state_q <= FL_NEXT;
+            blk_last_q <= 1'b0;
+          end else if (ctl_job_start) begin
             fl_state_q <= FL_CODE_HALF;
             blk_code_q <= 1'b1;
             blk_last_q <= 1'b0;
@@ -357,7 +376,18 @@ module mgn_wipe_fill (
         end
 
         FL_NEXT: begin
-          if (block_begin) begin
+          if (block_begin && prm_code) begin
+            blk_code_q <= 1'b1;
+            blk_last_q <= prm_last;
+            if (prm_seg == 8'd0) begin
+              gen_load_q <= 1'b1;
+              fl_state_q <= FL_CODE_LOAD;
+            end else begin
+              // later segments go on from where the generator stopped
+              steps_left_q <= pending_steps_q;
+              fl_state_q   <= FL_CODE_RUN;
+            end
+          end else if (block_begin) begin
             blk_code_q <= 1'b0;
             blk_last_q <= prm_last;
             if (prm_len == 24'd0) begin
@@ -419,6 +449,22 @@ module mgn_wipe_fill (
     end
   end
 
+  always @(posedge clk) begin
+    if (ctl_job_start) begin
+      blk_bin_q <= 7'd0;
+      blk_seg_q <= 8'd0;
+      blk_row_q <= 8'd0;
+    end else if (block_begin) begin
+      blk_point_rate_q <= prm_point_rate;
+      blk_bin_q        <= prm_bin;
+      blk_seg_q        <= prm_seg;
+      blk_row_q        <= prm_row;
+    end
+    if (code_go && code_point_last) begin
+      pending_steps_q <= chip_sum[32:28];
+    end
+  end
+
   // NCO, point phase and the period-0 word pointer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,6 +485,10 @@ module mgn_wipe_fill (
       point_phase_q <= {14'd0, prm_phi};
       beyond_q      <= 1'b0;
       fill_ptr_q    <= 13'd0;
+      code_point_q  <= 13'd0;
+      if (prm_code && prm_seg == 8'd0) begin
+        chip_frac_q <= 28'd0;
+      end
     end else begin
       if (accept) begin
         nco_phase_q <= nco_phase_q + nco_freq_q;
@@ -446,7 +496,7 @@ module mgn_wipe_fill (
         if (next_beyond) begin
           beyond_q <= 1'b1;
         end else begin
-          point_phase_q <= point_phase_q + {14'd0, cfg_point_rate};
+          point_phase_q <= point_phase_q + {14'd0, blk_point_rate_q};
         end
       end
       if (code_go) begin
@@ -729,6 +779,9 @@ module mgn_wipe_fill (
   assign fill_sub = blk_sub_q;
   assign fill_last_pass = blk_last_pass_q;
   assign fill_last = blk_last_q;
+  assign fill_bin = blk_bin_q;
+  assign fill_seg = blk_seg_q;
+  assign fill_row = blk_row_q;
   assign fill_magnitude = blk_magnitude_q;
   assign fill_sat_inc = upd_valid_s3 ? upd_sat_s3 : 3'd0;
 

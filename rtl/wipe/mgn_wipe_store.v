@@ -4,6 +4,7 @@ module mgn_wipe_store (
     input wire rst_n,
     input wire store_clear,
     input wire [3:0] cfg_log2n,
+    input wire read_short,
 
     // fill side, on the half that fill_half names
     input  wire        fill_half,
@@ -67,7 +68,7 @@ module mgn_wipe_store (
   wire [                    63:0] read_word;
   wire [                    31:0] low_point;
 
-  assign half_words = 13'd1 << (cfg_log2n - 4'd1);
+  assign half_words = 13'd1 << (cfg_log2n - 4'd1 - {3'd0, read_short});
 
   // read schedule: one word every other cycle, the first in the take cycle
   assign read_owner = read_start ? read_half : read_half_q;

@@ -302,3 +302,37 @@ async def test_full_length(dut):
                    spp=spp_for(20460.01), point_rate=point_rate_for(8192, 20460.01),
                    carr_freq=0xFF5C28F6, carr_rate=3000, start_tick=5)
     await env.run_job(cfg)
+
+
+@cocotb.test()
+@watchdog(150_000)
+async def test_segmented_blocks(dut):
+    """Segmented job: code blocks of N/2 points per segment, then per-bin data blocks over two segments."""
+    env = await new_env(dut)
+    segment_samples = 127.3
+    cfg = make_cfg(segment=1, segments=3, gen_len=380, chip_rate=round(381 / 384 * 2**28),
+                   code_phase=17, spp=spp_for(segment_samples),
+                   point_rate=point_rate_for(128, segment_samples), passes=2, planes=2, hoff=1,
+                   nrot=2, rot_first=-1, rot_step=2, rot_freq=0x00100000, code_slip=0x00000800,
+                   sub_slip=-5000, win_start=2 * 128, win_len=2 * 128, carr_rate=-30000,
+                   carr_phase=0x12345678, start_tick=4321)
+    await env.run_job(cfg)
+    kinds = [block["tags"]["kind"] for block in env.blocks]
+    assert len(env.blocks) == 2 * 2 * 3 * (1 + 2 * 2)
+    assert kinds.count(0) == 12
+    assert all(len(block["out"]) == 128 for block in env.blocks if block["tags"]["kind"] == 0)
+
+
+@cocotb.test()
+@watchdog(150_000)
+async def test_segmented_fast_code(dut):
+    """Two chips a point, so later code blocks start with the generator steps left over."""
+    env = await new_env(dut)
+    segment_samples = 255.7
+    cfg = make_cfg(segment=1, segments=4, gen_len=1022, chip_rate=round(1023 / 512 * 2**28),
+                   code_phase=1000, spp=spp_for(segment_samples), rate=2,
+                   point_rate=point_rate_for(128, segment_samples), passes=2, planes=1,
+                   nrot=1, rot_first=3, rot_step=1, rot_freq=0x00020000, code_slip=-0x00001000,
+                   sub_slip=70000, win_start=0, win_len=4 * 128, start_tick=99)
+    await env.run_job(cfg)
+    assert len(env.blocks) == 2 * 4 * (1 + 4)

@@ -5,6 +5,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
+from mgn_model import segment as model_segment
 from mgn_model import wipe as model_wipe
 
 import wipe_ref as ref
@@ -12,7 +13,8 @@ import wipe_ref as ref
 CORE_PERIOD_PS = 16292
 
 # descriptor words
-DW_CTRL, DW_GRID, DW_PASS = 0, 1, 3
+DW_CTRL, DW_GRID, DW_ROT, DW_PASS, DW_WINDOW = 0, 1, 2, 3, 4
+DW_ROT_FREQ, DW_CODE_SLIP, DW_SUB_SLIP = 14, 15, 31
 DW_TICK_LO, DW_TICK_HI, DW_SPP_LO, DW_SPP_HI = 5, 6, 7, 8
 DW_POINT_RATE, DW_CARR_FREQ, DW_CARR_RATE, DW_CARR_PHASE, DW_SUB_FREQ = 9, 10, 11, 12, 13
 DW_GEN_LEN, DW_CHIP_RATE, DW_CODE_PHASE = 17, 24, 25
@@ -28,15 +30,22 @@ def make_cfg(**fields):
     cfg = dict(rate=0, log2n=8, nsub=1, planes=1, hoff=1, passes=1, P=1, start_tick=1000,
                spp=254 << 24, point_rate=round(256 / 254 * 2**28), carr_freq=0x01234567,
                carr_rate=0, carr_phase=0, sub_freq=0x00100000, chip_rate=round(127 / 256 * 2**28),
-               code_phase=0, gen_len=126)
+               code_phase=0, gen_len=126, segment=0, segments=0, nrot=1, rot_first=0, rot_step=0,
+               rot_freq=0, code_slip=0, sub_slip=0, win_start=0, win_len=0)
     cfg.update(fields)
     return cfg
 
 
 def descriptor_words(cfg):
     words = [0] * 32
-    words[DW_CTRL] = (cfg["rate"] << 3) | (cfg["log2n"] << 12)
-    words[DW_GRID] = 1 | (cfg["nsub"] << 8) | (cfg["planes"] << 16) | (cfg["hoff"] << 24)
+    words[DW_CTRL] = ((cfg["rate"] << 3) | (cfg["segment"] << 10) | (cfg["log2n"] << 12)
+                      | (cfg["segments"] << 16))
+    words[DW_GRID] = cfg["nrot"] | (cfg["nsub"] << 8) | (cfg["planes"] << 16) | (cfg["hoff"] << 24)
+    words[DW_ROT] = (cfg["rot_first"] & 0xFFFF) | ((cfg["rot_step"] & 0xFFFF) << 16)
+    words[DW_WINDOW] = cfg["win_start"] | (cfg["win_len"] << 16)
+    words[DW_ROT_FREQ] = cfg["rot_freq"] & 0xFFFFFFFF
+    words[DW_CODE_SLIP] = cfg["code_slip"] & 0xFFFFFFFF
+    words[DW_SUB_SLIP] = cfg["sub_slip"] & 0xFFFFFFFF
     words[DW_PASS] = cfg["passes"] | (cfg["P"] << 16)
     words[DW_TICK_LO] = cfg["start_tick"] & 0xFFFFFFFF
     words[DW_TICK_HI] = cfg["start_tick"] >> 32
@@ -126,6 +135,20 @@ class WipeEnv:
     def expect(self, cfg, samples, code):
         """Expected requests and blocks of a job, from the reference."""
         requests, blocks = [], []
+        if cfg["segment"]:
+            for tag in ref.seg_blocks(cfg):
+                if tag["kind"] == 0:
+                    result = ref.seg_code_block(cfg, code, tag["seg"])
+                else:
+                    result = ref.seg_data_block(cfg, samples, tag)
+                    win = result["window"]
+                    if win["length"]:
+                        requests.append(dict(tag=tag, **win, s=0, freq32=result["freq32"],
+                                             end_phase=result["end_phase"],
+                                             end_freq=result["end_freq"]))
+                blocks.append(dict(tag=tag, **result))
+            self._cross_check_segmented(cfg, samples, blocks)
+            return requests, blocks
         for tag in ref.blocks(cfg):
             if tag["kind"] == 0:
                 result = ref.code_block(cfg, code)
@@ -162,6 +185,24 @@ class WipeEnv:
                     zip(other.re.tolist(), other.im.tolist())) == block["out"]
             same = other.sat_count == block["saturations"] and same_values
             assert same, f"mgn_model.wipe and wipe_ref disagree on block {tag}"
+
+    def _cross_check_segmented(self, cfg, samples, blocks):
+        """The project model's segmented data blocks must agree with wipe_ref."""
+        words = descriptor_words(cfg)
+        needed = max(b["window"]["n0"] + b["window"]["length"] for b in blocks if "window" in b) + 1
+        codes = [samples(n) for n in range(needed)]
+        i_codes = np.array([code[0] for code in codes], dtype=np.int64)
+        q_codes = np.array([code[1] for code in codes], dtype=np.int64)
+        for block in blocks:
+            tag = block["tag"]
+            if tag["kind"] == 0:
+                continue
+            other = model_segment.data_segment(words, i_codes, q_codes, tag["p"], tag["h"],
+                                               tag["seg"], tag["row"], tag["bin"])
+            got = list(zip(other.re.tolist(), other.im.tolist()))
+            same = (other.exp == block["exp"] and got == block["out"]
+                    and other.sat_count == block["saturations"])
+            assert same, f"mgn_model.segment and wipe_ref disagree on block {tag}"
 
     async def start_job(self, cfg, samples=None, code=None):
         dut = self.dut
@@ -319,8 +360,12 @@ class WipeEnv:
             if (tick, length) != (expected["tick"], expected["length"]):
                 self.errors.append(f"window {index}: tick {tick} length {length}, expected "
                                    f"{expected['tick']} {expected['length']}")
-            phase, freq = ref.nco_closed(job["cfg"], expected["s"], expected["n0"])
-            summed = ref.nco_summed(job["cfg"], expected["s"], expected["n0"])[-1]
+            if "freq32" in expected:
+                phase, freq = ref.nco_closed_freq(job["cfg"], expected["freq32"], expected["n0"])
+                summed = ref.nco_summed_freq(job["cfg"], expected["freq32"], expected["n0"])
+            else:
+                phase, freq = ref.nco_closed(job["cfg"], expected["s"], expected["n0"])
+                summed = ref.nco_summed(job["cfg"], expected["s"], expected["n0"])[-1]
             if summed != phase:
                 self.errors.append("reference closed form disagrees with the running sum")
             self._check_nco(f"window {index} start", summed, freq)
@@ -378,12 +423,16 @@ class WipeEnv:
         job = self.job
         tags = dict(kind=int(dut.wipe_blk_kind.value), p=int(dut.wipe_blk_pass.value),
                     h=int(dut.wipe_blk_plane.value), s=int(dut.wipe_blk_sub.value),
-                    last_pass=int(dut.wipe_blk_last_pass.value), last=int(dut.wipe_blk_last.value))
+                    bin=int(dut.wipe_blk_bin.value), seg=int(dut.wipe_blk_seg.value),
+                    row=int(dut.wipe_blk_row.value), last_pass=int(dut.wipe_blk_last_pass.value),
+                    last=int(dut.wipe_blk_last.value))
         exponent = ref.signed(int(dut.wipe_blk_exp.value), 6)
         dut.fft_blk_take.value = 1
         await FallingEdge(dut.clk_core)
         dut.fft_blk_take.value = 0
         n_points = 1 << job["cfg"]["log2n"]
+        if job["block_index"] < len(job["blocks"]):
+            n_points = len(job["blocks"][job["block_index"]]["out"])
         delay = 1
         while not int(dut.wipe_out_valid.value):
             await FallingEdge(dut.clk_core)

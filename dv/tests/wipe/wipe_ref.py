@@ -37,13 +37,14 @@ def first_tick(start_tick, rate):
 
 def blocks(cfg):
     """Tags of every block of a job, in wipe order."""
-    out = [dict(kind=0, p=0, h=0, s=0, last_pass=0, last=0)]
+    out = [dict(kind=0, p=0, h=0, s=0, bin=0, seg=0, row=0, last_pass=0, last=0)]
     for p in range(cfg["passes"]):
         for h in range(cfg["planes"]):
             for s in range(cfg["nsub"]):
                 last_pass = int(p == cfg["passes"] - 1)
                 last = int(last_pass and h == cfg["planes"] - 1 and s == cfg["nsub"] - 1)
-                out.append(dict(kind=1, p=p, h=h, s=s, last_pass=last_pass, last=last))
+                out.append(dict(kind=1, p=p, h=h, s=s, bin=0, seg=0, row=0, last_pass=last_pass,
+                                last=last))
     return out
 
 
@@ -154,5 +155,118 @@ def code_block(cfg, code):
     out = []
     for k in range(n_points):
         chip = code[(cfg["code_phase"] + ((k * cfg["chip_rate"]) >> 28)) % length]
+        out.append((-CODE_AMPLITUDE if chip else CODE_AMPLITUDE, 0))
+    return dict(out=out, exp=CODE_BLOCK_EXP, saturations=0)
+
+
+# segmented jobs, from the Segmented jobs section of doc/wipe.rst
+
+def seg_rows(cfg):
+    half = (1 << cfg["log2n"]) // 2
+    first = cfg["win_start"] // half
+    return [(first + q) % cfg["segments"] for q in range(cfg["win_len"] // half)]
+
+
+def seg_blocks(cfg):
+    """Tags of every block of a segmented job, in wipe order."""
+    out = []
+    rows = seg_rows(cfg)
+    for p in range(cfg["passes"]):
+        for h in range(cfg["planes"]):
+            for j in range(cfg["segments"]):
+                out.append(dict(kind=0, p=0, h=0, s=0, bin=0, seg=j, row=0, last_pass=0, last=0))
+                for q, rho in enumerate(rows):
+                    for r in range(cfg["nrot"]):
+                        last_pass = int(p == cfg["passes"] - 1)
+                        last = int(last_pass and h == cfg["planes"] - 1 and j == cfg["segments"] - 1
+                                   and q == len(rows) - 1 and r == cfg["nrot"] - 1)
+                        out.append(dict(kind=1, p=p, h=h, s=0, bin=r, seg=j, row=rho,
+                                        last_pass=last_pass, last=last))
+    return out
+
+
+def seg_bin_values(cfg, r):
+    """Carrier word, samples per segment and point rate of bin r."""
+    rot = signed(cfg["rot_first"], 16) + r * signed(cfg["rot_step"], 16)
+    freq32 = (cfg["carr_freq"] + rot * cfg["rot_freq"]) & MASK32
+    spp = cfg["spp"] + rot * signed(cfg["code_slip"], 32)
+    point_rate = cfg["point_rate"] + ((rot * signed(cfg["sub_slip"], 32)) >> 8)
+    return freq32, spp, point_rate
+
+
+def seg_window(cfg, tag):
+    _, spp, point_rate = seg_bin_values(cfg, tag["bin"])
+    j0 = tag["p"] + tag["h"] * cfg["hoff"]
+    y0 = (j0 * cfg["segments"] + tag["seg"] + tag["row"]) * spp
+    y1 = y0 + 2 * spp
+    n0 = -((-y0) >> 24)
+    n1 = -((-y1) >> 24)
+    phi0 = (((n0 << 24) - y0) * point_rate) >> 24
+    t0 = first_tick(cfg["start_tick"], cfg["rate"])
+    tick = (t0 + n0 * TICKS_PER_SAMPLE[cfg["rate"]]) & MASK48
+    return dict(j0=j0, n0=n0, length=n1 - n0, tick=tick, phi0=phi0)
+
+
+def nco_closed_freq(cfg, freq32, n):
+    f48 = (freq32 << 16) & MASK48
+    rate48 = signed(cfg["carr_rate"], 32) & MASK48
+    phase = ((cfg["carr_phase"] << 16) + n * f48 + rate48 * (n * (n - 1) // 2)) & MASK48
+    freq = (f48 + n * rate48) & MASK48
+    return phase, freq
+
+
+def nco_summed_freq(cfg, freq32, count):
+    f48 = freq32 << 16
+    rate = signed(cfg["carr_rate"], 32)
+    phase = cfg["carr_phase"] << 16
+    for n in range(count):
+        phase += f48 + n * rate
+    return phase & MASK48
+
+
+def seg_data_block(cfg, sample_at, tag):
+    """One data block of a segmented job: one period of N points, the bin's own rates."""
+    n_points = 1 << cfg["log2n"]
+    freq32, _, point_rate = seg_bin_values(cfg, tag["bin"])
+    win = seg_window(cfg, tag)
+    phase, freq = nco_closed_freq(cfg, freq32, win["n0"])
+    rate48 = signed(cfg["carr_rate"], 32) & MASK48
+    sums = {}
+    phi = win["phi0"]
+    for index in range(win["length"]):
+        n = win["n0"] + index
+        k = phi >> 28
+        if k < n_points:
+            i_code, q_code = sample_at(n)
+            i_val, q_val = snap_value(i_code), snap_value(q_code)
+            m = phase >> 40
+            c, s = COS[m], COS[(m - 64) % TABLE_SIZE]
+            acc = sums.setdefault(k, [0, 0])
+            acc[0] += i_val * c + q_val * s
+            acc[1] += q_val * c - i_val * s
+        phase = (phase + freq) & MASK48
+        freq = (freq + rate48) & MASK48
+        phi += point_rate
+    store = []
+    written_max = 0
+    saturations = 0
+    for point in range(n_points):
+        add_re, add_im = sums.get(point, (0, 0))
+        new_re, new_im = saturate(add_re), saturate(add_im)
+        saturations += (new_re != add_re) + (new_im != add_im)
+        store.append((new_re, new_im))
+        written_max = max(written_max, abs(new_re), abs(new_im))
+    out, exponent = normalize(store, written_max)
+    return dict(out=out, exp=exponent, saturations=saturations, window=win, freq32=freq32,
+                end_phase=phase, end_freq=freq, store=store)
+
+
+def seg_code_block(cfg, code, j):
+    """Code block of segment j: the N/2 replica points jH to jH + H - 1."""
+    half = (1 << cfg["log2n"]) // 2
+    length = cfg["gen_len"] + 1
+    out = []
+    for k in range(half):
+        chip = code[(cfg["code_phase"] + (((j * half + k) * cfg["chip_rate"]) >> 28)) % length]
         out.append((-CODE_AMPLITUDE if chip else CODE_AMPLITUDE, 0))
     return dict(out=out, exp=CODE_BLOCK_EXP, saturations=0)
