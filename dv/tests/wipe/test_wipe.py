@@ -336,3 +336,38 @@ async def test_segmented_fast_code(dut):
                    sub_slip=70000, win_start=0, win_len=4 * 128, start_tick=99)
     await env.run_job(cfg)
     assert len(env.blocks) == 2 * 4 * (1 + 4)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def test_segmented_abort(dut):
+    """Abort a segmented job during a later code block and during a data window, then run clean jobs."""
+    env = await new_env(dut)
+    segment_samples = 127.3
+    cfg = make_cfg(segment=1, segments=3, gen_len=380, chip_rate=round(381 / 384 * 2**28),
+                   code_phase=5, spp=spp_for(segment_samples),
+                   point_rate=point_rate_for(128, segment_samples), passes=1, planes=1, nrot=2,
+                   rot_first=0, rot_step=1, rot_freq=0x00080000, win_start=0, win_len=128)
+    conditions = (
+        ("code block of segment 1",
+         lambda: int(dut.u_fill.fl_state_q.value) == 5 and int(dut.u_fill.blk_seg_q.value) == 1),
+        ("window", lambda: int(dut.u_fill.window_open_q.value) and int(dut.snap_rd0_valid.value)),
+    )
+    for name, condition in conditions:
+        await env.start_job(cfg)
+        for _ in range(30000):
+            await env.cycles(1)
+            if condition():
+                break
+        assert condition(), f"no {name} to abort"
+        assert not env.errors, env.errors[:3]
+        await env.abort()
+        for _ in range(17):
+            if int(dut.wipe_idle.value):
+                break
+            await env.cycles(1)
+        assert int(dut.wipe_idle.value), f"not idle 16 cycles after the abort during the {name}"
+        await env.cycles(20)
+        env.errors.clear()
+    await env.run_job(make_cfg(P=2, passes=1))
+    await env.run_job(cfg)

@@ -391,7 +391,8 @@ class WipeEnv:
                 if seek_left == 0:
                     ready = 1
             if ready:
-                dut.cgen_acq_chip.value = self.job["code"][chip_index]
+                # a new job may bring a shorter code than the one the index ran on
+                dut.cgen_acq_chip.value = self.job["code"][chip_index % len(self.job["code"])]
             dut.cgen_acq_ready.value = ready
             if int(dut.wipe_gen_load.value):
                 chip_index = int(dut.wipe_gen_chip.value) % len(self.job["code"])
