@@ -572,7 +572,7 @@ must hold fixed values.
    * - ``WIN_START``, ``WIN_LEN``
      - Multiples of H. The kept rows are ρ = (``WIN_START`` / H + q) mod S
        for q = 0 to R - 1, R = ``WIN_LEN`` / H, 1 ≤ R ≤ S. ``WIN_START``
-       is below S × H, and 0 is not allowed in ``WIN_LEN``. Kept cells =
+       is below S × H, and ``WIN_LEN`` is 1 to 8,192. Kept cells =
        bins × R × H × planes, at most 16,384.
    * - ``SPP``
      - Samples per code segment (H points) of bin 0, unsigned Q24.24. The

@@ -324,7 +324,7 @@ zone read-back (``pk_zone_req``, ``pk_zone_none``, ``pk_zone_plane``,
 which :doc:`det` specifies. ``mgn_pk`` keeps 13-bit points, so ``mgn_top``
 passes it the low 13 bits of ``det_wb_point`` and a zero top bit on
 ``pk_zone_point``. This is exact for every job that push accepts, because
-segmented jobs are still refused.
+push keeps a segmented window within 8,192 cells.
 
 ``det_done`` pulses once the job's last frame is accumulated, the dump
 stream has delivered its last word and the peak zone has been read back.

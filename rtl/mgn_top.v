@@ -559,8 +559,8 @@ module mgn_top (
       .fft_rpt_word      (fft_rpt_word)
   );
 
-  // Segmented jobs are refused at push, so the window index of a write-back
-  // fits the peak search's 13-bit point.
+  // Push keeps a segmented window within 8,192 cells, so the window index of
+  // a write-back fits the peak search's 13-bit point.
   assign det_wb_point = det_wb_cell[MGN_POINT_W-1:0];
   wire unused_wb_cell = det_wb_cell[MGN_POINT_W];
 

@@ -171,9 +171,10 @@ Refusal codes in ``PUSH_RESULT.REASON``:
    * - 8
      - ``WINDOW``
      - ``WIN_START`` ≥ N or ``WIN_LEN`` > N. With ``SEGMENT`` set instead:
-       ``SEGMENTS`` below 2, ``WIN_LEN`` 0, ``WIN_START`` or ``WIN_LEN``
-       not a multiple of N/2, ``WIN_START`` ≥ S × N/2 or ``WIN_LEN`` >
-       S × N/2 (S = ``SEGMENTS``)
+       ``SEGMENTS`` below 2, ``WIN_LEN`` 0 or above 8,192, ``WIN_START``
+       or ``WIN_LEN`` not a multiple of N/2, ``WIN_START`` ≥ S × N/2 or
+       ``WIN_LEN`` > S × N/2 (S = ``SEGMENTS``). The 8,192 limit keeps
+       window indices within the peak search's 13-bit points.
    * - 3
      - ``CELLS``
      - Bins × window points × ``PLANES`` above 32,768, or above 16,384 with

@@ -17,6 +17,8 @@ module mgn_ctl_check (
   localparam integer AREA_W = BINS_W + POINTS_W;
   localparam integer CELLS_W = AREA_W + 5;
   localparam integer PERIOD_W = 21;
+  // the peak search keeps 13-bit points, so a segmented window is at most 8,192 cells wide
+  localparam [15:0] SEG_WIN_MAX = 16'd8192;
   localparam [4:0] GEN_LEN_MAX = 5'd27;
   localparam [4:0] OVL_LEN_MAX = 5'd20;
   localparam [CELLS_W-1:0] CELLS_MAX = {{(CELLS_W - 32) {1'b0}}, MGN_CELLS_MAX[31:0]};
@@ -118,7 +120,8 @@ module mgn_ctl_check (
   assign window_short_bad = ({1'b0, win_start} >= points_n) | ({1'b0, win_len} > points_n);
   assign window_seg_bad = (segments < MGN_SEGMENTS_MIN[7:0]) |
       ({5'd0, win_start} >= period_points) | ({5'd0, win_len} > period_points) |
-      (win_len == 16'd0) | (({1'b0, win_start} & (half_n - 17'd1)) != 17'd0) |
+      (win_len == 16'd0) | (win_len > SEG_WIN_MAX) |
+      (({1'b0, win_start} & (half_n - 17'd1)) != 17'd0) |
       (({1'b0, win_len} & (half_n - 17'd1)) != 17'd0);
 
   // stage 1: field ranges, bins

@@ -86,6 +86,9 @@ module mgn_pk (
   wire [31:0] desc_excl = ctl_job_desc[32*MGN_DW_EXCL+:32];
   wire [3:0] desc_log2n = desc_ctrl[MGN_CTRL_LOG2N_LSB+:4];
   wire [13:0] desc_points = 14'd1 << desc_log2n;
+  wire [19:0] desc_code_points = {
+    12'd0, desc_ctrl[MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W]
+  } << (desc_log2n - 4'd1);
 
   // job settings
   reg [12:0] cfg_point_mask;
@@ -99,6 +102,8 @@ module mgn_pk (
   reg [31:0] cfg_rot_freq;
   reg [15:0] cfg_thresh;
   reg [12:0] cfg_excl_points;
+  reg cfg_segment;
+  reg [19:0] cfg_code_points;
   reg [7:0] cfg_excl_bins;
   reg [1:0] cfg_rate;
   reg [47:0] cfg_start_tick;
@@ -119,6 +124,8 @@ module mgn_pk (
       cfg_rot_freq    <= 32'd0;
       cfg_thresh      <= 16'd0;
       cfg_excl_points <= 13'd0;
+      cfg_segment     <= 1'b0;
+      cfg_code_points <= 20'd0;
       cfg_excl_bins   <= 8'd0;
       cfg_rate        <= 2'd0;
       cfg_start_tick  <= 48'd0;
@@ -137,6 +144,8 @@ module mgn_pk (
       cfg_rot_freq    <= ctl_job_desc[32*MGN_DW_ROT_FREQ+:32];
       cfg_thresh      <= ctl_job_desc[32*MGN_DW_THRESH+:16];
       cfg_excl_points <= desc_excl[MGN_EXCL_POINTS_LSB+:13];
+      cfg_segment     <= desc_ctrl[MGN_CTRL_SEGMENT];
+      cfg_code_points <= desc_code_points;
       cfg_excl_bins   <= desc_excl[MGN_EXCL_BINS_LSB+:8];
       cfg_rate        <= desc_ctrl[MGN_CTRL_RATE_LSB+:2];
       cfg_start_tick  <= {ctl_job_desc[32*MGN_DW_TICK_HI+:16], ctl_job_desc[32*MGN_DW_TICK_LO+:32]};
@@ -170,6 +179,8 @@ module mgn_pk (
       .in_bin         (det_wb_bin),
       .in_plane       (det_wb_plane),
       .cfg_point_mask (cfg_point_mask),
+      .cfg_segment    (cfg_segment),
+      .cfg_code_points(cfg_code_points),
       .cfg_excl_points(cfg_excl_points),
       .cfg_excl_bins  (cfg_excl_bins),
       .count          (peak_count),
@@ -453,8 +464,13 @@ module mgn_pk (
 
   always @(posedge clk) begin
     if (carrier_valid_1) begin
-      peak_ref_point[carrier_tag_1] <= (peak_entries[ENTRY_W*carrier_tag_1+32+:13] +
-                                        carrier_offset_1) & cfg_point_mask;
+      // a segmented peak reports its window index, with no code-phase offset
+      if (cfg_segment) begin
+        peak_ref_point[carrier_tag_1] <= peak_entries[ENTRY_W*carrier_tag_1+32+:13];
+      end else begin
+        peak_ref_point[carrier_tag_1] <= (peak_entries[ENTRY_W*carrier_tag_1+32+:13] +
+                                          carrier_offset_1) & cfg_point_mask;
+      end
       peak_carrier[carrier_tag_1] <= cfg_carr_freq + carrier_sub_1 + carrier_lo_1 +
           {carrier_hi_1, 16'd0};
     end

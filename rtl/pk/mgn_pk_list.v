@@ -13,6 +13,8 @@ module mgn_pk_list (
     input  wire [     6:0] in_bin,
     input  wire [     4:0] in_plane,
     input  wire [    12:0] cfg_point_mask,
+    input  wire            cfg_segment,
+    input  wire [    19:0] cfg_code_points,
     input  wire [    12:0] cfg_excl_points,
     input  wire [     7:0] cfg_excl_bins,
     output reg  [     3:0] count,
@@ -36,16 +38,32 @@ module mgn_pk_list (
   reg     [       12:0] ahead;
   reg     [       12:0] behind;
   reg     [        7:0] bin_gap;
+  reg     [       20:0] seg_ahead;
+  reg     [       20:0] seg_behind;
+  reg                   point_near;
 
   integer               index;
   always @(*) begin
     for (index = 0; index < DEPTH; index = index + 1) begin
-      ahead = (in_point - list_q[index][E_POINT+:13]) & cfg_point_mask;
+      ahead  = (in_point - list_q[index][E_POINT+:13]) & cfg_point_mask;
       behind = (list_q[index][E_POINT+:13] - in_point) & cfg_point_mask;
+      // segmented jobs: window indices, circular over the code period
+      if (in_point < list_q[index][E_POINT+:13]) begin
+        seg_ahead = {8'd0, in_point} + {1'b0, cfg_code_points} - {8'd0, list_q[index][E_POINT+:13]};
+        seg_behind = {8'd0, list_q[index][E_POINT+:13]} - {8'd0, in_point};
+      end else begin
+        seg_ahead = {8'd0, in_point} - {8'd0, list_q[index][E_POINT+:13]};
+        seg_behind = {8'd0, list_q[index][E_POINT+:13]} + {1'b0, cfg_code_points} - {8'd0, in_point};
+      end
+      if (cfg_segment) begin
+        point_near = seg_ahead <= {8'd0, cfg_excl_points} || seg_behind <= {8'd0, cfg_excl_points};
+      end else begin
+        point_near = ahead <= cfg_excl_points || behind <= cfg_excl_points;
+      end
       bin_gap = (in_bin > list_q[index][E_BIN+:7]) ? {1'b0, in_bin - list_q[index][E_BIN+:7]} :
           {1'b0, list_q[index][E_BIN+:7] - in_bin};
       near[index] = list_q[index][E_VALID] && list_q[index][E_PLANE+:5] == in_plane &&
-          bin_gap <= cfg_excl_bins && (ahead <= cfg_excl_points || behind <= cfg_excl_points);
+          bin_gap <= cfg_excl_bins && point_near;
       at_least[index] = list_q[index][E_VALUE+:32] >= in_value;
     end
   end

@@ -102,6 +102,8 @@ LIMIT_CASES = [
      "UNSUPPORTED"),
     ({"SEGMENTS": 255, "NROT": 1, "NSUB": 1, "PLANES": 3, "WIN_LEN": 8192, "SEGMENT": 1},
      "CELLS"),
+    ({"SEGMENTS": 255, "NROT": 1, "NSUB": 1, "PLANES": 1, "WIN_LEN": 8320, "SEGMENT": 1},
+     "WINDOW"),
     ({"SEGMENTS": 4, "NROT": 2, "NSUB": 2, "WIN_LEN": 128, "SEGMENT": 1}, "BINS"),
     ({"SEGMENTS": 4, "NROT": 2, "NSUB": 1, "P": 2, "WIN_LEN": 128, "SEGMENT": 1}, "PREFILT"),
     ({"RATE": 2}, "NONE"),
