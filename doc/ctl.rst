@@ -378,6 +378,4 @@ abort wait is not exercised, and no formal proof covers this unit yet.
 Limitations
 -----------
 
-Segmented jobs pass their own range checks (see the refusal table) and
-are then refused with ``UNSUPPORTED``, because they have not yet run
-through the whole chain.
+Segmented jobs have range checks of their own (see the refusal table).

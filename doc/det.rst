@@ -300,8 +300,7 @@ Segmented jobs
 --------------
 
 The grid sums the segments of a long-code job in its own pipeline
-(``mgn_det_seg``). Push still refuses ``SEGMENT`` jobs, because they have
-not yet run through the whole chain.
+(``mgn_det_seg``).
 
 In a segmented job (``SEGMENT`` set) every inverse frame is the
 correlation of one code segment j with two data segments, and only its

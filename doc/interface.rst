@@ -336,8 +336,7 @@ p × ``P`` + h × ``HOFF``.
      -
      - [10]
      - ``SEGMENT``: long-code job in segments with zero padding (see
-       Segmented jobs below). Refused at push with ``UNSUPPORTED`` until
-       segmented jobs have run through the whole chain.
+       Segmented jobs below)
    * -
      -
      - [11]

@@ -187,8 +187,8 @@ Refusal codes in ``PUSH_RESULT.REASON``:
      - ``DETECTOR`` above 4
    * - 11
      - ``UNSUPPORTED``
-     - ``SEGMENT`` is set. Segmented jobs have not yet run through the
-       whole chain.
+     - Not given by this release. The code is kept so that firmware
+       written for earlier releases still decodes it.
    * - 12
      - ``GEN``
      - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or

@@ -74,7 +74,6 @@ module mgn_ctl_check (
   reg                 window_bad_s1;
   reg                 rate_bad_s1;
   reg                 detector_bad_s1;
-  reg                 unsupported_s1;
   reg                 gen_bad_s1;
   reg                 rot_bad_s1;
   reg                 dump_bad_s1;
@@ -140,7 +139,6 @@ module mgn_ctl_check (
       window_bad_s1    <= 1'b0;
       rate_bad_s1      <= 1'b0;
       detector_bad_s1  <= 1'b0;
-      unsupported_s1   <= 1'b0;
       gen_bad_s1       <= 1'b0;
       rot_bad_s1       <= 1'b0;
       dump_bad_s1      <= 1'b0;
@@ -163,7 +161,6 @@ module mgn_ctl_check (
         window_bad_s1 <= segment ? window_seg_bad : window_short_bad;
         rate_bad_s1 <= (rate == 2'd3);
         detector_bad_s1 <= (detector > MGN_DET_MCDD);
-        unsupported_s1 <= segment;
         gen_bad_s1 <= (gen_mode == 2'd3) | (g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
             (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX) | (ovl_len > OVL_LEN_MAX);
         rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);
@@ -214,7 +211,6 @@ module mgn_ctl_check (
         else if (cells_bad_s2) ctl_check_reason <= MGN_REF_CELLS;
         else if (rate_bad_s1) ctl_check_reason <= MGN_REF_RATE;
         else if (detector_bad_s1) ctl_check_reason <= MGN_REF_DETECTOR;
-        else if (unsupported_s1) ctl_check_reason <= MGN_REF_UNSUPPORTED;
         else if (gen_bad_s1) ctl_check_reason <= MGN_REF_GEN;
         else if (rot_bad_s1) ctl_check_reason <= MGN_REF_ROT;
         else if (dump_bad_s1) ctl_check_reason <= MGN_REF_DUMP_ADDR;
