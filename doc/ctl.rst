@@ -378,5 +378,4 @@ abort wait is not exercised, and no formal proof covers this unit yet.
 Limitations
 -----------
 
-Jobs that need segmentation are refused with ``UNSUPPORTED`` because the
-unit that runs them is not in this release.
+Segmented jobs have range checks of their own (see the refusal table).
