@@ -639,7 +639,21 @@ other runs.
        mean at 2^24.8 and a PSNR of 13.6 dB, the PCDD job (``REF_EXP`` 32)
        with its noise deviation at 2^20.2 and 15.4 dB. Reports and dumps
        are bit-exact, and no grid sum or FFT stage saturated.
-@ACCEPT_RESULTS@
+   * - The steps of ``make acceptance-rtl`` with
+       ``ACCEPT_RTL_ARGS="--passes 500"``
+     - The acceptance descriptor with 500 passes (1 s of signal, its own
+       default scaling, ``THRESH`` 8.0 dB), seed 0, run beside the full
+       one on the same build. Passes in 62 minutes of wall time (61.5
+       million core cycles from push to report). The report and all
+       32,768 dump words equal the model's. The strongest peak is at
+       point 1494 in the 1,250 Hz bin with the signal at point 1494.4 and
+       1,096 Hz, PSNR 10.89 dB, no grid or FFT saturation.
+   * - ``make acceptance-rtl``
+     - Acceptance case 1 at full length, 1,000 passes on seed 0 with
+       ``THRESH`` 8.0 dB (set before the threshold study). Started at
+       about 7.5 seconds of wall time per pass, it had not finished when
+       this document was written (641 of 1,000 passes after 82 minutes).
+       Its outcome is not known.
 
 The earlier default run was made on the full ``mgn_top`` with seed 1. It took 12
 minutes of wall time on a machine shared with other runs (8.6 minutes of
