@@ -8,8 +8,8 @@ import top_jobs
 from top_env import TopEnv
 from top_fw import (IRQ_AXI_ERR, IRQ_HELD, IRQ_QUEUE_EMPTY, IRQ_REFUSED, IRQ_REPORT, REF_BINS,
                     REF_CELLS, REF_DETECTOR, REF_DUMP_ADDR, REF_FULL, REF_GEN, REF_LOG2N, REF_PASSES,
-                    REF_PLANES, REF_PREFILT, REF_RATE, REF_ROT, REF_UNSUPPORTED, REF_WINDOW, ST_CONFIG,
-                    Descriptor, Firmware, expected_refusal)
+                    REF_PLANES, REF_PREFILT, REF_RATE, REF_ROT, REF_WINDOW, ST_CONFIG,
+                    REF_BRANCHES, REF_CANDS, Descriptor, Firmware, expected_refusal)
 
 # Stream A carries L1 after reset, so an L5 job on it is accepted and ends at
 # start with CONFIG. It still gets a report, which exercises the queue, the ring
@@ -51,9 +51,9 @@ def refusal_cases():
         (REF_RATE, dict(rate=3)),
         (REF_DETECTOR, dict(detector=5)),
         (REF_DETECTOR, dict(detector=7)),
-        (REF_UNSUPPORTED, dict(detector=3)),
-        (REF_UNSUPPORTED, dict(detector=4)),
-        (REF_UNSUPPORTED, dict(segment=True)),
+        (REF_BRANCHES, dict(detector=3)),
+        (REF_CANDS, dict(detector=4)),
+        (REF_WINDOW, dict(segment=True)),
         (REF_GEN, dict(gen_mode=3)),
         (REF_GEN, dict(g1_len=0)),
         (REF_GEN, dict(g1_len=28)),

@@ -31,6 +31,9 @@ REF_UNSUPPORTED = 11
 REF_GEN = 12
 REF_ROT = 13
 REF_DUMP_ADDR = 14
+REF_BRANCHES = 15
+REF_CANDS = 16
+REF_OVERLAY = 17
 
 # interrupt bits
 IRQ_REPORT = 1 << 0
@@ -127,39 +130,8 @@ class Descriptor:
 
 
 def expected_refusal(desc, queue_count=0):
-    """Refusal reason of a push, from the control window's refusal table in its order."""
-    n = 1 << desc.log2n
-    if queue_count >= 16:
-        return REF_FULL
-    if desc.log2n < 8 or desc.log2n > 13:
-        return REF_LOG2N
-    if not 1 <= desc.nrot <= 128 or not 1 <= desc.nsub <= 8 or desc.nrot * desc.nsub > 128:
-        return REF_BINS
-    if not 1 <= desc.planes <= 20:
-        return REF_PLANES
-    if not 1 <= desc.passes <= 2000:
-        return REF_PASSES
-    if not 1 <= desc.prefilter <= 20:
-        return REF_PREFILT
-    if desc.win_start >= n or desc.win_len > n:
-        return REF_WINDOW
-    points = desc.win_len or n
-    if desc.nrot * desc.nsub * points * desc.planes > (16384 if desc.segment else 32768):
-        return REF_CELLS
-    if desc.rate == 3:
-        return REF_RATE
-    if desc.detector > 4:
-        return REF_DETECTOR
-    if desc.detector in (DET_GPCDD, DET_MCDD) or desc.segment:
-        return REF_UNSUPPORTED
-    if (desc.gen_mode == 3 or not 1 <= desc.g1_len <= 27 or not 1 <= desc.g2_len <= 27
-            or desc.ovl_len > 20):
-        return REF_GEN
-    if desc.rot_step & 0xFFFF == 0 and desc.nrot > 1:
-        return REF_ROT
-    if desc.dump and desc.dump_addr & 7:
-        return REF_DUMP_ADDR
-    return 0
+    """Refusal reason of a push, from the model's reading of the control window's refusal table."""
+    return model_fw.refusal(desc.words(), queue_count)
 
 
 def _signed(value, bits):
