@@ -534,7 +534,7 @@ async def handoff_on_decimated_stream(tb):
     target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=3 * bin_hz,
                                code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
     await top.play([target], [], samples, rng)
-    job.start_tick = top.t0 + 200
+    job.start_tick = top.capture_tick + 200
     desc = job.descriptor()
     result = await top.fw.push(desc)
     assert result.accepted, f"push refused with reason {result.reason}"

@@ -41,7 +41,7 @@ async def acceptance_handoff_to_lock(tb):
 
     job = model_fw.Job(code_length=1023, rate=rate, log2n=11, nrot=16, rot_first=-8, passes=passes,
                        detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0)
-    job.start_tick = top.t0 + 100
+    job.start_tick = top.capture_tick + 100
     desc = job.descriptor()
     result = await top.fw.push(desc)
     assert result.accepted, f"push refused with reason {result.reason}"

@@ -97,11 +97,27 @@ class TrackingTop:
         ports_a, _ = trksig.port_samples(signals_a, samples, rng, bits=bits)
         ports_b, _ = trksig.port_samples(signals_b, samples, rng, bits=bits)
         self.ports = {0: ports_a, 1: ports_b}
+        # A decimated stream's first output is not its first input, so the tick comes from a capture of
+        # stream B at full rate, whose first sample is on the same line, and stream A is captured after it
+        full_rate = 0 if self.rates[0] == trksig.RATE_20M else 1
+        assert self.rates[full_rate] == trksig.RATE_20M, "one stream must run at 20.46 Msps"
+        self.setup.stream = full_rate
         await self.setup.start_capture()
         await self.setup.play_samples(ports_a, ports_b, name="trk_samples.txt")
         await self.env.cycles(3 * (top_jobs.LEAD_IN + 64))
         self.t0 = await self.setup.session_tick()
         self.play_cycle = self.env.now_cycles() - 3 * 64
+        self.capture_tick = self.t0
+        if full_rate:
+            tag = await self.env.read("snap", "STATUS") >> 16
+            self.setup.stream = 0
+            await self.setup.start_capture()
+            waited = 0
+            while await self.env.read("snap", "STATUS") >> 16 == tag:
+                assert waited < 20_000, "no capture session on stream A"
+                await self.env.cycles(30)
+                waited += 30
+            self.capture_tick = await self.setup.session_tick()
         for stream in (0, 1):
             p = self.ports[stream]
             self.outputs[stream] = model_fe.run_stream(p.i, p.q, p.mode, p.valid, self.rates[stream],
