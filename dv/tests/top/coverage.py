@@ -5,6 +5,7 @@ import os
 import pathlib
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from collections import defaultdict
 
@@ -93,7 +94,7 @@ def run_tests(runner, args, build, test_dir, coverage_dat, results, root):
                       f"+verilator+coverage+file+{coverage_dat}"],
             extra_env=dict(extra_env(args.env), MGN_ROOT=str(root), MGN_BUILD_DIR=str(test_dir),
                            MGN_COCOTB_CLOCKS="1", PYTHONPATH=os.pathsep.join(sys.path)),
-            log_file=build / "sim.log",
+            log_file=test_dir / "sim.log",
         )
     except RuntimeError as error:
         print(f"FAIL: the simulation under Verilator ended with an error ({error})")
@@ -113,6 +114,9 @@ def main():
     parser.add_argument("--min", type=float, default=0.0, help="fail below this line or branch percentage")
     parser.add_argument("--skip-build", action="store_true")
     parser.add_argument("--report-only", action="store_true", help="only summarize the last run's data")
+    parser.add_argument("--jobs", type=int, default=1, help="test modules run side by side on one build")
+    parser.add_argument("--worker", action="store_true", help="run the modules into --run-dir and stop")
+    parser.add_argument("--run-dir", help="folder of one worker's results and coverage data")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -140,23 +144,50 @@ def main():
             log_file=build / "build.log",
         )
 
-    test_dir = build / "run"
-    test_dir.mkdir(exist_ok=True)
-    coverage_dat = test_dir / "coverage.dat"
-    results = build / "results.xml"
-    if not args.report_only:
-        coverage_dat.unlink(missing_ok=True)
-        results.unlink(missing_ok=True)
-        run_tests(runner, args, build, test_dir, coverage_dat, results, root)
-    tests_ok = results_ok(results)
+    if args.worker:
+        test_dir = pathlib.Path(args.run_dir).resolve()
+        test_dir.mkdir(parents=True, exist_ok=True)
+        run_tests(runner, args, build, test_dir, test_dir / "coverage.dat", test_dir / "results.xml", root)
+        return 0
 
-    if not coverage_dat.exists():
-        print(f"FAIL: the run wrote no coverage data ({coverage_dat})")
+    # one worker per module, a few at a time, all on the one build
+    modules = args.modules.split(",")
+    run_dirs = [build / f"run-{module}" for module in modules]
+    if not args.report_only:
+        for run_dir in run_dirs:
+            for name in ("coverage.dat", "results.xml"):
+                (run_dir / name).unlink(missing_ok=True)
+        pending = list(zip(modules, run_dirs))
+        active = []
+        while pending or active:
+            while pending and len(active) < max(1, args.jobs):
+                module, run_dir = pending.pop(0)
+                command = [sys.executable, str(pathlib.Path(__file__).resolve()), "--root", str(root),
+                           "--build-dir", str(build), "--files", args.files, "--toplevel", args.toplevel,
+                           "--modules", module, "--seed", str(args.seed), "--skip-build", "--worker",
+                           "--run-dir", str(run_dir)] + [f"--env={item}" for item in args.env]
+                log = open(build / f"worker-{module}.log", "w")
+                active.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log))
+            still = []
+            for process, log in active:
+                if process.poll() is None:
+                    still.append((process, log))
+                else:
+                    log.close()
+            active = still
+            if active:
+                time.sleep(2)
+    tests_ok = all([results_ok(run_dir / "results.xml") for run_dir in run_dirs])
+
+    missing = [str(run_dir) for run_dir in run_dirs if not (run_dir / "coverage.dat").exists()]
+    if missing:
+        print(f"FAIL: no coverage data from {', '.join(missing)}")
         return 1
     info = build / "coverage.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info), str(coverage_dat)], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"), str(coverage_dat)],
-                   check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--write-info", str(info)] +
+                   [str(run_dir / "coverage.dat") for run_dir in run_dirs], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated")] +
+                   [str(run_dir / "coverage.dat") for run_dir in run_dirs], check=True, stdout=subprocess.DEVNULL)
     exclude = {name for name in args.exclude.split(",") if name}
     for name in sorted(exclude):
         print(f"excluded: {name}")
