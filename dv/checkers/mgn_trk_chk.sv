@@ -153,9 +153,9 @@ module mgn_trk_lane_chk (
       assign carr = (ch == 0) ? carr_0 : ((ch == 1) ? carr_1 : carr_2);
       assign code = (ch == 0) ? code_0 : ((ch == 1) ? code_1 : code_2);
 
-      // Verilator builds of the top bench report this property at the start of
-      // the tracking tests, where the event simulator never does and no RTL
-      // cause was found, so it is checked in the event simulator only.
+      // The top bench built with the open-source simulator reports this
+      // property at the start of the tracking tests, where the event simulator
+      // never does and no RTL cause was found, so it runs in the latter only.
 `ifndef VERILATOR
       phase_held :
       assert property (!(s0_take && lane_slot == ch) && !(start_valid && start_slot == ch)
