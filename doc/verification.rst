@@ -650,10 +650,11 @@ other runs.
        1,096 Hz, PSNR 10.89 dB, no grid or FFT saturation.
    * - ``make acceptance-rtl``
      - Acceptance case 1 at full length, 1,000 passes on seed 0 with
-       ``THRESH`` 8.0 dB (set before the threshold study). Started at
-       about 7.5 seconds of wall time per pass, it had not finished when
-       this document was written (641 of 1,000 passes after 82 minutes).
-       Its outcome is not known.
+       ``THRESH`` 8.0 dB (set before the threshold study). It ran at 7 to
+       9 seconds of wall time per pass and had not finished when this
+       document was written (893 of 1,000 passes after 118 minutes, every
+       pass so far following live capture). Its outcome is not known. The
+       full run needs about two and a half hours on a shared machine.
 
 The earlier default run was made on the full ``mgn_top`` with seed 1. It took 12
 minutes of wall time on a machine shared with other runs (8.6 minutes of
