@@ -8,7 +8,7 @@ ACCEPT_ARGS ?=
 acceptance:
 	python3 dv/model/acceptance.py --jobs $(ACCEPT_JOBS) $(ACCEPT_ARGS)
 
-# Acceptance case 1 at full length on the RTL under Verilator (by hand, about two hours)
+# Acceptance case 1 at full length on the RTL under Verilator (by hand, two to three hours)
 ACCEPT_RTL_DIR ?= $(BUILD)/acceptance-rtl
 ACCEPT_RTL_ARGS ?=
 
