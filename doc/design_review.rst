@@ -27,7 +27,7 @@ First review
      - serious
      - The report carries a reference tick in the middle of the job and
        each peak's carrier (job carrier plus bin offset).
-     - ``test_top_jobs.outer_bin_many_passes`` (reference tick and peak carriers equal the model); the hand-off itself comes with ``mgn_lpa``
+     - ``test_top_jobs.outer_bin_many_passes`` (reference tick and peak carriers equal the model), ``test_top_trk.handoff_from_outer_bin`` (start within a code period, phase within half a sample)
    * - R2
      - Off-centre bins slide against the resampler (2 chips over 400 ms at
        8 kHz at L1) and smear the peak.
@@ -40,27 +40,27 @@ First review
        samples sit on ticks 3 mod 10.
      - serious
      - Decimators emit when tick mod ratio = ratio − 1.
-     - ``test_fe`` rate tests (decimated samples only on ticks 4 mod 5 and 9 mod 10); the epoch latch comes with ``mgn_lpa``
+     - ``test_fe`` rate tests (decimated samples only on ticks 4 mod 5 and 9 mod 10), ``test_top_trk.epochs_on_both_streams``
    * - R4
      - A tone at +150 kHz with a job carrier of −3.2 kHz is excised at the
        wrong bin.
      - serious
      - Excision bin from (f_tone − f_carrier) × block duration, widened by
        the rate term, only tones of the job's stream.
-     - Not built yet (excision comes with ``mgn_icm``)
+     - ``test_top_icm.tone_on_spectral_line_excised`` (excised range and report words 24 to 27 equal the model); acceptance case 5 on the model (``make acceptance-confirm``)
    * - R5
      - NH sync summed lag products over all passes, which does not depend
        on the overlay phase.
      - serious
      - Lag products kept per residue, history 20, lags 1 to 19, at most
        four candidates.
-     - Not built yet (``mgn_gpc``)
+     - ``test_top_gpc.mcdd_nh20_phases``, ``test_top_gpc.mcdd_nh10_phases`` (right phase at residual carriers of 50 and 250 Hz)
    * - R6
      - Segmented jobs used bin rotation, which cancels odd bins of a CM
        search.
      - serious
      - No rotation in segmented jobs; their bins are carrier offsets.
-     - Not built yet (segmented jobs are refused at push)
+     - ``test_top_segmented`` (by hand, ``make test-top-segmented``); the unit benches of the engine, grid and wipe
    * - R7
      - A CM PCDD job keeping 32,768 cells passed the bins × N × H check but
        needs more words than the stores hold.
@@ -94,7 +94,7 @@ First review
      - A stale loop-assist dump was applied to a channel just handed off.
      - serious
      - Per-channel generation number.
-     - Not built yet (``mgn_lpa``)
+     - ``test_top_trk.override_and_release``, ``test_top_trk.handoff_from_outer_bin`` (the queued dump is dropped as stale)
    * - R12
      - A core reset alone with four bursts in flight left the AXI slave
        waiting.
@@ -139,7 +139,7 @@ First review
      - NH20 needs lags up to 19 but the history held 16.
      - minor
      - NH jobs keep 20 outputs.
-     - Not built yet (``mgn_gpc``)
+     - ``test_top_gpc.mcdd_nh20_phases`` (every NH20 phase in the long run, ``make test-top-confirm-long``)
 
 Second reading
 --------------
