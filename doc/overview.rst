@@ -29,7 +29,7 @@ Units
      - Input registers, asynchronous FIFO, mode decode, DC removal, level
        histograms, IF mixer, CIC and half-band decimation, rate select,
        sample tick
-     - Built (notches come with ``mgn_icm``)
+     - Built, with four adaptive notches per stream
    * - ``mgn_snap``
      - 128 KiB circular capture of one stream, packed 2+2 bits, with two
        replay readers that never overtake capture
@@ -37,7 +37,8 @@ Units
    * - ``mgn_cgen``
      - Dual-LFSR code generator with overlays and CM/CL multiplexing, no PRN
        table
-     - Acquisition generator built; tracking slices come with ``mgn_trk``
+     - Acquisition generator and tracking lane slices built; the L2C CL
+       planes of a segmented search are not built
    * - ``mgn_wipe``
      - Carrier NCO with rate term, code-Doppler resampler, coherent
        pre-filter, block store with normalization, code replica
@@ -45,7 +46,7 @@ Units
    * - ``mgn_fft``
      - Frame scheduler, radix-2^2 FFT/IFFT at one sample per clock, code and
        signal spectrum stores, bin rotation
-     - Built; excision and segmentation come later
+     - Built, with excision and segmented frames
    * - ``mgn_det``
      - Grid accumulation (coherent, PCND, PCDD), per-bin code-phase offsets,
        windows, hypothesis planes, dump scan
@@ -61,16 +62,16 @@ Units
    * - ``mgn_icm``
      - Interference monitor (MCDD lag products, tone estimates, notches,
        excision ranges)
-     - Not built
+     - Built
    * - ``mgn_gpc``
      - GPCDD confirmation and fine frequency, MCDD NH synchronization
-     - Not built
+     - Built
    * - ``mgn_trk``
      - 24 tracking channels
-     - Not built
+     - Built
    * - ``mgn_lpa``
      - Loop assist, lock detectors, bit sync, time base, hand-off
-     - Not built
+     - Built
 
 Data flow of a job
 ------------------
@@ -132,25 +133,3 @@ Memories
 
 The grid has a third store beside the plan's two because PCDD keeps a
 complex sum (see :doc:`design_review`).
-
-Rules for the units still to come
----------------------------------
-
-The units that are not built yet must keep these rules, which came out of
-the review of the plan (see :doc:`design_review`).
-
-* ``mgn_gpc`` keeps the NH lag products separately for each residue
-  q = r mod L (L = 10 or 20), with a history of 20 outputs and lags 1 to
-  19, on at most four candidates. For each overlay phase it first sums the
-  overlay-weighted lag products over the residues, then takes a zero-padded
-  FFT across the lags, and scores the phase by the largest bin magnitude.
-  Summing the lag products themselves gives the correct phase the lowest
-  score once a residual carrier of 50 Hz turns them by 18° a lag.
-* Excision converts each tone to a bin range as (f_tone − f_carrier) ×
-  block duration, widened by the carrier rate over the job, and uses only
-  tones of the job's stream.
-* Segmented (long-code) jobs use no bin rotation. Their Doppler bins are
-  carrier offsets of the wipe NCO, and each bin wipes its own data frames.
-* ``mgn_lpa`` gives every channel a generation number that start, stop,
-  hand-off and override increment. Dumps carry it, stale dumps are
-  dropped, and the filters do not integrate under firmware override.
