@@ -337,22 +337,23 @@ def refusal(words, queued=0):
         # a segmented window is whole rows of N/2 points within the code period
         half = n // 2
         period = field("segments") * half
-        bad_window = (field("win_start") >= period or field("win_len") > period or field("win_len") == 0
+        bad_window = (field("segments") < 2 or field("win_len") == 0 or field("win_len") > 8192
+                      or field("win_start") >= period or field("win_len") > period
                       or field("win_start") % half or field("win_len") % half)
     else:
         bad_window = field("win_start") >= n or field("win_len") > n
     checks = (
         (REFUSE_FULL, queued >= QUEUE_DEPTH),
         (REFUSE_LOG2N, not 8 <= log2n <= 13),
-        (REFUSE_BINS, not 1 <= nrot <= 128 or not 1 <= nsub <= 8 or nrot * nsub > 128),
+        (REFUSE_BINS, not 1 <= nrot <= 128 or not 1 <= nsub <= 8 or nrot * nsub > 128
+         or (field("segment") and nsub != 1)),
         (REFUSE_PLANES, not 1 <= field("planes") <= 20),
         (REFUSE_PASSES, not 1 <= field("passes") <= 2000),
-        (REFUSE_PREFILT, not 1 <= field("p") <= 20),
+        (REFUSE_PREFILT, not 1 <= field("p") <= 20 or (field("segment") and field("p") != 1)),
         (REFUSE_WINDOW, bad_window),
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),
-        (REFUSE_UNSUPPORTED, field("segment")),
         (REFUSE_GEN, field("gen_mode") == 3 or not 1 <= field("g1_len") <= 27 or not 1 <= field("g2_len") <= 27
          or field("ovl_len") > 20),
         (REFUSE_ROT, unpack(words, "rot_step") == 0 and nrot > 1),
