@@ -881,11 +881,13 @@ other runs.
        1,096 Hz, PSNR 10.89 dB, no grid or FFT saturation.
    * - ``make acceptance-rtl``
      - Acceptance case 1 at full length, 1,000 passes on seed 0 with
-       ``THRESH`` 8.0 dB (set before the threshold study). It ran at 7 to
-       9 seconds of wall time per pass and had not finished when this
-       document was written (893 of 1,000 passes after 118 minutes, every
-       pass so far following live capture). Its outcome is not known. The
-       full run needs about two and a half hours on a shared machine.
+       ``THRESH`` 8.0 dB (set before the threshold study). Passes, in
+       8,000 seconds of wall time on a shared machine (123.0 million core
+       cycles from push to report, 2.004 s of simulated time). The report
+       and the dump equal the model's. The strongest peak is at point 1494
+       in the 1,250 Hz bin with the signal at point 1493.9 and 1,096 Hz,
+       PSNR 11.98 dB, above both the 8.0 dB threshold of the run and the
+       8.13 dB of the threshold study, with no grid or FFT saturation.
 
 The earlier default run was made on the full ``mgn_top`` with seed 1. It took 12
 minutes of wall time on a machine shared with other runs (8.6 minutes of
