@@ -95,6 +95,11 @@ interference monitor window.
      - 0
      - [31:0] entries with the stream's valid low since the core reset,
        saturating
+   * - ``0x120``
+     - ``A_HIST_FILL``
+     - RO
+     - 0
+     - [19:0] samples counted so far in the histogram window in progress
    * - ``0x140 + 4i``
      - ``A_HIST_I0`` to ``A_HIST_I15``
      - RO
@@ -152,6 +157,11 @@ interference monitor window.
      - 0
      - [31:0] entries with the stream's valid low since the core reset,
        saturating
+   * - ``0x220``
+     - ``B_HIST_FILL``
+     - RO
+     - 0
+     - [19:0] samples counted so far in the histogram window in progress
    * - ``0x240 + 4i``
      - ``B_HIST_I0`` to ``B_HIST_I15``
      - RO

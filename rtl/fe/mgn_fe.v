@@ -165,12 +165,14 @@ module mgn_fe (
   wire         a_hist_held;
   wire         a_hist_done;
   wire [639:0] a_hist_readout;
+  wire [ 19:0] a_hist_fill;
   wire         b_miss;
   wire [ 21:0] b_dc_i;
   wire [ 21:0] b_dc_q;
   wire         b_hist_held;
   wire         b_hist_done;
   wire [639:0] b_hist_readout;
+  wire [ 19:0] b_hist_fill;
 
   wire         a_tap_gap;
   wire         b_tap_gap;
@@ -202,7 +204,8 @@ module mgn_fe (
       .dc_q        (a_dc_q),
       .hist_held   (a_hist_held),
       .hist_done   (a_hist_done),
-      .hist_readout(a_hist_readout)
+      .hist_readout(a_hist_readout),
+      .hist_fill   (a_hist_fill)
   );
 
   mgn_fe_stream u_stream_b (
@@ -232,7 +235,8 @@ module mgn_fe (
       .dc_q        (b_dc_q),
       .hist_held   (b_hist_held),
       .hist_done   (b_hist_done),
-      .hist_readout(b_hist_readout)
+      .hist_readout(b_hist_readout),
+      .hist_fill   (b_hist_fill)
   );
 
   // notches
@@ -307,6 +311,7 @@ module mgn_fe (
       .a_dc_q        (a_dc_q),
       .a_hist_held   (a_hist_held),
       .a_hist_readout(a_hist_readout),
+      .a_hist_fill   (a_hist_fill),
       .b_out_valid   (fe_b_out_valid),
       .b_out_gap     (fe_b_out_gap),
       .b_miss        (b_miss),
@@ -314,6 +319,7 @@ module mgn_fe (
       .b_dc_q        (b_dc_q),
       .b_hist_held   (b_hist_held),
       .b_hist_readout(b_hist_readout),
+      .b_hist_fill   (b_hist_fill),
       .a_enable      (a_enable),
       .a_rate        (fe_a_rate),
       .a_band        (fe_a_band),

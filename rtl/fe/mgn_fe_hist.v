@@ -12,7 +12,8 @@ module mgn_fe_hist (
     input  wire         release_held,
     output reg          held,
     output reg          done,
-    output wire [639:0] readout
+    output wire [639:0] readout,
+    output wire [ 19:0] fill
 );
 
   localparam integer BINS = 16;
@@ -39,6 +40,8 @@ module mgn_fe_hist (
   assign fill_base   = restart ? {COUNT_W{1'b0}} : window_fill_q;
   assign window_last = (fill_base + 1'b1 == window);
   assign window_copy = hist_count && window_last && !held;
+
+  assign fill        = window_fill_q;
 
   // working counts
   integer bin;

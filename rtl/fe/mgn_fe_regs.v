@@ -22,6 +22,7 @@ module mgn_fe_regs (
     input  wire [ 21:0] a_dc_q,
     input  wire         a_hist_held,
     input  wire [639:0] a_hist_readout,
+    input  wire [ 19:0] a_hist_fill,
     input  wire         b_out_valid,
     input  wire         b_out_gap,
     input  wire         b_miss,
@@ -29,6 +30,7 @@ module mgn_fe_regs (
     input  wire [ 21:0] b_dc_q,
     input  wire         b_hist_held,
     input  wire [639:0] b_hist_readout,
+    input  wire [ 19:0] b_hist_fill,
     output wire         a_enable,
     output wire [  1:0] a_rate,
     output wire [  1:0] a_band,
@@ -69,6 +71,7 @@ module mgn_fe_regs (
   localparam [7:0] REG_HIST_WIN = 8'h14;
   localparam [7:0] REG_GAP_COUNT = 8'h18;
   localparam [7:0] REG_MISS_COUNT = 8'h1C;
+  localparam [7:0] REG_HIST_FILL = 8'h20;
   localparam [1:0] HIST_I_BLOCK = 2'd1;
   localparam [1:0] HIST_Q_BLOCK = 2'd2;
 
@@ -107,6 +110,7 @@ module mgn_fe_regs (
                                       (offset == REG_DC_CTRL) || (offset == REG_HIST_WIN));
   wire is_stream_ro = page_stream && ((offset == REG_DC_I) || (offset == REG_DC_Q) ||
                                       (offset == REG_GAP_COUNT) || (offset == REG_MISS_COUNT) ||
+                                      (offset == REG_HIST_FILL) ||
                                       (hist_block == HIST_I_BLOCK) || (hist_block == HIST_Q_BLOCK));
   wire mapped = is_status || is_common_ro || is_stream_rw || is_stream_ro;
   wire refused = !mapped || (ctl_rb_write && (is_common_ro || is_stream_ro));
@@ -216,6 +220,7 @@ module mgn_fe_regs (
       REG_HIST_WIN: stream_data = {12'd0, (page == PAGE_B) ? b_hist_window : a_hist_window};
       REG_GAP_COUNT: stream_data = (page == PAGE_B) ? b_gap_count_q : a_gap_count_q;
       REG_MISS_COUNT: stream_data = (page == PAGE_B) ? b_miss_count_q : a_miss_count_q;
+      REG_HIST_FILL: stream_data = {12'd0, (page == PAGE_B) ? b_hist_fill : a_hist_fill};
       default: stream_data = {12'd0, hist_count};
     endcase
   end

@@ -31,7 +31,8 @@ module mgn_fe_stream (
     output wire [ 21:0] dc_q,
     output wire         hist_held,
     output wire         hist_done,
-    output wire [639:0] hist_readout
+    output wire [639:0] hist_readout,
+    output wire [ 19:0] hist_fill
 );
 
   `include "mgn_defs.vh"
@@ -121,7 +122,8 @@ module mgn_fe_stream (
       .release_held(hist_release),
       .held        (hist_held),
       .done        (hist_done),
-      .readout     (hist_readout)
+      .readout     (hist_readout),
+      .fill        (hist_fill)
   );
 
   // DC removal

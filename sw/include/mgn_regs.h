@@ -305,6 +305,7 @@
 #define MGN_FE_A_HIST_WIN 0x114u
 #define MGN_FE_A_GAP_COUNT 0x118u
 #define MGN_FE_A_MISS_COUNT 0x11Cu
+#define MGN_FE_A_HIST_FILL 0x120u
 #define MGN_FE_A_HIST_I(n) (0x140u + 4u * (uint32_t)(n))
 #define MGN_FE_A_HIST_Q(n) (0x180u + 4u * (uint32_t)(n))
 #define MGN_FE_B_CTRL 0x200u
@@ -316,6 +317,7 @@
 #define MGN_FE_B_HIST_WIN 0x214u
 #define MGN_FE_B_GAP_COUNT 0x218u
 #define MGN_FE_B_MISS_COUNT 0x21Cu
+#define MGN_FE_B_HIST_FILL 0x220u
 #define MGN_FE_B_HIST_I(n) (0x240u + 4u * (uint32_t)(n))
 #define MGN_FE_B_HIST_Q(n) (0x280u + 4u * (uint32_t)(n))
 

@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from mgn_watchdog import watchdog
 import fe_ref
 import notch_ref
-from fe_env import (CORE_PERIOD_PS, CTRL, DC_CTRL, DC_I, DROP_COUNT, GAP_COUNT, HIST_I, HIST_Q, HIST_WIN, IF_FREQ,
+from fe_env import (CORE_PERIOD_PS, CTRL, DC_CTRL, DC_I, DROP_COUNT, GAP_COUNT, HIST_FILL, HIST_I, HIST_Q, HIST_WIN, IF_FREQ,
                     MISS_COUNT, OVF_COUNT, STATUS, STATUS_GAP, STATUS_HIST, STATUS_OVF, STREAM_BASE,
                     TICK_HI, TICK_LO, FeEnv, Sample, compare, counter_samples, ctrl_word,
                     entries_from, first_tick_of, random_samples, seeded)
@@ -444,13 +444,13 @@ async def registers(dut):
     dut.fe_rst_n.value = 0
     for stream, base in STREAM_BASE.items():
         assert await env.read(base + CTRL) == 0x1
-        for offset in (IF_FREQ, DC_CTRL, DC_I, HIST_WIN, GAP_COUNT):
+        for offset in (IF_FREQ, DC_CTRL, DC_I, HIST_WIN, GAP_COUNT, HIST_FILL):
             assert await env.read(base + offset) == 0, f"{stream} offset {offset:#x} not zero after reset"
         for offset, mask in RW_REGISTERS.items():
             value = rng.getrandbits(32)
             await env.write(base + offset, value)
             assert await env.read(base + offset) == value & mask, f"{stream} offset {offset:#x}"
-        for offset in (DC_I, GAP_COUNT, MISS_COUNT, HIST_I, HIST_Q + 60):
+        for offset in (DC_I, GAP_COUNT, MISS_COUNT, HIST_FILL, HIST_I, HIST_Q + 60):
             before = await env.read(base + offset)
             _, err = await env.access(base + offset, True, 0x1234)
             assert err == 1, f"write to RO {base + offset:#x} not refused"
@@ -458,7 +458,7 @@ async def registers(dut):
     for offset in (OVF_COUNT, DROP_COUNT, TICK_LO, TICK_HI):
         _, err = await env.access(offset, True, 1)
         assert err == 1, f"write to RO {offset:#x} not refused"
-    for offset in (0x014, 0x0FC, 0x120, 0x13C, 0x1C0, 0x1FC, 0x300, 0x800, 0xFFC):
+    for offset in (0x014, 0x0FC, 0x124, 0x13C, 0x1C0, 0x1FC, 0x300, 0x800, 0xFFC):
         for write in (False, True):
             data, err = await env.access(offset, write, 0xFFFFFFFF)
             assert (data, err) == (0, 1), f"unmapped {offset:#x} gave data {data:#x}, err {err}"
