@@ -10,17 +10,13 @@ top_COVER_MODULES ?= $(top_MODULES)
 # random short-code jobs in the coverage run (the simulator's own run keeps one)
 COVERAGE_RANDOM_JOBS ?= 30
 COVERAGE_JOBS ?= 6
-# A figure below the 90 % target is reported as a missed target, with its
-# figure in the README's known issues, instead of failing the run. Test
-# failures and missing coverage data still fail it.
-COVERAGE_MISS ?= --miss-ok
 
 .PHONY: coverage-top
 coverage-top:
 	python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(COVERAGE_TOP_DIR) \
 	  --files $(top_FILES) --toplevel $(top_TOP) --modules $(top_COVER_MODULES) \
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN) --env MGN_RANDOM_JOBS=$(COVERAGE_RANDOM_JOBS) \
-	  --jobs $(COVERAGE_JOBS) $(COVERAGE_MISS)
+	  --jobs $(COVERAGE_JOBS)
 
 # Jobs of nearly 2,000 passes under Verilator without coverage (by hand, about 20 minutes)
 LONG_TOP_DIR := $(BUILD)/long/top

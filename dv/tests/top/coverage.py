@@ -115,8 +115,6 @@ def main():
     parser.add_argument("--skip-build", action="store_true")
     parser.add_argument("--report-only", action="store_true", help="only summarize the last run's data")
     parser.add_argument("--jobs", type=int, default=1, help="test modules run side by side on one build")
-    parser.add_argument("--miss-ok", action="store_true",
-                        help="print a figure below --min as a missed target without failing the run")
     parser.add_argument("--worker", action="store_true", help="run the modules into --run-dir and stop")
     parser.add_argument("--run-dir", help="folder of one worker's results and coverage data")
     args = parser.parse_args()
@@ -202,11 +200,7 @@ def main():
         print(f"FAIL: no branch of {args.include} was instrumented")
         return 1
     below = line_pct < args.min or branch_pct < args.min
-    if below and args.miss_ok:
-        print(f"MISSED TARGET: coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches "
-              f"{branch_pct:.1f}%), listed in the README's known issues")
-        below = False
-    elif below:
+    if below:
         print(f"FAIL: coverage below {args.min:.0f}% (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
     return 0 if tests_ok and not below else 1
 
