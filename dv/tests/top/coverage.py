@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Run the top bench under Verilator with coverage and report RTL line and branch coverage."""
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import subprocess
 import sys
-import time
 import xml.etree.ElementTree as ET
 from collections import defaultdict
 
@@ -153,30 +153,20 @@ def main():
     # one worker per module, a few at a time, all on the one build
     modules = args.modules.split(",")
     run_dirs = [build / f"run-{module}" for module in modules]
+
+    def run_worker(module, run_dir):
+        for name in ("coverage.dat", "results.xml"):
+            (run_dir / name).unlink(missing_ok=True)
+        command = [sys.executable, str(pathlib.Path(__file__).resolve()), "--root", str(root),
+                   "--build-dir", str(build), "--files", args.files, "--toplevel", args.toplevel,
+                   "--modules", module, "--seed", str(args.seed), "--skip-build", "--worker",
+                   "--run-dir", str(run_dir)] + [f"--env={item}" for item in args.env]
+        with open(build / f"worker-{module}.log", "w") as log:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+
     if not args.report_only:
-        for run_dir in run_dirs:
-            for name in ("coverage.dat", "results.xml"):
-                (run_dir / name).unlink(missing_ok=True)
-        pending = list(zip(modules, run_dirs))
-        active = []
-        while pending or active:
-            while pending and len(active) < max(1, args.jobs):
-                module, run_dir = pending.pop(0)
-                command = [sys.executable, str(pathlib.Path(__file__).resolve()), "--root", str(root),
-                           "--build-dir", str(build), "--files", args.files, "--toplevel", args.toplevel,
-                           "--modules", module, "--seed", str(args.seed), "--skip-build", "--worker",
-                           "--run-dir", str(run_dir)] + [f"--env={item}" for item in args.env]
-                log = open(build / f"worker-{module}.log", "w")
-                active.append((subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT), log))
-            still = []
-            for process, log in active:
-                if process.poll() is None:
-                    still.append((process, log))
-                else:
-                    log.close()
-            active = still
-            if active:
-                time.sleep(2)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            list(pool.map(run_worker, modules, run_dirs))
     tests_ok = all([results_ok(run_dir / "results.xml") for run_dir in run_dirs])
 
     missing = [str(run_dir) for run_dir in run_dirs if not (run_dir / "coverage.dat").exists()]
