@@ -570,8 +570,9 @@ Long runs under Verilator
 
 Two modules are too long for the simulator and run by hand under Verilator
 through ``dv/tests/top/long_run.py``, which builds the bench without
-coverage and without assertions (they cost a fifth of the speed, and the
-same checkers run in every other run). They are not in CI.
+coverage but with the bound checkers' assertions, as every other run has
+them. ``--no-assert`` leaves them out, and no make target uses it. They
+are not in CI.
 
 .. list-table::
    :header-rows: 1
@@ -835,8 +836,7 @@ C/A signal at 45 dB-Hz in rotation +6, the hand-off starts channel 0 on
 it, and 600 ms of 1 ms dumps follow. It checks the hand-off words and the
 R1 limits, the model chain through the loops, phase lock, the C/N0
 estimate within 2 dB, the bit-sync decision against the data and that the
-aligned dumps begin on data bit edges. Like the other long runs it is
-built without assertions.
+aligned dumps begin on data bit edges.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -56,7 +56,7 @@ acceptance-l2c-rtl:
 	  --env MGN_L2C_CM_PASSES=$(or $(MGN_L2C_CM_PASSES),2) --env MGN_L2C_CL_PASSES=$(or $(MGN_L2C_CL_PASSES),1) \
 	  $(ACCEPT_L2C_RTL_ARGS) 2>&1 | tee $(BUILD)/long/l2c.log; exit $${PIPESTATUS[0]}
 
-# By hand: acceptance case 6 under Verilator, built without assertions like the other long runs.
+# By hand: acceptance case 6 under Verilator.
 #   make acceptance-trk [MGN_ACCEPT6_PASSES=100 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
 .PHONY: acceptance-trk
 acceptance-trk:

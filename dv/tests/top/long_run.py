@@ -23,8 +23,8 @@ def main():
     parser.add_argument("--skip-build", action="store_true")
     parser.add_argument("--build-jobs", type=int, default=4, help="parallel compile jobs of the build")
     parser.add_argument("--tests", default="dv/tests/top", help="folder of the test modules")
-    parser.add_argument("--assert", dest="assertions", action="store_true",
-                        help="build with the bound checkers' assertions")
+    parser.add_argument("--no-assert", dest="assertions", action="store_false",
+                        help="build without the bound checkers' assertions")
     args = parser.parse_args()
 
     root = pathlib.Path(args.root).resolve()
@@ -44,8 +44,6 @@ def main():
     started = time.time()
     if not args.skip_build:
         runner.build(
-            # Long runs leave assertions off: they cost a fifth of the speed, and the
-            # same checkers run in every test of the simulator and the coverage run.
             build_args=["-f", args.files, f"-I{root / 'rtl/include'}", "--timing", "-Wno-fatal", "-Wno-lint",
                         "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                         "+define+MGN_TB_COCOTB_CLOCKS", "-O3", "--output-split", "20000",

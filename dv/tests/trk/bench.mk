@@ -11,4 +11,4 @@ trk_EXTRA := -I rtl/include
 .PHONY: test-trk-verilator
 test-trk-verilator:
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/verilator/trk --files dv/tests/trk/trk.f \
-	  --toplevel mgn_trk_tb --modules test_trk --tests dv/tests/trk --assert --build-jobs 2
+	  --toplevel mgn_trk_tb --modules test_trk --tests dv/tests/trk --build-jobs 2
