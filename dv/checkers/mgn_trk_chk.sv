@@ -11,7 +11,15 @@ module mgn_trk_chk (
     input logic        trk_dump_valid,
     input logic [ 4:0] trk_dump_ch,
     input logic [ 4:0] trk_dump_ms,
+    input logic [ 4:0] trk_dump_epoch,
     input logic        lpa_ho_valid,
+    input logic [ 4:0] lpa_ho_ch,
+    input logic [ 1:0] trk_ho_err,
+    input logic [23:0] chan_both,
+    input logic [23:0] latch_valid,
+    input logic [23:0] latch_set,
+    input logic [23:0] latch_hit,
+    input logic [23:0] latch_read,
     input logic        trk_ho_ack,
     input logic        ho_pend_q,
     input logic        ho_accept,
@@ -47,6 +55,10 @@ module mgn_trk_chk (
   assert property (trk_dump_valid |-> trk_dump_ch <= 5'd23 && trk_dump_ms >= 5'd1 && trk_dump_ms <= 5'd20)
   else $error("mgn_trk: dump of channel %0d with %0d epochs", trk_dump_ch, trk_dump_ms);
 
+  dump_epoch_range :
+  assert property (trk_dump_valid |-> trk_dump_epoch < 5'd20)
+  else $error("mgn_trk: dump with first epoch %0d", trk_dump_epoch);
+
   dump_sent_once :
   assert property (scan_valid |=> !chan_pend[$past(scan_ch)])
   else $error("mgn_trk: channel %0d still pending after its dump was sent", $past(scan_ch));
@@ -67,6 +79,38 @@ module mgn_trk_chk (
   ack_has_cause :
   assert property (trk_ho_ack |-> $past(lpa_ho_valid) || $past(ho_pend_q) || $past(lpa_ho_valid, 2))
   else $error("mgn_trk: hand-off answer without a hand-off");
+
+  both_mode_not_started :
+  assert property (ho_accept |-> !chan_both[lpa_ho_ch])
+  else $error("mgn_trk: hand-off accepted for channel %0d in mode 2 with both codes", lpa_ho_ch);
+
+  mode_refusal_answered :
+  assert property (lpa_ho_valid && lpa_ho_ch <= 5'd23 && !ho_pend_q && chan_both[lpa_ho_ch]
+                   |-> ##[1:2] trk_ho_ack && trk_ho_err != 2'd0)
+  else $error("mgn_trk: hand-off to a both-codes channel not refused");
+
+  // latch valid bits: set by a latch, cleared by a LATCH_CARR read or by an
+  // epoch end without a latch, where a latch in the same cycle wins
+  latch_sets_valid :
+  assert property (latch_set != 24'd0 |=> (latch_valid & $past(latch_set)) == $past(latch_set))
+  else $error("mgn_trk: latch valid not set by a latch (%h)", $past(latch_set));
+
+  valid_set_only_by_latch :
+  assert property ((latch_valid & ~$past(latch_valid) & ~$past(latch_set)) == 24'd0)
+  else $error("mgn_trk: latch valid set without a latch");
+
+  carr_read_clears_valid :
+  assert property (latch_read != 24'd0 |=> (latch_valid & $past(latch_read & ~latch_set)) == 24'd0)
+  else $error("mgn_trk: latch valid kept after a LATCH_CARR read");
+
+  epoch_end_clears_stale :
+  assert property (trk_epoch_done |=> (latch_valid & ~$past(latch_hit | latch_set)) == 24'd0)
+  else $error("mgn_trk: latch valid kept at the end of an epoch without a latch");
+
+  valid_cleared_with_cause :
+  assert property ((~latch_valid & $past(latch_valid) & ~$past(latch_read) &
+                    ~($past(trk_epoch_done) ? ~$past(latch_hit) : 24'd0)) == 24'd0)
+  else $error("mgn_trk: latch valid cleared without a read or an epoch end");
 
   // a held firmware command is applied before the next one arrives
   command_not_lost :
@@ -183,7 +227,15 @@ bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
     .trk_dump_valid(trk_dump_valid),
     .trk_dump_ch(trk_dump_ch),
     .trk_dump_ms(trk_dump_ms),
+    .trk_dump_epoch(trk_dump_epoch),
     .lpa_ho_valid(lpa_ho_valid),
+    .lpa_ho_ch(lpa_ho_ch),
+    .trk_ho_err(trk_ho_err),
+    .chan_both(chan_both),
+    .latch_valid(u_regs.latch_valid_q),
+    .latch_set(chan_latch_set),
+    .latch_hit(chan_latched),
+    .latch_read(u_regs.latch_read),
     .trk_ho_ack(trk_ho_ack),
     .ho_pend_q(ho_pend_q),
     .ho_accept(ho_accept),

@@ -95,6 +95,7 @@ localparam integer TRK_ST_GAP = 11;
 
 // GEN_CTRL extension
 localparam integer TRK_GEN_L2C_LSB = 20;
+localparam [1:0] TRK_L2C_BOTH = 2'd0;
 
 // SPACING fields
 localparam integer TRK_SPACING_EL_LSB = 0;
@@ -138,6 +139,7 @@ localparam integer TRK_IRQ_BITS = 6;
 localparam [1:0] TRK_HO_OK = 2'd0;
 localparam [1:0] TRK_HO_BUSY = 2'd1;
 localparam [1:0] TRK_HO_MISSED = 2'd2;
+localparam [1:0] TRK_HO_MODE = 2'd3;
 
 // Reads of the three-entry per-channel arrays (and the six-entry bank
 // arrays) name every index value, so that an index of 3 (or 6, 7), which the

@@ -31,6 +31,7 @@ module mgn_trk (
     output wire [47:0] trk_dump_tick,
     output wire [ 4:0] trk_dump_ms,
     output wire [ 3:0] trk_dump_flags,
+    output wire [ 4:0] trk_dump_epoch,
     output wire [31:0] trk_dump_e_i,
     output wire [31:0] trk_dump_e_q,
     output wire [31:0] trk_dump_p_i,
@@ -161,6 +162,8 @@ module mgn_trk (
   wire [ 23:0] chan_running;
   wire [ 23:0] chan_unread;
   wire [ 23:0] chan_latched;
+  wire [ 23:0] chan_latch_set;
+  wire [ 23:0] chan_both;
   wire [ 23:0] chan_passed;
   wire [ 23:0] chan_pend;
   wire [  5:0] irq_events;
@@ -196,7 +199,10 @@ module mgn_trk (
       .chan_state     (chan_state),
       .chan_running   (chan_running),
       .chan_unread    (chan_unread),
-      .chan_latched   (chan_latched),
+      .latch_set      (chan_latch_set),
+      .latch_hit      (chan_latched),
+      .epoch_done     (trk_epoch_done),
+      .chan_both      (chan_both),
       .epoch_done_tick(epoch_done_tick_q),
       .irq_events     (irq_events),
       .cmd_valid      (cmd_valid),
@@ -255,13 +261,17 @@ module mgn_trk (
   reg ho_pend_q;
   reg [4:0] ho_ch_q;
   reg ho_refuse_late_q;
+  reg [1:0] ho_late_err_q;
   reg ho_ack_q;
   reg [1:0] ho_err_q;
 
+  wire [31:0] chan_both_wide = {8'd0, chan_both};
   wire ho_in_range = (lpa_ho_ch <= CHANNEL_LAST);
-  wire ho_accept = lpa_ho_valid && ho_in_range && !ho_pend_q &&
+  wire ho_free = lpa_ho_valid && ho_in_range && !ho_pend_q &&
       (chan_state_wide[lpa_ho_ch*2+:2] == TRK_IDLE);
+  wire ho_accept = ho_free && !chan_both_wide[lpa_ho_ch];
   wire ho_refuse = lpa_ho_valid && !ho_accept;
+  wire [1:0] ho_refuse_err = ho_free ? TRK_HO_MODE : TRK_HO_BUSY;
 
   wire [7:0] lane_ev_start;
   wire [7:0] lane_ev_abandon;
@@ -278,6 +288,7 @@ module mgn_trk (
       ho_pend_q        <= 1'b0;
       ho_ch_q          <= 5'd0;
       ho_refuse_late_q <= 1'b0;
+      ho_late_err_q    <= TRK_HO_BUSY;
       ho_ack_q         <= 1'b0;
       ho_err_q         <= TRK_HO_OK;
     end else begin
@@ -289,10 +300,12 @@ module mgn_trk (
         ho_ack_q <= 1'b1;
         ho_err_q <= ho_started ? TRK_HO_OK : TRK_HO_MISSED;
         ho_refuse_late_q <= ho_refuse;
+        ho_late_err_q <= ho_refuse_err;
       end else if (ho_refuse || ho_refuse_late_q) begin
         ho_ack_q <= 1'b1;
-        ho_err_q <= TRK_HO_BUSY;
+        ho_err_q <= ho_refuse_late_q ? ho_late_err_q : ho_refuse_err;
         ho_refuse_late_q <= ho_refuse && ho_refuse_late_q;
+        ho_late_err_q <= ho_refuse_err;
       end
       if (ho_accept) begin
         ho_pend_q <= 1'b1;
@@ -472,6 +485,7 @@ module mgn_trk (
           .state           (chan_state[lane*6+:6]),
           .gen             (trk_gen[lane*12+:12]),
           .latched         (chan_latched[lane*3+:3]),
+          .latch_set       (chan_latch_set[lane*3+:3]),
           .passed          (chan_passed[lane*3+:3]),
           .ev_dump         (lane_ev_dump[lane]),
           .ev_overrun      (lane_ev_overrun[lane]),
@@ -498,8 +512,21 @@ module mgn_trk (
   };
 
   // dump port
+  // The closing epoch and the length give the number of the first epoch.
+  function [4:0] first_epoch(input [4:0] closing, input [4:0] epochs);
+    reg [5:0] difference;
+    begin
+      difference = {1'b0, closing} - {1'b0, epochs};
+      if (difference[5]) begin
+        difference = difference + TRK_MS_MAX[5:0];
+      end
+      first_epoch = difference[4:0];
+    end
+  endfunction
+
   reg         dump_valid_q;
   reg [  4:0] dump_ch_q;
+  reg [  4:0] dump_epoch_q;
   reg [191:0] dump_sums_q;
   reg [ 60:0] dump_meta_q;
   reg [ 63:0] dump_freq_q;
@@ -508,13 +535,17 @@ module mgn_trk (
     if (!core_rst_n) begin
       dump_valid_q <= 1'b0;
       dump_ch_q    <= 5'd0;
+      dump_epoch_q <= 5'd0;
       dump_sums_q  <= 192'd0;
       dump_meta_q  <= 61'd0;
       dump_freq_q  <= 64'd0;
     end else begin
       dump_valid_q <= scan_valid;
       if (scan_valid) begin
-        dump_ch_q   <= scan_ch;
+        dump_ch_q <= scan_ch;
+        dump_epoch_q <= first_epoch(
+            lane_view_meta[scan_lane][65:61], lane_view_meta[scan_lane][12:8]
+        );
         dump_sums_q <= lane_view_sums[scan_lane][TRK_TAP_E*64+:192];
         dump_meta_q <= lane_view_meta[scan_lane][60:0];
         dump_freq_q <= lane_view_freq[scan_lane];
@@ -527,6 +558,7 @@ module mgn_trk (
   assign trk_dump_gen       = dump_meta_q[3:0];
   assign trk_dump_flags     = dump_meta_q[7:4];
   assign trk_dump_ms        = dump_meta_q[12:8];
+  assign trk_dump_epoch     = dump_epoch_q;
   assign trk_dump_tick      = dump_meta_q[60:13];
   assign trk_dump_e_i       = dump_sums_q[0+:32];
   assign trk_dump_e_q       = dump_sums_q[32+:32];

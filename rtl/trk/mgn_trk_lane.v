@@ -55,6 +55,7 @@ module mgn_trk_lane (
     output wire [  5:0] state,
     output wire [ 11:0] gen,
     output wire [  2:0] latched,
+    output wire [  2:0] latch_set,
     output wire [  2:0] passed,
     output wire         ev_dump,
     output wire         ev_overrun,
@@ -73,41 +74,41 @@ module mgn_trk_lane (
   localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
 
   // registers and state of three channels
-  reg [31:0] ctrl_q        [0:LANE_CH-1];
-  reg [31:0] carr_freq_q   [0:LANE_CH-1];
-  reg [31:0] code_freq_q   [0:LANE_CH-1];
-  reg [19:0] epoch_steps_q [0:LANE_CH-1];
-  reg [31:0] spacing_q     [0:LANE_CH-1];
-  reg [19:0] data_bits_q   [0:LANE_CH-1];
-  reg [31:0] freq_tick_q   [0:LANE_CH-1];
-  reg        fresh_q       [0:LANE_CH-1];
-  reg [ 1:0] state_q       [0:LANE_CH-1];
-  reg [ 3:0] gen_q         [0:LANE_CH-1];
-  reg        stream_q      [0:LANE_CH-1];
-  reg        pilot_q       [0:LANE_CH-1];
-  reg [ 4:0] rd_q          [0:LANE_CH-1];
-  reg [47:0] start_tick_q  [0:LANE_CH-1];
-  reg [47:0] stop_tick_q   [0:LANE_CH-1];
-  reg        stop_armed_q  [0:LANE_CH-1];
-  reg        seek_done_q   [0:LANE_CH-1];
-  reg [63:0] carr_q        [0:LANE_CH-1];
-  reg [31:0] code_q        [0:LANE_CH-1];
-  reg [ 4:0] num_q         [0:LANE_CH-1];
-  reg        bitsync_q     [0:LANE_CH-1];
-  reg [ 4:0] edge_q        [0:LANE_CH-1];
-  reg        window_q      [0:LANE_CH-1];
-  reg [ 4:0] ms_q          [0:LANE_CH-1];
-  reg [19:0] data_copy_q   [0:LANE_CH-1];
-  reg        data_wipe_q   [0:LANE_CH-1];
-  reg        aligned_q     [0:LANE_CH-1];
-  reg        gap_pend_q    [0:LANE_CH-1];
-  reg [ 3:0] dump_gen_q    [0:LANE_CH-1];
-  reg [47:0] last_tick_q   [0:LANE_CH-1];
-  reg [ 3:0] sticky_q      [0:LANE_CH-1];
-  reg [25:0] latch_chip_q  [0:LANE_CH-1];
-  reg [31:0] latch_code_q  [0:LANE_CH-1];
-  reg [63:0] latch_carr_q  [0:LANE_CH-1];
-  reg [ 2:0] latch_valid_q;
+  reg [31:0] ctrl_q       [0:LANE_CH-1];
+  reg [31:0] carr_freq_q  [0:LANE_CH-1];
+  reg [31:0] code_freq_q  [0:LANE_CH-1];
+  reg [19:0] epoch_steps_q[0:LANE_CH-1];
+  reg [31:0] spacing_q    [0:LANE_CH-1];
+  reg [19:0] data_bits_q  [0:LANE_CH-1];
+  reg [31:0] freq_tick_q  [0:LANE_CH-1];
+  reg        fresh_q      [0:LANE_CH-1];
+  reg [ 1:0] state_q      [0:LANE_CH-1];
+  reg [ 3:0] gen_q        [0:LANE_CH-1];
+  reg        stream_q     [0:LANE_CH-1];
+  reg        pilot_q      [0:LANE_CH-1];
+  reg [ 4:0] rd_q         [0:LANE_CH-1];
+  reg [47:0] start_tick_q [0:LANE_CH-1];
+  reg [47:0] stop_tick_q  [0:LANE_CH-1];
+  reg        stop_armed_q [0:LANE_CH-1];
+  reg        seek_done_q  [0:LANE_CH-1];
+  reg [63:0] carr_q       [0:LANE_CH-1];
+  reg [31:0] code_q       [0:LANE_CH-1];
+  reg [ 4:0] num_q        [0:LANE_CH-1];
+  reg        bitsync_q    [0:LANE_CH-1];
+  reg [ 4:0] edge_q       [0:LANE_CH-1];
+  reg        window_q     [0:LANE_CH-1];
+  reg [ 4:0] ms_q         [0:LANE_CH-1];
+  reg [19:0] data_copy_q  [0:LANE_CH-1];
+  reg        data_wipe_q  [0:LANE_CH-1];
+  reg        aligned_q    [0:LANE_CH-1];
+  reg        gap_pend_q   [0:LANE_CH-1];
+  reg [ 3:0] dump_gen_q   [0:LANE_CH-1];
+  reg [47:0] last_tick_q  [0:LANE_CH-1];
+  reg [ 3:0] sticky_q     [0:LANE_CH-1];
+  reg [25:0] latch_chip_q [0:LANE_CH-1];
+  reg [31:0] latch_code_q [0:LANE_CH-1];
+  reg [63:0] latch_carr_q [0:LANE_CH-1];
+  reg [ 2:0] latch_hit_q;
   reg [ 2:0] passed_q;
 
   // slot counter
@@ -485,8 +486,8 @@ module mgn_trk_lane (
         latch_code_q[ch]  <= 32'd0;
         latch_carr_q[ch]  <= 64'd0;
       end
-      latch_valid_q <= 3'd0;
-      passed_q      <= 3'd0;
+      latch_hit_q <= 3'd0;
+      passed_q    <= 3'd0;
     end else begin
       // slot cycle: sample, state machine and NCO steps
       state_q[s0] <= s0_state_next;
@@ -503,8 +504,8 @@ module mgn_trk_lane (
       end
 
       if (epoch_clear) begin
-        latch_valid_q <= 3'd0;
-        passed_q      <= 3'd0;
+        latch_hit_q <= 3'd0;
+        passed_q    <= 3'd0;
       end
 
       if (s0_take) begin
@@ -533,10 +534,10 @@ module mgn_trk_lane (
           freq_tick_q[s0] <= s0_tick[31:0];
         end
         if (s0_at_epoch) begin
-          latch_chip_q[s0]  <= {run_period, run_prompt_slot, run_index};
-          latch_code_q[s0]  <= s0_code;
-          latch_carr_q[s0]  <= s0_carr;
-          latch_valid_q[s0] <= 1'b1;
+          latch_chip_q[s0] <= {run_period, run_prompt_slot, run_index};
+          latch_code_q[s0] <= s0_code;
+          latch_carr_q[s0] <= s0_carr;
+          latch_hit_q[s0]  <= 1'b1;
         end
         if (s0_past_epoch) begin
           passed_q[s0] <= 1'b1;
@@ -628,7 +629,8 @@ module mgn_trk_lane (
 
   assign state      = {state_q[2], state_q[1], state_q[0]};
   assign gen        = {gen_q[2], gen_q[1], gen_q[0]};
-  assign latched    = latch_valid_q;
+  assign latched    = latch_hit_q;
+  assign latch_set  = (s0_take && s0_at_epoch) ? (3'b001 << s0) : 3'b000;
   assign passed     = passed_q;
   assign ev_dump    = corr_ev_close;
   assign ev_overrun = corr_ev_overrun;

@@ -26,7 +26,10 @@ module mgn_trk_regs (
     input  wire [ 47:0] chan_state,
     input  wire [ 23:0] chan_running,
     input  wire [ 23:0] chan_unread,
-    input  wire [ 23:0] chan_latched,
+    input  wire [ 23:0] latch_set,
+    input  wire [ 23:0] latch_hit,
+    input  wire         epoch_done,
+    output wire [ 23:0] chan_both,
     input  wire [ 47:0] epoch_done_tick,
     input  wire [  5:0] irq_events,
     output wire         cmd_valid,
@@ -120,6 +123,8 @@ module mgn_trk_regs (
   wire [5:0] dec_sel = dec_page ? {1'b0, dec_word} : {1'b1, 3'b000, dec_array[1:0] - 2'd1};
 
   // common registers
+  reg [23:0] latch_valid_q;
+  reg [23:0] both_q;
   reg [TRK_IRQ_BITS-1:0] irq_status_q;
   reg [TRK_IRQ_BITS-1:0] irq_enable_q;
   reg [47:0] cmd_tick_q;
@@ -169,7 +174,7 @@ module mgn_trk_regs (
         common_read_only  = 1'b1;
       end
       TRK_REG_LATCH_VALID: begin
-        common_data[23:0] = chan_latched;
+        common_data[23:0] = latch_valid_q;
         common_read_only  = 1'b1;
       end
       default:                common_hit = 1'b0;
@@ -205,10 +210,38 @@ module mgn_trk_regs (
 
   wire        acc_write = req_q && req_write_q && !acc_err;
 
+  // latch valid bits
+  // A read of LATCH_CARRn counts in its decode cycle, where the data is taken.
+  // A latch in that cycle still sets the bit, and the read returns the old word.
+  wire        latch_read_go = req_q && !req_write_q && dec_latch && dec_array == PAGE_LATCH_CARR;
+  wire [23:0] latch_read = latch_read_go ? (24'd1 << dec_array_ch) : 24'd0;
+  wire [23:0] latch_stale = epoch_done ? ~latch_hit : 24'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latch_valid_q <= 24'd0;
+    end else begin
+      latch_valid_q <= (latch_valid_q & ~latch_read & ~latch_stale) | latch_set;
+    end
+  end
+
+  // shadow of the L2C both-codes setting, for hand-offs
+  wire both_write = acc_write && dec_page && dec_word == TRK_W_GEN_CTRL;
+  wire both_mode = req_wdata_q[1:0] == MGN_GEN_CMCL &&
+      req_wdata_q[TRK_GEN_L2C_LSB+:2] == TRK_L2C_BOTH;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      both_q <= 24'd0;
+    end else if (both_write) begin
+      both_q[dec_ch] <= both_mode;
+    end
+  end
+
   // answer
-  reg         ack_q;
-  reg         err_q;
-  reg  [31:0] rdata_q;
+  reg        ack_q;
+  reg        err_q;
+  reg [31:0] rdata_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,6 +286,7 @@ module mgn_trk_regs (
   assign trk_rb_err     = err_q;
   assign trk_rb_rdata   = rdata_q;
   assign trk_irq        = |(irq_status_q & irq_enable_q);
+  assign chan_both      = both_q;
 
   assign lane_wr_en     = acc_write && dec_page;
   assign lane_wr_lane   = dec_lane;

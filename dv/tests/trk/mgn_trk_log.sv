@@ -9,6 +9,7 @@ module mgn_trk_log (
     input logic [47:0] trk_dump_tick,
     input logic [ 4:0] trk_dump_ms,
     input logic [ 3:0] trk_dump_flags,
+    input logic [ 4:0] trk_dump_epoch,
     input logic [31:0] trk_dump_e_i,
     input logic [31:0] trk_dump_e_q,
     input logic [31:0] trk_dump_p_i,
@@ -65,11 +66,11 @@ module mgn_trk_log (
         opened = path;
       end
       if (trk_dump_valid) begin
-        $fwrite(fd, "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
+        $fwrite(fd, "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
                 trk_dump_ch, trk_dump_gen, trk_dump_tick, trk_dump_ms, trk_dump_flags,
                 $signed(trk_dump_e_i), $signed(trk_dump_e_q), $signed(trk_dump_p_i),
                 $signed(trk_dump_p_q), $signed(trk_dump_l_i), $signed(trk_dump_l_q),
-                trk_dump_carr_freq, trk_dump_code_freq);
+                trk_dump_carr_freq, trk_dump_code_freq, trk_dump_epoch);
         dumps <= dumps + 1;
       end
       if (trk_ho_ack) begin

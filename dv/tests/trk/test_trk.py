@@ -627,3 +627,125 @@ async def data_wipe(dut):
     plain = [abs(d.p_i) + abs(d.p_q) for d in dumps if d.ch == 11][1:]
     assert all(d.flags & 4 for d in dumps if d.ch == 10), "data wipe flag missing"
     assert np.mean(wiped) > 2.5 * np.mean(plain), f"wiped prompt {np.mean(wiped):.0f}, unwiped {np.mean(plain):.0f}"
+
+
+@cocotb.test()
+@watchdog(120_000)
+async def latch_valid_rule(dut):
+    """LATCH_VALID stays set after the epoch until LATCH_CARR is read, and an epoch end clears only
+    the channels that did not latch at it."""
+    env = TrkEnv(dut)
+    await env.start("latch_valid")
+    rng = np.random.default_rng(env.seed * 11 + 10)
+    first, last = 0, 16_000
+    scenario = Scenario(env, first, last)
+    signals = []
+    for channel in (3, 7):
+        plan, signal = short_plan(channel, 0, trksig.RATE_20M, rng, 500, steps=rng.uniform(0.3, 0.8))
+        scenario.plans.append(plan)
+        signals.append(signal)
+    stopped = scenario.plans[1]
+    stopped.stop_tick = 7_000
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+
+    # first epoch: both channels latch
+    await scenario.wait_tick(3_000)
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_tick.value = 4_009
+    dut.lpa_epoch_arm.value = 1
+    await with_timeout(RisingEdge(dut.trk_epoch_done), (scenario.tick_cycle(4_009) - env.now() + 400) * CLOCK_PS,
+                       "ps")
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_arm.value = 0
+    assert await env.read(LATCH_VALID) == 1 << 3 | 1 << 7
+    first_words = [await env.read(offset + 4 * 3) for offset in (LATCH_CHIP, LATCH_CODE, LATCH_CYCLES)]
+    assert await env.read(LATCH_VALID) == 1 << 3 | 1 << 7, "LATCH_VALID changed by reads before LATCH_CARR"
+    first_words.append(await env.read(LATCH_CARR + 4 * 3))
+    assert await env.read(LATCH_VALID) == 1 << 7, "LATCH_CARR3 read did not clear bit 3 alone"
+
+    # channel 7 stops before the second epoch, so its older words lose their valid bit at the epoch end
+    await command(env, 7, OP_STOP, stopped.stop_tick)
+    await scenario.wait_tick(8_000)
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_tick.value = 9_009
+    dut.lpa_epoch_arm.value = 1
+    await env.cycles(4)
+    assert await env.read(LATCH_VALID) == 1 << 7, "arming an epoch changed LATCH_VALID"
+    await with_timeout(RisingEdge(dut.trk_epoch_done), (scenario.tick_cycle(9_009) - env.now() + 400) * CLOCK_PS,
+                       "ps")
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_arm.value = 0
+    assert await env.read(LATCH_VALID) == 1 << 3, "epoch end kept the valid bit of a channel that did not latch"
+    chip = await env.read(LATCH_CHIP + 4 * 3)
+    second = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
+                       code=await env.read(LATCH_CODE + 4 * 3), cycles=await env.read(LATCH_CYCLES + 4 * 3),
+                       carr=await env.read(LATCH_CARR + 4 * 3))
+    assert await env.read(LATCH_VALID) == 0
+    await scenario.finish()
+
+    model = scenario.plans[0].model().run(scenario.streams[0], [4_009, 9_009]).latches
+    chip, code, cycles, carr = first_words
+    first = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F, code=code, cycles=cycles,
+                      carr=carr)
+    assert first == model[4_009], f"latch at 4009 {first}, model {model[4_009]}"
+    assert second == model[9_009], f"latch at 9009 {second}, model {model[9_009]}"
+    scenario.check_dumps(plans=scenario.plans[:1], minimum=2)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def handoff_both_codes(dut):
+    """A hand-off to a channel in mode 2 with both codes is refused with error 3 and leaves the channel
+    idle; the same channel set to CM only is started."""
+    env = TrkEnv(dut)
+    await env.start("handoff_both")
+    rng = np.random.default_rng(env.seed * 11 + 11)
+    first, last = 0, 12_000
+    scenario = Scenario(env, first, last)
+    plan, signal = short_plan(20, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    writes = dict(plan.config.register_writes(0))
+    for name, value in writes.items():
+        await env.write(reg(20, name), value)
+    await env.write(reg(20, "CARR_FREQ"), 0x1234)
+    scenario.play()
+
+    async def hand_off(s):
+        await FallingEdge(env.clk)
+        values = dict(lpa_ho_ch=20, lpa_ho_tick=s.tick, lpa_ho_chip=s.chip, lpa_ho_code_phase=s.code_phase,
+                      lpa_ho_code_freq=s.code_freq, lpa_ho_carr_freq=s.carr_freq, lpa_ho_carr_phase=s.carr_phase)
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        dut.lpa_ho_valid.value = 1
+        await FallingEdge(env.clk)
+        dut.lpa_ho_valid.value = 0
+
+    async def answer(limit):
+        await with_timeout(RisingEdge(dut.trk_ho_ack), limit * CLOCK_PS, "ps")
+        await ReadOnly()
+        err = int(dut.trk_ho_err.value)
+        await FallingEdge(env.clk)
+        return err
+
+    gen_ctrl = writes["GEN_CTRL"] & ~(3 | 3 << 20)
+    await env.write(reg(20, "GEN_CTRL"), gen_ctrl | 2)
+    await scenario.wait_tick(2_000)
+    watch = cocotb.start_soon(answer(8))
+    await hand_off(plan.start)
+    assert await watch == 3, "hand-off to a both-codes channel not refused with error 3"
+    status = await env.read(reg(20, "STATUS"))
+    assert status & 3 == 0 and status >> 10 & 1, f"channel 20 STATUS {status:#x} after the refusal"
+    assert status >> 12 & 0xF == 0, "a refused hand-off changed the generation"
+    assert await env.read(reg(20, "CARR_FREQ")) == 0x1234, "a refused hand-off wrote the frequency words"
+    assert (await env.read(IRQ_STATUS)) >> 3 & 1
+
+    # CM only (L2C_SEL 1) in mode 2 is started
+    await env.write(reg(20, "GEN_CTRL"), gen_ctrl | 2 | 1 << 20)
+    watch = cocotb.start_soon(answer(3 * 5000))
+    await hand_off(plan.start)
+    assert await watch == 0, "hand-off to a CM-only channel not taken"
+    assert await env.read(reg(20, "CARR_FREQ")) == plan.start.carr_freq
+    await scenario.finish()

@@ -13,7 +13,7 @@ CLOCK_PS = 16290
 
 class Dump:
     FIELDS = ("cycle", "ch", "gen", "tick", "ms", "flags", "e_i", "e_q", "p_i", "p_q", "l_i", "l_q",
-              "carr_freq", "code_freq")
+              "carr_freq", "code_freq", "epoch")
 
     def __init__(self, values):
         for name, value in zip(self.FIELDS, values):

@@ -108,7 +108,7 @@ def compare_dumps(log, expected, channel):
         want = (e.sums[2], e.sums[3], e.sums[4], e.sums[5], e.sums[6], e.sums[7])
         pairs = [("E/P/L sums", g.sums(), want), ("tick", g.tick, e.tick), ("ms", g.ms, e.ms),
                  ("flags", g.flags, e.flags), ("gen", g.gen, e.gen), ("carr_freq", g.carr_freq, e.carr_freq),
-                 ("code_freq", g.code_freq, e.code_freq)]
+                 ("code_freq", g.code_freq, e.code_freq), ("first epoch", g.epoch, (e.epoch - e.ms) % 20)]
         for name, seen, model in pairs:
             if seen != model:
                 problems.append(f"channel {channel} dump {k}: {name} {seen}, model {model}")
