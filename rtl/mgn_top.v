@@ -293,6 +293,7 @@ module mgn_top (
   wire [            MGN_TICK_W-1:0] trk_dump_tick;
   wire [                       4:0] trk_dump_ms;
   wire [                       3:0] trk_dump_flags;
+  wire [                       4:0] trk_dump_epoch;
   wire [            MGN_CORR_W-1:0] trk_dump_e_i;
   wire [            MGN_CORR_W-1:0] trk_dump_e_q;
   wire [            MGN_CORR_W-1:0] trk_dump_p_i;
@@ -793,6 +794,7 @@ module mgn_top (
       .trk_dump_tick     (trk_dump_tick),
       .trk_dump_ms       (trk_dump_ms),
       .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_epoch    (trk_dump_epoch),
       .trk_dump_e_i      (trk_dump_e_i),
       .trk_dump_e_q      (trk_dump_e_q),
       .trk_dump_p_i      (trk_dump_p_i),
@@ -853,6 +855,7 @@ module mgn_top (
       .trk_dump_tick     (trk_dump_tick),
       .trk_dump_ms       (trk_dump_ms),
       .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_epoch    (trk_dump_epoch),
       .trk_dump_e_i      (trk_dump_e_i),
       .trk_dump_e_q      (trk_dump_e_q),
       .trk_dump_p_i      (trk_dump_p_i),

@@ -10,7 +10,15 @@ module mgn_lpa_chk (
     input logic [ 8:0] irq_status,
     input logic [ 8:0] irq_enable,
     input logic        trk_dump_valid,
+    input logic [ 4:0] trk_dump_ch,
+    input logic [ 4:0] trk_dump_epoch,
     input logic        queue_drop,
+    input logic [23:0] queue_lost,
+    input logic        queue_wr_lost,
+    input logic        cfg_hold,
+    input logic        eng_lost,
+    input logic        eng_fll,
+    input logic        eng_bs_update,
     input logic [ 5:0] queue_level,
     input logic        head_valid,
     input logic        head_pop,
@@ -73,6 +81,41 @@ module mgn_lpa_chk (
   assert property (pushed - popped == {26'd0, queue_level})
   else $error("mgn_lpa: queue lost or duplicated a dump");
 
+  // lost dumps: a drop marks the channel, and its next queued dump carries the mark
+  dump_epoch_range :
+  assert property (trk_dump_valid |-> trk_dump_epoch < 5'd20)
+  else $error("mgn_lpa: dump with epoch number %0d", trk_dump_epoch);
+
+  drop_marks_channel :
+  assert property (queue_drop |=> queue_lost[$past(trk_dump_ch)])
+  else $error("mgn_lpa: dropped dump of channel %0d left no lost flag", $past(trk_dump_ch));
+
+  push_carries_mark :
+  assert property (trk_dump_valid && !queue_drop |-> queue_wr_lost == queue_lost[trk_dump_ch])
+  else $error("mgn_lpa: queued dump of channel %0d without its lost mark", trk_dump_ch);
+
+  push_clears_mark :
+  assert property (trk_dump_valid && !queue_drop |=> !queue_lost[$past(trk_dump_ch)])
+  else $error("mgn_lpa: lost flag of channel %0d kept after its next dump", $past(trk_dump_ch));
+
+  mark_set_only_by_drop :
+  assert property ((queue_lost & ~$past(queue_lost)) == ($past(queue_drop) ?
+                   (queue_lost & ~$past(queue_lost) & (24'd1 << $past(trk_dump_ch))) : 24'd0))
+  else $error("mgn_lpa: lost flag set without a dropped dump");
+
+  lost_dump_has_no_fll :
+  assert property (eng_fll |-> !eng_lost)
+  else $error("mgn_lpa: FLL products for a dump that follows a lost one");
+
+  lost_dump_not_in_bitsync :
+  assert property (eng_bs_update |-> !eng_lost)
+  else $error("mgn_lpa: bit sync counted a dump that follows a lost one");
+
+  // engine: nothing leaves the queue while HOLD is set
+  hold_keeps_queue :
+  assert property (cfg_hold |-> !head_pop)
+  else $error("mgn_lpa: dump taken while HOLD is set");
+
   // engine: one dump at a time, each done within 400 cycles
   pop_only_when_idle :
   assert property (head_pop |-> engine_idle && head_valid)
@@ -131,6 +174,12 @@ module mgn_lpa_chk (
   cover_queue_full :
   cover property (queue_drop);
 
+  cover_lost_mark_taken :
+  cover property ($rose(eng_lost));
+
+  cover_hold_released :
+  cover property (cfg_hold && head_valid ##1 !cfg_hold);
+
   cover_handoff :
   cover property (lpa_ho_valid ##[1:$] trk_ho_ack);
 
@@ -148,7 +197,15 @@ bind mgn_lpa mgn_lpa_chk u_mgn_lpa_chk (
     .irq_status       (u_regs.reg_irq_status_q),
     .irq_enable       (u_regs.reg_irq_enable_q),
     .trk_dump_valid   (trk_dump_valid),
+    .trk_dump_ch      (trk_dump_ch),
+    .trk_dump_epoch   (trk_dump_epoch),
     .queue_drop       (queue_drop),
+    .queue_lost       (u_queue.queue_lost_q),
+    .queue_wr_lost    (u_queue.queue_wr_data[279]),
+    .cfg_hold         (cfg_hold),
+    .eng_lost         (u_engine.eng_lost_q),
+    .eng_fll          (u_engine.eng_state_q == 5'd6),
+    .eng_bs_update    (u_engine.eng_bs_update_q),
     .queue_level      (queue_level),
     .head_valid       (head_valid),
     .head_pop         (head_pop),
@@ -198,37 +255,6 @@ module mgn_lpa_disc_chk (
 
 endmodule
 
-module mgn_lpa_chan_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         load,
-    input logic         write,
-    input logic [  4:0] epoch,
-    input logic [119:0] chan_epoch
-);
-
-  default clocking @(posedge clk);
-  endclocking
-  default disable iff (!rst_n); load_and_write_apart :
-  assert property (!(load && write))
-  else $error("mgn_lpa_chan: load and write-back in one cycle");
-
-  // epoch counts stay modulo 20
-  epoch_in_range :
-  assert property (epoch < 5'd20)
-  else $error("mgn_lpa_chan: epoch count %0d of the dump in hand", epoch);
-
-  genvar ch;
-  generate
-    for (ch = 0; ch < 24; ch = ch + 1) begin : g_ch
-      kept_epoch_in_range :
-      assert property (chan_epoch[ch*5+:5] < 5'd20)
-      else $error("mgn_lpa_chan: channel %0d keeps epoch count %0d", ch, chan_epoch[ch*5+:5]);
-    end
-  endgenerate
-
-endmodule
-
 bind mgn_lpa_disc mgn_lpa_disc_chk u_mgn_lpa_disc_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -237,11 +263,3 @@ bind mgn_lpa_disc mgn_lpa_disc_chk u_mgn_lpa_disc_chk (
     .div_done   (div_done)
 );
 
-bind mgn_lpa_chan mgn_lpa_chan_chk u_mgn_lpa_chan_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .load      (load),
-    .write     (write),
-    .epoch     (epoch),
-    .chan_epoch(chan_epoch_q)
-);

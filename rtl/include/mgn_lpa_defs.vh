@@ -15,7 +15,9 @@ localparam integer LPA_DUMP_LI_LSB = 146;
 localparam integer LPA_DUMP_LQ_LSB = 178;
 localparam integer LPA_DUMP_CARR_LSB = 210;
 localparam integer LPA_DUMP_CODE_LSB = 242;
-localparam integer LPA_DUMP_W = 274;
+localparam integer LPA_DUMP_EPOCH_LSB = 274;
+localparam integer LPA_DUMP_LOST = 279;
+localparam integer LPA_DUMP_W = 280;
 localparam integer LPA_MS_W = 5;
 localparam integer LPA_FLAGS_W = 4;
 
@@ -91,7 +93,6 @@ localparam integer LPA_ST_CN_SHIFT_LSB = 158;
 localparam integer LPA_ST_CN_S1_LSB = 163;
 localparam integer LPA_ST_CN_S2_LSB = 186;
 localparam integer LPA_ST_W = 224;
-localparam integer LPA_EPOCH_FIRST = 1;
 
 // hand-off
 localparam integer LPA_KEPT_REPORTS = 4;
@@ -106,8 +107,11 @@ localparam [2:0] LPA_HO_LATE = 3'd3;
 localparam [2:0] LPA_HO_NO_REPORT = 3'd4;
 localparam [2:0] LPA_HO_NO_PEAK = 3'd5;
 localparam [2:0] LPA_HO_RANGE = 3'd6;
+localparam [2:0] LPA_HO_MODE = 3'd7;
 localparam [1:0] LPA_HO_ERR_OK = 2'd0;
 localparam [1:0] LPA_HO_ERR_BUSY = 2'd1;
+localparam [1:0] LPA_HO_ERR_LATE = 2'd2;
+localparam [1:0] LPA_HO_ERR_MODE = 2'd3;
 
 // register offsets
 localparam [11:0] LPA_REG_IRQ_STATUS = 12'h000;
@@ -125,6 +129,7 @@ localparam [11:0] LPA_REG_STALE_COUNT = 12'h02C;
 localparam [11:0] LPA_REG_GAP_COUNT = 12'h030;
 localparam [11:0] LPA_REG_DUMP_COUNT = 12'h034;
 localparam [11:0] LPA_REG_QUEUE = 12'h038;
+localparam [11:0] LPA_REG_CTRL = 12'h03C;
 localparam [11:0] LPA_REG_EPOCH_CTRL = 12'h040;
 localparam [11:0] LPA_REG_EPOCH_PERIOD = 12'h044;
 localparam [11:0] LPA_REG_EPOCH_START_LO = 12'h048;

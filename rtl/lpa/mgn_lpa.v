@@ -29,6 +29,7 @@ module mgn_lpa (
     input  wire [  47:0] trk_dump_tick,
     input  wire [   4:0] trk_dump_ms,
     input  wire [   3:0] trk_dump_flags,
+    input  wire [   4:0] trk_dump_epoch,
     input  wire [  31:0] trk_dump_e_i,
     input  wire [  31:0] trk_dump_e_q,
     input  wire [  31:0] trk_dump_p_i,
@@ -74,6 +75,7 @@ module mgn_lpa (
   wire [              LPA_QUEUE_AW:0] queue_level;
   wire [              LPA_QUEUE_AW:0] queue_high;
 
+  wire                                cfg_hold;
   wire [            MGN_CHANNELS-1:0] cfg_override;
   wire [         MGN_CHANNELS*32-1:0] cfg_carr_k;
   wire [         MGN_CHANNELS*32-1:0] cfg_carr_f;
@@ -130,6 +132,8 @@ module mgn_lpa (
 
   // dump record
   assign queue_in = {
+    1'b0,
+    trk_dump_epoch,
     trk_dump_code_freq,
     trk_dump_carr_freq,
     trk_dump_l_q,
@@ -168,6 +172,7 @@ module mgn_lpa (
       .bump_ch          (lpa_gen_bump_ch),
       .taken_valid      (ho_taken),
       .taken_ch         (ho_taken_ch),
+      .cfg_hold         (cfg_hold),
       .cfg_override     (cfg_override),
       .cfg_carr_k       (cfg_carr_k),
       .cfg_carr_f       (cfg_carr_f),
@@ -272,6 +277,7 @@ module mgn_lpa (
       .lpa_rb_rdata    (lpa_rb_rdata),
       .lpa_rb_err      (lpa_rb_err),
       .lpa_irq         (lpa_irq),
+      .cfg_hold        (cfg_hold),
       .cfg_override    (cfg_override),
       .cfg_carr_k      (cfg_carr_k),
       .cfg_carr_f      (cfg_carr_f),

@@ -9,7 +9,7 @@ module mgn_lpa_engine (
     input  wire         rst_n,
     // queue head
     input  wire         head_valid,
-    input  wire [273:0] head_data,
+    input  wire [279:0] head_data,
     output wire         head_pop,
     input  wire [ 95:0] trk_gen,
     input  wire         bump_valid,
@@ -17,6 +17,7 @@ module mgn_lpa_engine (
     input  wire         taken_valid,
     input  wire [  4:0] taken_ch,
     // configuration
+    input  wire         cfg_hold,
     input  wire [ 23:0] cfg_override,
     input  wire [767:0] cfg_carr_k,
     input  wire [767:0] cfg_carr_f,
@@ -69,6 +70,8 @@ module mgn_lpa_engine (
   reg        [     MGN_GEN_W-1:0] eng_gen_q;
   reg        [      LPA_MS_W-1:0] eng_ms_q;
   reg        [   LPA_FLAGS_W-1:0] eng_flags_q;
+  reg        [   LPA_EPOCH_W-1:0] eng_epoch_q;
+  reg                             eng_lost_q;
   reg        [    MGN_CORR_W-1:0] eng_ei_q;
   reg        [    MGN_CORR_W-1:0] eng_eq_q;
   reg        [    MGN_CORR_W-1:0] eng_pi_q;
@@ -122,7 +125,6 @@ module mgn_lpa_engine (
 
   wire                            chan_reseed;
   wire                            chan_carry;
-  wire       [   LPA_EPOCH_W-1:0] chan_epoch;
 
   wire       [      MGN_CH_W-1:0] head_ch;
   wire       [     MGN_GEN_W-1:0] head_gen;
@@ -164,7 +166,7 @@ module mgn_lpa_engine (
   assign head_ch = head_data[LPA_DUMP_CH_LSB+:MGN_CH_W];
   assign head_gen = head_data[LPA_DUMP_GEN_LSB+:MGN_GEN_W];
   assign head_stale = (trk_gen[head_ch*MGN_GEN_W+:MGN_GEN_W] != head_gen);
-  assign eng_pop = (eng_state_q == LPA_SEQ_IDLE) & head_valid;
+  assign eng_pop = (eng_state_q == LPA_SEQ_IDLE) & head_valid & ~cfg_hold;
   assign head_pop = eng_pop;
 
   // configuration of the channel in hand
@@ -282,18 +284,11 @@ module mgn_lpa_engine (
   mgn_lpa_chan u_chan (
       .clk        (clk),
       .rst_n      (rst_n),
-      .stale_drop (eng_pop & head_stale),
-      .head_ch    (head_ch),
-      .head_gen   (head_gen),
-      .head_ms    (head_data[LPA_DUMP_MS_LSB+:LPA_MS_W]),
       .load       (eng_state_q == LPA_SEQ_LOAD),
-      .write      (eng_state_q == LPA_SEQ_WRITE),
       .dump_ch    (eng_ch_q),
       .dump_gen   (eng_gen_q),
-      .dump_ms    (eng_ms_q),
       .reseed     (chan_reseed),
       .carry      (chan_carry),
-      .epoch      (chan_epoch),
       .trk_gen    (trk_gen),
       .bump_valid (bump_valid),
       .bump_ch    (bump_ch),
@@ -313,7 +308,7 @@ module mgn_lpa_engine (
       .clear    (eng_bs_clear_q),
       .update   (eng_bs_update_q),
       .channel  (eng_ch_q),
-      .epoch    (chan_epoch),
+      .epoch    (eng_epoch_q),
       .count_min(cfg_bs_min),
       .decide   (lpa_bitsync_valid),
       .decide_ch(lpa_bitsync_ch),
@@ -342,6 +337,8 @@ module mgn_lpa_engine (
       eng_gen_q         <= {MGN_GEN_W{1'b0}};
       eng_ms_q          <= {LPA_MS_W{1'b0}};
       eng_flags_q       <= {LPA_FLAGS_W{1'b0}};
+      eng_epoch_q       <= {LPA_EPOCH_W{1'b0}};
+      eng_lost_q        <= 1'b0;
       eng_ei_q          <= {MGN_CORR_W{1'b0}};
       eng_eq_q          <= {MGN_CORR_W{1'b0}};
       eng_pi_q          <= {MGN_CORR_W{1'b0}};
@@ -385,12 +382,14 @@ module mgn_lpa_engine (
 
       case (eng_state_q)
         LPA_SEQ_IDLE: begin
-          if (head_valid) begin
+          if (eng_pop) begin
             event_pop   <= 1'b1;
             eng_ch_q    <= head_ch;
             eng_gen_q   <= head_gen;
             eng_ms_q    <= head_data[LPA_DUMP_MS_LSB+:LPA_MS_W];
             eng_flags_q <= head_data[LPA_DUMP_FLAGS_LSB+:LPA_FLAGS_W];
+            eng_epoch_q <= head_data[LPA_DUMP_EPOCH_LSB+:LPA_EPOCH_W];
+            eng_lost_q  <= head_data[LPA_DUMP_LOST];
             eng_ei_q    <= head_data[LPA_DUMP_EI_LSB+:MGN_CORR_W];
             eng_eq_q    <= head_data[LPA_DUMP_EQ_LSB+:MGN_CORR_W];
             eng_pi_q    <= head_data[LPA_DUMP_PI_LSB+:MGN_CORR_W];
@@ -407,9 +406,7 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_READ: begin
-          eng_state_q <= LPA_SEQ_LOAD;
-        end
+        LPA_SEQ_READ: eng_state_q <= LPA_SEQ_LOAD;
 
         LPA_SEQ_LOAD: begin
           if (chan_reseed) begin
@@ -439,6 +436,9 @@ module mgn_lpa_engine (
             eng_cn_s1_q      <= eng_ram_rdata[LPA_ST_CN_S1_LSB+:LPA_CN_S1_W];
             eng_cn_s2_q      <= eng_ram_rdata[LPA_ST_CN_S2_LSB+:LPA_CN_S2_W];
           end
+          if (eng_lost_q) begin
+            eng_prev_valid_q <= 1'b0;
+          end
           if (eng_flags_q[LPA_FLAG_GAP]) begin
             event_gap        <= 1'b1;
             eng_prev_valid_q <= 1'b0;
@@ -448,13 +448,9 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_NORM: begin
-          eng_state_q <= LPA_SEQ_P_START;
-        end
+        LPA_SEQ_NORM: eng_state_q <= LPA_SEQ_P_START;
 
-        LPA_SEQ_P_START: begin
-          eng_state_q <= LPA_SEQ_P_WAIT;
-        end
+        LPA_SEQ_P_START: eng_state_q <= LPA_SEQ_P_WAIT;
 
         LPA_SEQ_P_WAIT: begin
           eng_step_q <= {LPA_SEQ_STEP_W{1'b0}};
@@ -475,13 +471,9 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_FLL_NORM: begin
-          eng_state_q <= LPA_SEQ_F_START;
-        end
+        LPA_SEQ_FLL_NORM: eng_state_q <= LPA_SEQ_F_START;
 
-        LPA_SEQ_F_START: begin
-          eng_state_q <= LPA_SEQ_F_WAIT;
-        end
+        LPA_SEQ_F_START: eng_state_q <= LPA_SEQ_F_WAIT;
 
         LPA_SEQ_F_WAIT: begin
           if (disc_cordic_done) begin
@@ -489,9 +481,7 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_E_START: begin
-          eng_state_q <= LPA_SEQ_E_WAIT;
-        end
+        LPA_SEQ_E_START: eng_state_q <= LPA_SEQ_E_WAIT;
 
         LPA_SEQ_E_WAIT: begin
           if (disc_cordic_done) begin
@@ -499,9 +489,7 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_L_START: begin
-          eng_state_q <= LPA_SEQ_L_WAIT;
-        end
+        LPA_SEQ_L_START: eng_state_q <= LPA_SEQ_L_WAIT;
 
         LPA_SEQ_L_WAIT: begin
           if (disc_cordic_done) begin
@@ -566,9 +554,7 @@ module mgn_lpa_engine (
           end
         end
 
-        LPA_SEQ_LOCK: begin
-          eng_state_q <= LPA_SEQ_LOCK_WAIT;
-        end
+        LPA_SEQ_LOCK: eng_state_q <= LPA_SEQ_LOCK_WAIT;
 
         LPA_SEQ_LOCK_WAIT: begin
           if (lock_done) begin
@@ -590,9 +576,7 @@ module mgn_lpa_engine (
           eng_state_q      <= LPA_SEQ_WRITE;
         end
 
-        LPA_SEQ_WRITE: begin
-          eng_state_q <= LPA_SEQ_IDLE;
-        end
+        LPA_SEQ_WRITE: eng_state_q <= LPA_SEQ_IDLE;
 
         default: begin
           eng_state_q <= LPA_SEQ_IDLE;

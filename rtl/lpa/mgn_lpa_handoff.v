@@ -576,16 +576,17 @@ module mgn_lpa_handoff (
 
         HO_WAIT: begin
           if (trk_ho_ack) begin
-            ho_state_q <= HO_IDLE;
-            if (trk_ho_err == LPA_HO_ERR_OK) begin
-              result        <= LPA_HO_TAKEN;
-              event_done    <= 1'b1;
-              taken         <= 1'b1;
-              ho_taken_ch_q <= ho_ch_q;
-            end else begin
-              result    <= (trk_ho_err == LPA_HO_ERR_BUSY) ? LPA_HO_BUSY_CH : LPA_HO_LATE;
-              event_err <= 1'b1;
-            end
+            ho_state_q    <= HO_IDLE;
+            event_done    <= (trk_ho_err == LPA_HO_ERR_OK);
+            event_err     <= (trk_ho_err != LPA_HO_ERR_OK);
+            taken         <= (trk_ho_err == LPA_HO_ERR_OK);
+            ho_taken_ch_q <= ho_ch_q;
+            case (trk_ho_err)
+              LPA_HO_ERR_OK:   result <= LPA_HO_TAKEN;
+              LPA_HO_ERR_BUSY: result <= LPA_HO_BUSY_CH;
+              LPA_HO_ERR_LATE: result <= LPA_HO_LATE;
+              default:         result <= LPA_HO_MODE;
+            endcase
           end
         end
 

@@ -1,13 +1,14 @@
 // Dump queue: 32 dumps in a two-port RAM, a registered head, drops counted
 // when full. One RAM read is in flight at a time, which is far faster than
-// the engine drains the queue.
+// the engine drains the queue. A channel that lost a dump to a full queue
+// marks its next queued dump, so the engine knows that dump follows a gap.
 module mgn_lpa_queue (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         in_valid,
-    input  wire [273:0] in_data,
+    input  wire [279:0] in_data,
     output wire         head_valid,
-    output wire [273:0] head_data,
+    output wire [279:0] head_data,
     input  wire         head_pop,
     output wire         drop,
     output wire [  5:0] level,
@@ -25,6 +26,7 @@ module mgn_lpa_queue (
   reg  [             1:0] queue_read_pipe_q;
   reg                     queue_head_valid_q;
   reg  [  LPA_DUMP_W-1:0] queue_head_q;
+  reg  [MGN_CHANNELS-1:0] queue_lost_q;
 
   wire [  LPA_DUMP_W-1:0] queue_rd_data;
   wire                    queue_full;
@@ -32,6 +34,9 @@ module mgn_lpa_queue (
   wire                    queue_pop;
   wire                    queue_read;
   wire                    queue_read_back;
+  wire [    MGN_CH_W-1:0] queue_in_ch;
+  wire [            31:0] queue_lost_wide;
+  wire [  LPA_DUMP_W-1:0] queue_wr_data;
 
   assign queue_full = (queue_count_q == LPA_QUEUE_DEPTH[LPA_QUEUE_AW:0]);
   assign queue_push = in_valid & ~queue_full;
@@ -39,6 +44,13 @@ module mgn_lpa_queue (
   assign queue_read_back = queue_read_pipe_q[1];
   assign queue_read = (queue_unread_q != {(LPA_QUEUE_AW + 1) {1'b0}})
       & ~queue_head_valid_q & (queue_read_pipe_q == 2'b00);
+
+  // lost-dump marks
+  assign queue_in_ch = in_data[LPA_DUMP_CH_LSB+:MGN_CH_W];
+  assign queue_lost_wide = {{(32 - MGN_CHANNELS) {1'b0}}, queue_lost_q};
+  assign queue_wr_data = {
+    in_data[LPA_DUMP_LOST] | queue_lost_wide[queue_in_ch], in_data[LPA_DUMP_LOST-1:0]
+  };
 
   assign drop = in_valid & queue_full;
   assign head_valid = queue_head_valid_q;
@@ -54,7 +66,7 @@ module mgn_lpa_queue (
       .clk    (clk),
       .wr_en  (queue_push),
       .wr_addr(queue_wr_ptr_q),
-      .wr_data(in_data),
+      .wr_data(queue_wr_data),
       .rd_en  (queue_read),
       .rd_addr(queue_rd_ptr_q),
       .rd_data(queue_rd_data)
@@ -71,7 +83,14 @@ module mgn_lpa_queue (
       queue_read_pipe_q  <= 2'b00;
       queue_head_valid_q <= 1'b0;
       queue_head_q       <= {LPA_DUMP_W{1'b0}};
+      queue_lost_q       <= {MGN_CHANNELS{1'b0}};
     end else begin
+      if (drop) begin
+        queue_lost_q[queue_in_ch] <= 1'b1;
+      end else if (queue_push) begin
+        queue_lost_q[queue_in_ch] <= 1'b0;
+      end
+
       if (queue_push) begin
         queue_wr_ptr_q <= queue_wr_ptr_q + 1'b1;
       end

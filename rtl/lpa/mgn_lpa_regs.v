@@ -15,6 +15,7 @@ module mgn_lpa_regs (
     output reg          lpa_rb_err,
     output wire         lpa_irq,
     // configuration
+    output wire         cfg_hold,
     output wire [ 23:0] cfg_override,
     output wire [767:0] cfg_carr_k,
     output wire [767:0] cfg_carr_f,
@@ -90,6 +91,7 @@ module mgn_lpa_regs (
 
   reg     [LPA_IRQ_BITS-1:0] reg_irq_status_q;
   reg     [LPA_IRQ_BITS-1:0] reg_irq_enable_q;
+  reg                        reg_hold_q;
   reg     [MGN_CHANNELS-1:0] reg_override_q;
   reg     [MGN_CHANNELS-1:0] reg_bump_pending_q;
   reg     [  LPA_LOCK_W-1:0] reg_pl_on_q;
@@ -169,6 +171,7 @@ module mgn_lpa_regs (
   assign reg_array = ctl_rb_addr[11:7];
 
   // configuration outputs
+  assign cfg_hold = reg_hold_q;
   assign cfg_override = reg_override_q;
   assign cfg_pl_on = reg_pl_on_q;
   assign cfg_pl_off = reg_pl_off_q;
@@ -280,6 +283,7 @@ module mgn_lpa_regs (
         LPA_REG_GAP_COUNT: reg_rdata = {16'd0, reg_gap_count_q};
         LPA_REG_DUMP_COUNT: reg_rdata = reg_dump_count_q;
         LPA_REG_QUEUE: reg_rdata = {18'd0, queue_high, 2'd0, queue_level};
+        LPA_REG_CTRL: reg_rdata = {31'd0, reg_hold_q};
         LPA_REG_EPOCH_CTRL: reg_rdata = {31'd0, reg_epoch_en_q};
         LPA_REG_EPOCH_PERIOD: reg_rdata = reg_epoch_period_q;
         LPA_REG_EPOCH_START_LO: reg_rdata = reg_epoch_start_q[31:0];
@@ -341,6 +345,7 @@ module mgn_lpa_regs (
     if (!rst_n) begin
       reg_irq_status_q   <= {LPA_IRQ_BITS{1'b0}};
       reg_irq_enable_q   <= {LPA_IRQ_BITS{1'b0}};
+      reg_hold_q         <= 1'b0;
       reg_override_q     <= {MGN_CHANNELS{1'b0}};
       reg_bump_pending_q <= {MGN_CHANNELS{1'b0}};
       reg_pl_on_q        <= LPA_PL_CFG_RESET[14:0];
@@ -386,6 +391,7 @@ module mgn_lpa_regs (
         case (ctl_rb_addr)
           LPA_REG_IRQ_ENABLE:     reg_irq_enable_q <= ctl_rb_wdata[LPA_IRQ_BITS-1:0];
           LPA_REG_OVERRIDE:       reg_override_q <= ctl_rb_wdata[MGN_CHANNELS-1:0];
+          LPA_REG_CTRL:           reg_hold_q <= ctl_rb_wdata[0];
           LPA_REG_PL_CFG: begin
             reg_pl_on_q  <= ctl_rb_wdata[14:0];
             reg_pl_off_q <= ctl_rb_wdata[30:16];

@@ -6,6 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import lpa_ref as ref
 from mgn_model import lpa as model
 from mgn_watchdog import start_watchdog
 
@@ -27,6 +28,7 @@ STALE_COUNT = 0x02C
 GAP_COUNT = 0x030
 DUMP_COUNT = 0x034
 QUEUE = 0x038
+CTRL = 0x03C
 EPOCH_CTRL = 0x040
 EPOCH_PERIOD = 0x044
 EPOCH_START_LO = 0x048
@@ -60,11 +62,12 @@ IRQ_HO_ERR = 5
 IRQ_EPOCH = 6
 IRQ_BROKEN = 7
 IRQ_DROP = 8
+MODE = 7
 
 INPUTS = ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "fe_tick", "fe_evt_gap_a", "fe_evt_gap_b",
           "ctl_job_start", "ctl_job_desc", "ctl_job_seq", "ctl_rpt_tap_valid", "ctl_rpt_tap_idx",
           "ctl_rpt_tap_word", "trk_dump_valid", "trk_dump_ch", "trk_dump_gen", "trk_dump_tick", "trk_dump_ms",
-          "trk_dump_flags", "trk_dump_e_i", "trk_dump_e_q", "trk_dump_p_i", "trk_dump_p_q", "trk_dump_l_i",
+          "trk_dump_flags", "trk_dump_epoch", "trk_dump_e_i", "trk_dump_e_q", "trk_dump_p_i", "trk_dump_p_q", "trk_dump_l_i",
           "trk_dump_l_q", "trk_dump_carr_freq", "trk_dump_code_freq", "trk_gen", "trk_ho_ack", "trk_ho_err",
           "trk_epoch_done")
 
@@ -153,6 +156,7 @@ class Env:
         dut.trk_dump_gen.value = d.gen
         dut.trk_dump_ms.value = d.ms
         dut.trk_dump_flags.value = d.flags
+        dut.trk_dump_epoch.value = d.epoch
         for name in ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q"):
             getattr(dut, "trk_dump_" + name).value = getattr(d, name) & MASK32
         dut.trk_dump_carr_freq.value = d.carr_freq
@@ -169,7 +173,19 @@ def clamp32(value):
     return max(-2**31, min(2**31 - 1, int(value)))
 
 
-def make_dump(rng, ch, gen, amplitude, sign, ms=1, flags=0):
+class Epochs:
+    """Epoch numbers as mgn_trk gives them: 1 at the first dump of a channel, then + length modulo 20."""
+
+    def __init__(self):
+        self.next = [1] * CHANNELS
+
+    def take(self, ch, ms):
+        epoch = self.next[ch]
+        self.next[ch] = (epoch + ms) % 20
+        return epoch
+
+
+def make_dump(rng, ch, gen, amplitude, sign, ms=1, flags=0, epoch=0):
     a = amplitude
     values = [rng.gauss(0.5 * a, a / 4), rng.gauss(0, a / 4), sign * a + rng.gauss(0, a / 5),
               rng.gauss(a / 3, a / 5), rng.gauss(0.4 * a, a / 4), rng.gauss(0, a / 4)]
@@ -177,13 +193,13 @@ def make_dump(rng, ch, gen, amplitude, sign, ms=1, flags=0):
     if rng.random() < 0.02:
         values = [0] * 6
     names = ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q")
-    return SimpleNamespace(ch=ch, gen=gen, ms=ms, flags=flags, carr_freq=rng.getrandbits(32),
+    return SimpleNamespace(ch=ch, gen=gen, ms=ms, flags=flags, epoch=epoch, carr_freq=rng.getrandbits(32),
                            code_freq=rng.getrandbits(32), **dict(zip(names, values)))
 
 
 async def program_coefficients(env, la, rng, channels):
     for ch in channels:
-        k = model.Coefficients(ck1=rng.randrange(-30000, 30000), ck2=rng.randrange(-3000, 3000),
+        k = ref.Coefficients(ck1=rng.randrange(-30000, 30000), ck2=rng.randrange(-3000, 3000),
                                ckf=rng.randrange(-30000, 30000), cg=rng.randrange(12),
                                dk1=rng.randrange(-30000, 30000), dk2=rng.randrange(-3000, 3000),
                                dg=rng.randrange(12))
@@ -221,7 +237,8 @@ async def random_dumps(dut):
     env = Env(dut)
     await env.start()
     rng = random.Random(5)
-    la = model.LoopAssist()
+    la = ref.LoopAssist()
+    epochs = Epochs()
     channels = range(6)
     await program_coefficients(env, la, rng, channels)
     await env.write(LOCK_CFG, 0x00030202)
@@ -237,7 +254,7 @@ async def random_dumps(dut):
         ms = 1 if rng.random() < 0.9 else rng.choice([2, 5, 20])
         flags = 1 if rng.random() < 0.03 else 0
         gen = env.gens[ch] if rng.random() < 0.97 else (env.gens[ch] + 1) % 16
-        d = make_dump(rng, ch, gen, amplitude[ch], sign, ms, flags)
+        d = make_dump(rng, ch, gen, amplitude[ch], sign, ms, flags, epochs.take(ch, ms))
         outcomes.append((d, la.handle(d, env.gens[ch])))
         await env.dump(d)
         await env.idle(rng.choice([1, 5, 300, 400]))
@@ -262,7 +279,8 @@ async def bit_sync(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(9)
-    la = model.LoopAssist()
+    la = ref.LoopAssist()
+    epochs = Epochs()
     await env.write(LOCK_CFG, 0x00050503)
     la.settings.bs_min = 5
     await env.write(IRQ_ENABLE, 1 << IRQ_BITSYNC)
@@ -272,14 +290,14 @@ async def bit_sync(dut):
         if (n + 7) % 20 == 0 and rng.random() < 0.7:
             bit = -bit
         for ch, sign in ((10, bit), (11, rng.choice((-1, 1)))):
-            d = make_dump(rng, ch, 0, 5000, sign)
+            d = make_dump(rng, ch, 0, 5000, sign, epoch=epochs.take(ch, 1))
             d.p_i = sign * 5000 + rng.randrange(-300, 300)
             outcomes.append((d, la.handle(d, 0)))
             await env.dump(d)
             await env.idle(200)
     await env.idle(500)
     _, bitsyncs = expected_updates(outcomes)
-    assert len(bitsyncs) == 1 and bitsyncs[0][0] == 10, f"model decisions {bitsyncs}"
+    assert bitsyncs == [(10, 14)], f"reference decisions {bitsyncs}"
     assert env.bitsyncs == bitsyncs
     status = await env.read(CH_STATUS + 4 * 10)
     assert status >> 2 & 1 and (status >> 4) & 0x1F == bitsyncs[0][1]
@@ -297,14 +315,15 @@ async def override_release(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(3)
-    la = model.LoopAssist()
+    la = ref.LoopAssist()
+    epochs = Epochs()
     ch = 7
     await program_coefficients(env, la, rng, [ch])
     outcomes = []
 
     async def run(count):
         for _ in range(count):
-            d = make_dump(rng, ch, env.gens[ch], 20000, 1)
+            d = make_dump(rng, ch, env.gens[ch], 20000, 1, epoch=epochs.take(ch, 1))
             outcomes.append((d, la.handle(d, env.gens[ch])))
             await env.dump(d)
             await env.idle(250)
@@ -331,11 +350,13 @@ async def override_release(dut):
 @cocotb.test()
 async def override_keeps_bit_sync(dut):
     """An OVERRIDE set and release before the decision, with a stale dump in flight each time:
-    the epoch count and histogram carry over, so the decision lands on the true edge."""
+    the histogram carries over and the dumps keep their epoch numbers, so the decision lands on the
+    true edge."""
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(21)
-    la = model.LoopAssist()
+    la = ref.LoopAssist()
+    epochs = Epochs()
     await env.write(LOCK_CFG, 0x00050503)
     la.settings.bs_min = 5
     ch = 12
@@ -349,7 +370,7 @@ async def override_keeps_bit_sync(dut):
             if (n + 3) % 20 == 0 and rng.random() < 0.7:
                 bit = -bit
             n += 1
-            d = make_dump(rng, ch, env.gens[ch] if gen is None else gen, 5000, bit)
+            d = make_dump(rng, ch, env.gens[ch] if gen is None else gen, 5000, bit, epoch=epochs.take(ch, 1))
             d.p_i = bit * 5000 + rng.randrange(-300, 300)
             outcomes.append((d, la.handle(d, env.gens[ch])))
             await env.dump(d)
@@ -360,9 +381,7 @@ async def override_keeps_bit_sync(dut):
         await env.write(OVERRIDE, value)
         la.override = value
         await env.idle(4)
-        note = getattr(la, "bump", None)
-        assert note is not None, "the model does not yet note OVERRIDE bumps (doc/lpa.rst, Bit sync)"
-        note(ch, old, override=True)
+        la.bump(ch, old)
         await run(1, gen=old)
 
     await run(50)
@@ -373,7 +392,7 @@ async def override_keeps_bit_sync(dut):
     await env.idle(500)
     updates, bitsyncs = expected_updates(outcomes)
     assert env.updates == updates
-    assert len(bitsyncs) == 1, f"model decisions {bitsyncs}"
+    assert len(bitsyncs) == 1 and bitsyncs[0][1] == 18, f"reference decisions {bitsyncs}"
     assert env.bitsyncs == bitsyncs
 
 
@@ -384,8 +403,9 @@ async def queue_full(dut):
     await env.start()
     rng = random.Random(11)
     await env.write(IRQ_ENABLE, 1 << IRQ_DROP)
-    la = model.LoopAssist()
-    dumps = [make_dump(rng, n % CHANNELS, 0, 4000, 1) for n in range(40)]
+    la = ref.LoopAssist()
+    epochs = Epochs()
+    dumps = [make_dump(rng, n % CHANNELS, 0, 4000, 1, epoch=epochs.take(n % CHANNELS, 1)) for n in range(40)]
     for d in dumps:
         await env.dump(d)
     level = await env.read(QUEUE)
@@ -401,6 +421,80 @@ async def queue_full(dut):
     updates, _ = expected_updates(outcomes)
     assert env.updates == updates
     dut._log.info("queue level after the burst %d, %d dropped", level & 0x3F, drops)
+
+
+@cocotb.test()
+async def lost_dumps_keep_bit_sync(dut):
+    """HOLD fills the queue and eight dumps are lost; the dump after the loss has no FLL history, and
+    bit sync still decides on the true edge because every dump carries its own epoch number."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(23)
+    la = ref.LoopAssist()
+    queue = ref.Queue()
+    epochs = Epochs()
+    await env.write(LOCK_CFG, 0x00050503)
+    la.settings.bs_min = 5
+    await program_coefficients(env, la, rng, [3, 4])
+    await env.write(IRQ_ENABLE, 1 << IRQ_DROP)
+    outcomes = []
+    bit = 1
+
+    def next_dump(ch):
+        nonlocal bit
+        epoch = epochs.take(ch, 1)
+        sign = 1
+        if ch == 3:
+            if epoch == 7 and rng.random() < 0.8:
+                bit = -bit
+            sign = bit
+        d = make_dump(rng, ch, 0, 6000, sign, epoch=epoch)
+        d.p_i = sign * 6000 + rng.randrange(-400, 400)
+        return d
+
+    async def steady(count):
+        for n in range(count):
+            d = next_dump(3 if n % 3 else 4)
+            assert queue.push(d)
+            outcomes.append((d, la.handle(queue.pop(), 0)))
+            await env.dump(d)
+            await env.idle(200)
+
+    await steady(90)
+    await env.idle(400)
+    handled = await env.read(DUMP_COUNT)
+    await env.write(CTRL, 1)
+    assert await env.read(CTRL) == 1
+    held = []
+    for n in range(40):
+        d = next_dump(3 if n % 2 else 4)
+        if queue.push(d):
+            held.append(d)
+        await env.dump(d)
+        await env.idle(2)
+    assert queue.drops == 8 and queue.lost[3] and queue.lost[4]
+    level = await env.read(QUEUE)
+    assert level & 0x3F == QUEUE_DEPTH and level >> 8 & 0x3F == QUEUE_DEPTH, f"QUEUE {level:#x} under HOLD"
+    assert await env.read(DUMP_COUNT) == handled, "the engine took a dump while HOLD was set"
+    assert await env.read(DROP_COUNT) == 8
+    assert await env.read(IRQ_STATUS) >> IRQ_DROP & 1
+    await env.write(CTRL, 0)
+    outcomes += [(d, la.handle(queue.pop(), 0)) for d in held]
+    await env.idle(QUEUE_DEPTH * 300)
+    assert await env.read(QUEUE) & 0x3F == 0
+    assert not any(d.lost for d in held), "a dump queued before the loss was marked"
+    await steady(420)
+    await env.idle(500)
+    marked = [d for d, _ in outcomes if getattr(d, "lost", False)]
+    assert [d.ch for d in marked] == [4, 3], f"lost marks on {[d.ch for d in marked]}"
+    updates, bitsyncs = expected_updates(outcomes)
+    assert bitsyncs == [(3, 7)], f"reference decisions {bitsyncs}"
+    assert len(env.updates) == len(updates), f"{len(env.updates)} NCO updates against {len(updates)}"
+    for index, (got, want) in enumerate(zip(env.updates, updates)):
+        assert got == want, f"update {index}: {got} against {want}"
+    assert env.bitsyncs == bitsyncs
+    assert await env.read(DUMP_COUNT) == len(outcomes)
+    assert await env.read(DROP_COUNT) == 8
 
 
 async def send_job_and_report(env, rng, seq):
@@ -501,11 +595,15 @@ async def handoff(dut):
         assert await env.read(HO_CARR_FREQ) == want.carr_freq
         assert (await env.read(HO_STATUS)) & 1 == 1
         bumps = len(env.bumps)
-        err = [0, 0, 1, 2][trial % 4]
+        err = [3, 1, 2, 0][trial % 4]
+        await env.write(IRQ_STATUS, (1 << IRQ_HO_DONE) | (1 << IRQ_HO_ERR))
         await answer(env, err)
         status = await env.read(HO_STATUS)
         assert status & 1 == 0
-        assert status >> 4 & 7 == [model.TAKEN, model.TAKEN, model.BUSY_CH, model.LATE][trial % 4]
+        assert status >> 4 & 7 == [MODE, model.BUSY_CH, model.LATE, model.TAKEN][trial % 4]
+        irq = await env.read(IRQ_STATUS)
+        assert irq >> (IRQ_HO_DONE if err == 0 else IRQ_HO_ERR) & 1
+        assert not irq >> (IRQ_HO_ERR if err == 0 else IRQ_HO_DONE) & 1
         assert status >> 8 & 0x1F == ch
         assert len(env.bumps) == bumps, "a hand-off sends no generation bump of its own"
         assert want.tick - now <= margin + 9
@@ -561,7 +659,7 @@ async def time_base(dut):
     await env.idle(2)
     assert int(dut.lpa_epoch_arm.value) == 0
     # holes and read-only registers
-    for addr in (0x03C, 0x070, 0x0C0, 0x380, 0x160, 0xFFC):
+    for addr in (0x070, 0x0C0, 0x380, 0x160, 0xFFC):
         _, err = await env.access(addr)
         assert err, f"read of hole 0x{addr:03x} accepted"
     for addr in (DROP_COUNT, DUMP_COUNT, HO_STATUS, CH_STATUS, CH_LOCK + 4):
@@ -591,7 +689,7 @@ async def reset_in_traffic(dut):
     assert await env.read(PL_CFG) == 0x10000800
     for ch in range(10):
         assert (await env.read(CH_STATUS + 4 * ch)) >> 3 & 1 == 0
-    la = model.LoopAssist()
+    la = ref.LoopAssist()
     updates_before = len(env.updates)
     d = make_dump(rng, 2, 0, 3000, 1)
     out = la.handle(d, 0)
