@@ -512,7 +512,7 @@ module mgn_trk (
   };
 
   // dump port
-  // The closing epoch and the length give the number of the first epoch.
+  // number of a dump's first epoch
   function [4:0] first_epoch(input [4:0] closing, input [4:0] epochs);
     reg [5:0] difference;
     begin
