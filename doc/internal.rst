@@ -397,7 +397,9 @@ Dumps go from ``mgn_trk`` to the loop-assist queue, at most one per cycle,
 no back-pressure. ``mgn_lpa`` handles a dump in at most 2,000 cycles and its
 queue holds 32 dumps, so 24 channels dumping every millisecond (61,380
 cycles) cannot fill it. A dump that finds the queue full is still dropped
-and counted in ``mgn_lpa``.
+and counted in ``mgn_lpa``, and the channel's next queued dump is marked
+as following a lost one. Setting ``HOLD`` in the loop assist's ``CTRL``
+register stops the engine, so a full queue can be reached on purpose.
 
 .. list-table::
    :header-rows: 1
@@ -424,6 +426,11 @@ and counted in ``mgn_lpa``.
      - 4
      - [0] stream gap inside the dump, [1] aligned to the bit edge, [2] data
        wipe applied, [3] pilot wipe applied
+   * - ``trk_dump_epoch``
+     - 5
+     - Number of the epoch at which the dump's first sample was taken, 0 to
+       19, in the numbering of ``mgn_trk`` (the first epoch after a start is
+       1). The first dump after a start carries 1.
    * - ``trk_dump_e_i``, ``trk_dump_e_q``, ``trk_dump_p_i``,
        ``trk_dump_p_q``, ``trk_dump_l_i``, ``trk_dump_l_q``
      - 32
@@ -497,7 +504,8 @@ generator registers are set by firmware beforehand.
    * - ``trk_ho_ack``, ``trk_ho_err``
      - 1, 2
      - Pulse, the load is taken (0), refused because the channel is busy
-       (1) or missed its start tick because the seek was too slow (2)
+       (1), missed its start tick because the seek was too slow (2), or
+       refused because the channel is set to mode 2 with both codes (3)
 
 Time base. ``mgn_lpa`` keeps the next measurement epoch on
 ``lpa_epoch_tick`` (48) with ``lpa_epoch_arm`` high. Every running

@@ -20,13 +20,26 @@ Dump queue
 ----------
 
 ``trk_dump_valid`` writes the dump (channel, generation, length, flags,
-the six early, prompt and late sums and the two NCO words) into the queue in
-the same cycle. The queue holds 32 dumps in a two-port RAM. A dump that
-finds the queue full is dropped and counted in ``DROP_COUNT``, and the
-``DROP`` interrupt status is set. The engine needs at most 400 cycles per
-dump (see Throughput), so 24 channels with 1 ms dumps (24 dumps in 61,380
-cycles) use less than a sixth of its time and the queue never fills in
-normal operation.
+epoch number, the six early, prompt and late sums and the two NCO words)
+into the queue in the same cycle. The queue holds 32 dumps in a two-port
+RAM. A dump that finds the queue full is dropped and counted in
+``DROP_COUNT``, and the ``DROP`` interrupt status is set. The engine needs
+at most 400 cycles per dump (see Throughput), so 24 channels with 1 ms
+dumps (24 dumps in 61,380 cycles) use less than a sixth of its time and the
+queue never fills in normal operation.
+
+The queue also keeps a *lost* flag per channel. A dropped dump sets its
+channel's flag. The next dump of that channel that enters the queue carries
+a lost mark in its entry and clears the flag (if it is dropped too, the flag
+just stays set). We mark the next dump that enters rather than the next one
+the engine takes, because dumps of the channel queued before the drop are
+still ahead of the gap. Core reset clears the flags.
+
+Setting ``HOLD`` in ``CTRL`` stops the engine from taking dumps, and a dump
+already taken is finished. The dumps then pile up, 32 fit and the 33rd is
+dropped. Clearing ``HOLD`` lets the engine drain the queue at its usual
+pace. ``HOLD`` exists so that tests and firmware can reach a full queue on
+purpose.
 
 Handling a dump
 ---------------
@@ -36,32 +49,30 @@ channel's generation held by ``mgn_trk`` is ``trk_gen`` for that channel,
 read when the dump leaves the queue.
 
 1. **Stale check.** A dump whose generation differs from ``trk_gen`` is
-   dropped and counted in ``STALE_COUNT``. If its generation is the one the
-   channel was last seen with, its length is still added to the channel's
-   epoch count (see Bit sync), because its epochs did pass in ``mgn_trk``.
-   Nothing else changes.
+   dropped and counted in ``STALE_COUNT``. Nothing else changes.
 2. **Reseed.** If the channel has not been seen since reset, or its last
    generation differs from the dump's, its state restarts from the dump:
    the carrier integrator becomes ``trk_dump_carr_freq`` × 2^24 and the code
    integrator ``trk_dump_code_freq`` × 2^24 (both modulo 2^56), the FLL has
    no previous prompt, the lock average is 16,384, both lock flags are
-   clear, the C/N0 window is empty and the C/N0 value is 0. The epoch count
-   becomes 1 and the bit-sync histogram is cleared with its decision, except
-   in a generation that an ``OVERRIDE`` change began (see Bit sync), which
-   keeps both. No event is raised by this clearing. The dump's generation
-   becomes the channel's.
-3. **Gap.** A dump with flag [0] (stream gap inside the dump) is counted in
+   clear, the C/N0 window is empty and the C/N0 value is 0. The bit-sync
+   histogram is cleared with its decision, except in a generation that an
+   ``OVERRIDE`` change began (see Bit sync), which keeps both. No event is
+   raised by this clearing. The dump's generation becomes the channel's.
+3. **Lost mark.** A dump with the lost mark follows a dump that the queue
+   dropped, so the FLL has no previous prompt for it. The rest of the
+   sequence runs as usual.
+4. **Gap.** A dump with flag [0] (stream gap inside the dump) is counted in
    ``GAP_COUNT`` and used for nothing else. The FLL loses its previous
-   prompt and the epoch count advances by the dump's length (step 9).
-4. **Discriminators**, below.
-5. **Filters and NCO write**, unless the channel's ``OVERRIDE`` bit is set.
-6. **Phase lock.**
-7. **C/N0 estimate.**
-8. **Bit sync.**
-9. **History.** The normalized prompt (In, Qn), the dump length and the
-   sign of the prompt I sum are kept for the next dump, the FLL then has a
-   previous prompt, and the epoch count E becomes (E + ``trk_dump_ms``) mod
-   20.
+   prompt.
+5. **Discriminators**, below.
+6. **Filters and NCO write**, unless the channel's ``OVERRIDE`` bit is set.
+7. **Phase lock.**
+8. **C/N0 estimate.**
+9. **Bit sync.**
+10. **History.** The normalized prompt (In, Qn), the dump length and the
+    sign of the prompt I sum are kept for the next dump, and the FLL then
+    has a previous prompt.
 
 Because a generation change always reseeds the filters from the NCO words
 of the new generation's first dump, firmware can take a channel over, move
@@ -246,10 +257,11 @@ Bit sync
 
 Each channel has 20 eight-bit bins and an eight-bit total. A dump counts
 for bit sync when it is 1 ms long, its flags show no gap and no bit
-alignment, the FLL has a previous prompt of 1 ms, and the channel has no
-bit-sync decision yet. If the sign of ``p_i`` (0 counts as positive)
-differs from the previous dump's, a data bit changed at the epoch where
-this dump started, whose count is E. Then bin E and the total go up by one.
+alignment, the FLL has a previous prompt of 1 ms (so not after a gap, a
+reseed or a lost dump), and the channel has no bit-sync decision yet. If the
+sign of ``p_i`` (0 counts as positive) differs from the previous dump's, a
+data bit changed at the epoch where this dump started, whose number E is
+the dump's ``trk_dump_epoch``. Then bin E and the total go up by one.
 
 The decision follows at once: when bin E >= ``BS_MIN`` and 2 × bin E >
 total, the bit edge is at epochs whose count modulo 20 is E. The unit pulses
@@ -259,25 +271,27 @@ bit and the ``BITSYNC`` status, and stops counting. If the total reaches
 255 without a decision, all bins and the total are cleared and counting goes
 on.
 
-The epoch count E follows the numbering of ``mgn_trk``, which numbers the
-first epoch after a start 1, opens the channel's first dump there and counts
-modulo 20. So E is 1 at the start of the first dump of a generation, and
-every dump of the channel adds its length to E, stale dumps of the
-channel's last generation included. ``lpa_bitsync_ms`` then means the same
-epoch to both units.
+E comes with every dump from ``mgn_trk``, which numbers the first epoch
+after a start 1 and counts modulo 20, so ``lpa_bitsync_ms`` means the same
+epoch to both units. The loop assist keeps no epoch count of its own. A
+stale dump, a gap or a dump lost to a full queue therefore cannot shift the
+numbering, and the channel carries on without a restart. For example, if
+the queue drops the dumps of epochs 8 to 11 of a channel, its next dump
+arrives with E = 12 and the lost mark. That dump is not counted (it has no
+previous prompt), and the one after it, with E = 13, is compared with it as
+usual.
 
 An ``OVERRIDE`` change starts a new generation, but ``mgn_trk`` does not
-restart its numbering then, so such a generation keeps E, the histogram and
+restart its numbering then, so such a generation keeps the histogram and
 the decision. To know which generations these are, the unit notes, for
 each ``OVERRIDE`` bump of a channel, the generation it leads to: the noted
 generation plus one if one is already noted, otherwise ``trk_gen`` plus one
 (modulo 16), in the cycle of the bump. A taken hand-off of the channel
-clears the note, and so does the channel's next reseed. A reseed keeps E
-and bit sync exactly when the channel has been seen before and its noted
+clears the note, and so does the channel's next reseed. A reseed keeps bit
+sync exactly when the channel has been seen before and its noted
 generation equals the dump's.
 
-A dump lost to a full queue breaks the count, so firmware should restart
-the channel if ``DROP_COUNT`` moves before bit sync. A start that
+A start that
 ``mgn_trk`` takes between an ``OVERRIDE`` bump and the channel's next dump
 is not seen as a start, which firmware avoids by not changing ``OVERRIDE``
 and restarting a channel at the same time.
@@ -377,9 +391,17 @@ refuses the load. Error 0 ends the command with ``TAKEN``. The start itself
 increments the channel's generation in ``mgn_trk``, so the loops start from
 the hand-off words with the channel's first dump, and the unit sends no
 bump of its own for a hand-off. Error 1 ends
-it with ``BUSY_CH`` (the channel was running) and error 2 with ``LATE``
-(the seek did not finish before ``T_start``). In every case ``BUSY`` clears,
-``RESULT`` holds the outcome, and ``HO_DONE`` or ``HO_ERR`` status is set.
+it with ``BUSY_CH`` (the channel was running), error 2 with ``LATE``
+(the seek did not finish before ``T_start``) and error 3 with ``MODE`` (the
+channel is set to mode 2 with both codes, which a hand-off does not start).
+In every case ``BUSY`` clears, ``RESULT`` holds the outcome, and
+``HO_DONE`` (for ``TAKEN``) or ``HO_ERR`` (for any other result) status is
+set.
+
+A hand-off starts every other channel mode: ``GEN_MODE`` 0, 1 and 3, and
+``GEN_MODE`` 2 with CM only or CL only. For an L2C channel, firmware
+therefore hands off in CM-only mode and moves to both codes by its own stop
+and start.
 
 The computation takes 492 cycles from the command to ``lpa_ho_valid``
 (164 ticks), and the start
@@ -395,6 +417,71 @@ the APB write. The review's case of a peak in an outer bin after a long job
 is met because the code rate comes from the peak's own carrier at the
 reference tick and at the start, not from the job's code rate.
 
+Loops after a hand-off
+----------------------
+
+The top-level tracking tests and acceptance case 6 program the loops of a
+handed-off channel from bandwidths, with damping 0.707. Acceptance case 6
+tracks L1 C/A at 2.046 Msps with 1 ms dumps and uses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - Noise bandwidth
+     - Coefficients
+     - Gain
+   * - PLL
+     - 15 Hz
+     - ``CK1`` 21,002, ``CK2`` 420, ``CG`` 10
+     - 40.0 Hz per cycle of phase error, and 0.80 Hz per cycle per dump
+       into the integrator (2ζω0 and ω0²T with ω0 = 28.3 rad/s)
+   * - FLL
+     - 10 Hz
+     - ``CKF`` 20,992
+     - 40.0 Hz per cycle of eF per dump, so each dump removes 4 % of the
+       frequency error
+   * - DLL
+     - 1 Hz
+     - ``DK1`` 16,794, ``DK2`` 0, ``DG`` 7
+     - first order, 4.0 s⁻¹
+
+The short top-level tests use dumps of one 127-chip code period and give
+the bandwidths as B × T: 0.02 for the PLL, 0.01 for the FLL and 0.002 for
+the DLL.
+
+There is no switch from FLL to PLL. Both terms act on the carrier
+integrator from the first dump that has a previous prompt (the second dump
+after the hand-off), and the tests keep ``CKF`` as programmed for the whole
+run. Firmware may clear ``CKF`` once ``PLOCK`` is set. A coefficient write
+takes effect with the next dump and does not change the generation.
+
+Standard loop theory gives the pull-in for these figures as follows. Because
+the FLL angle is folded into a half turn, eF is unambiguous only while the
+carrier error stays within ±1/(4T), that is ±250 Hz with 1 ms dumps.
+
+* Inside that range the FLL is a first-order loop with time constant
+  1/(4 × 10 Hz) = 25 ms. It brings an error Δf0 down to the PLL's lock-in
+  range (2ζω0 / 2π = 6.4 Hz) in t_F = 25 ms × ln(Δf0 / 6.4 Hz), which is
+  51 ms from 50 Hz, 67 ms from 100 Hz and 91 ms from 240 Hz.
+* The PLL then settles with time constant 1/(ζω0) = 50 ms. From the largest
+  Costas error (1/4 cycle) to the ``PL_ON`` level of 2,048 (1/32 cycle)
+  takes ln 8 × 50 ms = 104 ms, and the lock average (``PL_SHIFT`` 3) needs
+  about 16 more dumps to fall from 16,384 below 2,048.
+* ``PLOCK`` is therefore expected t_F + 120 ms after the hand-off: about
+  171 ms from 50 Hz, 187 ms from 100 Hz and 211 ms from 240 Hz. These are
+  sums of first-order estimates, so a measurement agrees with them when it
+  is within 1.5 times the figure.
+* From outside ±250 Hz the FLL pulls the wrong way. At 370 Hz (the error
+  after the hand-off in the earlier acceptance case 6 run) the FLL reads
+  0.37 cycle per dump as −0.13 cycle and drives the error up to 1/(2T) =
+  500 Hz. There the prompt turns half a cycle per dump, which the fold
+  hides from both discriminators, so the loops hold a false lock 500 Hz off
+  the signal. Theory predicts ``PLOCK`` set, a C/N0 estimate lowered by the
+  sinc² loss of 3.9 dB, and no bit-sync decision, because every dump
+  changes sign and no bin stands out. A true lock with 1 ms dumps needs the
+  hand-off to deliver the carrier within ±250 Hz.
+
 Generation bumps
 ----------------
 
@@ -409,7 +496,7 @@ Throughput and latency
 
 The engine handles one dump at a time in a fixed sequence, so its timing
 does not depend on the data. A dump that arrives at an empty queue is taken
-3 cycles later, its NCO update leaves 120 cycles after its arrival (97
+3 cycles later (unless ``HOLD`` is set), its NCO update leaves 120 cycles after its arrival (97
 when the FLL has no previous prompt), and the engine is free again after
 128 cycles, or 208 when the dump closes a C/N0 window. A stale dump takes one cycle. The checker asserts the bounds of 300
 cycles for the NCO update and 400 cycles per dump, which leave room for the
@@ -419,10 +506,11 @@ Per-channel state
 -----------------
 
 The integrators, the FLL history and the C/N0 sums of the 24 channels
-(224 bits each, 5,376 bits in all) are held in a single-port RAM. They are read when a dump leaves the queue and written back when it is
-done. The epoch counts, the lock flags, lock average, CN0 value, bit-sync
-histogram, the generation last seen and the noted ``OVERRIDE`` generations
-sit in flops, which the registers read directly.
+(224 bits each, 5,376 bits in all) are held in a single-port RAM. They are
+read when a dump leaves the queue and written back when it is done. The
+lock flags, lock average, CN0 value, bit-sync histogram, the generation last
+seen and the noted ``OVERRIDE`` generations sit in flops, which the
+registers read directly. The queue's lost flags sit beside the queue.
 
 Structure
 ---------
@@ -446,9 +534,8 @@ in one module.
        magnitudes, the FLL cross and dot products (on the engine's
        multiplier) and the DLL division.
    * - ``mgn_lpa_chan``
-     - The channels seen and their generations, the epoch counts, the
-       generations that ``OVERRIDE`` changes began, and the reseed and carry
-       decisions.
+     - The channels seen and their generations, the generations that
+       ``OVERRIDE`` changes began, and the reseed and carry decisions.
 
 Synthesis
 ---------
@@ -470,23 +557,37 @@ every NCO update, bit-sync decision, lock status, counter and hand-off word
 with the bit-accurate model: random dumps on several channels with stale,
 gap and long dumps, bit sync, an override held for 200 dumps, a burst that
 fills the queue, every hand-off result, the time base and a core reset with
-dumps queued. The top-level tracking tests close the loops through
+dumps queued. Its reference (``dv/tests/lpa/lpa_ref.py``) implements the
+engine of this document and reuses the model's CORDIC, normalization and
+DLL functions. Every dump carries the epoch number that ``mgn_trk`` would
+give it. ``lost_dumps_keep_bit_sync`` holds the queue with ``HOLD`` while 40
+dumps of two channels arrive, checks ``QUEUE``, ``DUMP_COUNT``,
+``DROP_COUNT`` and the ``DROP`` status, releases it and then runs on until
+bit sync decides. It checks every NCO update (the dumps after the loss have
+no FLL term) and that the decision lands on the edge the stimulus put at
+epoch 7. The hand-off test answers with every error code, 3 included, and
+checks ``RESULT`` and both interrupt bits. The top-level tracking tests close the loops through
 ``mgn_trk`` and check the epochs on both streams, the override and release,
 the hand-off from an outer rotation bin against the review's half-sample
 limit, and lock, loss and bit sync. The bound checker
 (``dv/checkers/mgn_lpa_chk.sv``) holds the queue conservation, the
 one-dump-at-a-time rule, the cycle bounds above and the epoch alignment in
-every bench that contains the unit.
-Bound checkers on ``mgn_lpa_disc`` and ``mgn_lpa_chan`` hold that the
-CORDIC and DLL results arrive only while the sequence waits for them, that
-load and write-back never meet, and that every epoch count stays below 20.
+every bench that contains the unit. It also holds that no dump leaves the
+queue while ``HOLD`` is set, that a dropped dump sets its channel's lost
+flag, that the channel's next queued dump carries the flag into its entry
+and clears it, that only a drop sets a flag, that a marked dump gets no FLL
+products and no bit-sync count, and that every incoming epoch number is
+below 20. A bound checker on ``mgn_lpa_disc`` holds that the CORDIC and DLL
+results arrive only while the sequence waits for them.
 
 Results
 ~~~~~~~
 
-The unit bench and the top-level tracking tests were run with seed 1 after
-the engine split, with every bound checker in. Acceptance case 6 was run
-under Verilator, where the long runs have no assertions, on a machine
+The unit bench was run with seed 1 after the epoch field, lost-dump, ``HOLD``
+and hand-off mode changes, with every bound checker in. The top-level
+tracking tests and both acceptance case 6 runs predate those changes (they
+ran after the engine split) and were not run again. Acceptance case 6 was
+run under Verilator, where the long runs have no assertions, on a machine
 shared with other simulations.
 
 .. list-table::
@@ -496,7 +597,7 @@ shared with other simulations.
    * - Run
      - Outcome
    * - ``make test-lpa``
-     - All eight tests pass.
+     - All nine tests pass.
    * - ``make test-top-trk``
      - All six tests pass.
    * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, channel 0,
@@ -523,17 +624,19 @@ shared with other simulations.
        sees) and the carrier 370 Hz off. All 295 dumps and 295 loop words
        equal the model chain. The channel showed phase lock 294 ms after
        the start, at the end of the run. The C/N0 estimate was 38.5 dB-Hz
-       against 45 dB-Hz, outside the 2 dB limit, most likely because its
-       windows still covered the pull-in. No bit-sync decision was made in
-       295 dumps, where about 13 data bits give too few sign changes. The
-       build took 195 seconds and the simulation 86 minutes.
+       against 45 dB-Hz, outside the 2 dB limit. No bit-sync decision was
+       made in 295 dumps. The build took 195 seconds and the simulation
+       86 minutes. A 370 Hz error is outside the FLL range, and Loops after
+       a hand-off predicts exactly this outcome (a false lock 500 Hz off the
+       signal with a 3.9 dB loss and no decision), which this run did not
+       measure directly.
 
 Reset
 -----
 
 ``core_rst_n`` clears the queue, the counters and every flag, returns every
 register to its reset value, marks every channel unseen (so its next dump
-reseeds it with an epoch count of 1), forgets the ``OVERRIDE`` notes,
+reseeds it), clears the lost flags, forgets the ``OVERRIDE`` notes,
 disarms the time base and forgets the kept jobs and reports. A hand-off in
 progress is abandoned, and ``mgn_trk``, which shares the reset, forgets it
 too. The RAM

@@ -1217,12 +1217,15 @@ alone, fires it under Verilator.
        chips from the reported one and 0.265 chips from the signal (the
        grid's point is half a chip wide).
    * - ``make test-trk``
-     - All ten unit tests pass, in 211 seconds of simulation.
+     - All twelve unit tests pass, in 217 seconds of simulation (run after
+       the ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-trk-verilator``
-     - All ten unit tests pass with every assertion on, in 262 seconds of
-       simulation after the build.
+     - All ten unit tests that existed then pass with every assertion on, in
+       262 seconds of simulation after the build. Not run again after the
+       ``LATCH_VALID``, first-epoch and hand-off mode changes.
    * - ``make test-lpa``
-     - All eight unit tests pass, in 33 seconds of simulation.
+     - All nine unit tests pass, in 101 seconds of simulation (run after the
+       epoch field, lost-dump, ``HOLD`` and hand-off mode changes).
    * - ``make acceptance-trk``
      - Stopped unfinished after 42 minutes, at 112 ms of the 740 ms of
        simulated time the full case needs (100 passes, 600 ms of tracking),

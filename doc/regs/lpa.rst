@@ -102,6 +102,13 @@ their largest value and are cleared only by a core reset.
      - RO
      - 0
      - [5:0] dumps in the queue. [13:8] largest level seen since reset.
+   * - ``0x03C``
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``HOLD``: while set, the engine takes no dump from the queue, so
+       dumps pile up and the 33rd is dropped. Clearing it lets the engine
+       drain the queue.
    * - ``0x040``
      - ``EPOCH_CTRL``
      - RW
@@ -184,7 +191,8 @@ their largest value and are cleared only by a core reset.
      - 0
      - [0] ``BUSY``. [6:4] ``RESULT`` of the last command: 0 none, 1
        ``TAKEN``, 2 ``BUSY_CH``, 3 ``LATE``, 4 ``NO_REPORT``, 5
-       ``NO_PEAK``, 6 ``RANGE``. [12:8] channel of the last command.
+       ``NO_PEAK``, 6 ``RANGE``, 7 ``MODE`` (the channel is set to mode 2
+       with both codes). [12:8] channel of the last command.
    * - ``0x094``
      - ``HO_TICK_LO``
      - RO

@@ -250,7 +250,10 @@ writes. Every access is answered in the second cycle after the request.
      - ``LATCH_VALID``
      - RO
      - 0
-     - [23:0] channels whose latch holds the current epoch tick
+     - [23:0] bit n: channel n holds a latch not read yet. Set by a latch,
+       cleared by a read of ``LATCH_CARRn`` and, at the end of an epoch, for
+       every channel that did not latch at it. A latch in the cycle of the
+       read wins, and the read returns the older word.
    * - ``0xC80 + 4n``
      - ``LATCH_CHIP0 to LATCH_CHIP23``
      - RO
@@ -270,4 +273,5 @@ writes. Every access is answered in the second cycle after the request.
      - ``LATCH_CARR0 to LATCH_CARR23``
      - RO
      - 0
-     - [31:0] carrier fraction θ
+     - [31:0] carrier fraction θ. Reading it clears bit n of
+       ``LATCH_VALID``.
