@@ -583,9 +583,9 @@ results arrive only while the sequence waits for them.
 Results
 ~~~~~~~
 
-The unit bench was run with seed 1 after the epoch field, lost-dump, ``HOLD``
-and hand-off mode changes, with every bound checker in. The top-level
-tracking tests and both acceptance case 6 runs predate those changes (they
+The unit bench and the top-level tracking tests were run with seed 1 after
+the epoch field, lost-dump, ``HOLD`` and hand-off mode changes, with every
+bound checker in. Both acceptance case 6 runs predate those changes (they
 ran after the engine split) and were not run again. Acceptance case 6 was
 run under Verilator, where the long runs have no assertions, on a machine
 shared with other simulations.
@@ -599,7 +599,9 @@ shared with other simulations.
    * - ``make test-lpa``
      - All nine tests pass.
    * - ``make test-top-trk``
-     - All six tests pass.
+     - All six tests pass (288 seconds of simulation), with the same 369
+       dumps and 368 loop words, 52 epochs and hand-off figures as before
+       the changes.
    * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, channel 0,
        45 dB-Hz)
      - Stopped unfinished. The report was right (status 0, PSNR 19.5 dB,

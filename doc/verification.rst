@@ -1215,7 +1215,9 @@ alone, fires it under Verilator.
        integral terms of one dump. ``handoff_from_outer_bin`` started the
        channel 1,005 ticks after the command, with the loaded phase 0.00005
        chips from the reported one and 0.265 chips from the signal (the
-       grid's point is half a chip wide).
+       grid's point is half a chip wide). Run again after the
+       ``LATCH_VALID``, epoch field, lost-dump and hand-off mode changes
+       with the same figures, in 288 seconds of simulation.
    * - ``make test-trk``
      - All twelve unit tests pass, in 217 seconds of simulation (run after
        the ``LATCH_VALID``, first-epoch and hand-off mode changes).
