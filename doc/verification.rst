@@ -1222,9 +1222,9 @@ alone, fires it under Verilator.
      - All twelve unit tests pass, in 217 seconds of simulation (run after
        the ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-trk-verilator``
-     - All ten unit tests that existed then pass with every assertion on, in
-       262 seconds of simulation after the build. Not run again after the
-       ``LATCH_VALID``, first-epoch and hand-off mode changes.
+     - All twelve unit tests pass with every assertion on, in 195 seconds
+       of simulation after a 202-second build (run after the
+       ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-lpa``
      - All nine unit tests pass, in 101 seconds of simulation (run after the
        epoch field, lost-dump, ``HOLD`` and hand-off mode changes).
