@@ -540,14 +540,16 @@ in one module.
 Synthesis
 ---------
 
-Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), the
-unit meets the 16.29 ns clock with 8.6 ns of slack by the synthesis
-estimate, which includes no layout. It came to 88,000 cells, 15,300 of them
-registers, with four single-port 64x64 macros for the state words and nine
-two-port 64x32 macros for the queue. The longest path runs from the
-engine's channel register through the bit-sync bin select and increment.
-No layout was run. Synthesis was not run again after the engine was split
-into three modules.
+Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), after
+the epoch field, lost-dump and ``HOLD`` changes, the unit meets the
+16.29 ns clock with 7.15 ns of slack by the synthesis estimate, which
+includes no layout. That path runs from the ``fe_tick`` port, which carries
+a quarter-period input delay, into the hand-off's start tick, and the
+estimate puts the period of the unit at 6.04 ns. It came to 86,060 cells,
+15,249 of them registers, with four single-port 64x64 macros for the state
+words and nine two-port 64x32 macros for the queue (280 bits a dump). The
+run used the synthesis script of ``make synth`` on the unit bench's file
+list (``dv/tests/lpa/lpa.f``), by hand. No layout was run.
 
 Verification
 ------------
