@@ -48,6 +48,7 @@ localparam integer LPA_CN_FRAC = 8;
 localparam integer LPA_CN_N_W = 9;
 localparam integer LPA_CN_S1_W = 23;
 localparam integer LPA_CN_S2_W = 38;
+localparam integer LPA_CN_S3_W = 24;
 localparam integer LPA_CN_LOG2W_MIN = 2;
 localparam integer LPA_CN_LOG2W_MAX = 8;
 
@@ -92,7 +93,8 @@ localparam integer LPA_ST_CN_N_LSB = 149;
 localparam integer LPA_ST_CN_SHIFT_LSB = 158;
 localparam integer LPA_ST_CN_S1_LSB = 163;
 localparam integer LPA_ST_CN_S2_LSB = 186;
-localparam integer LPA_ST_W = 224;
+localparam integer LPA_ST_CN_S3_LSB = 224;
+localparam integer LPA_ST_W = 248;
 
 // hand-off
 localparam integer LPA_KEPT_REPORTS = 4;

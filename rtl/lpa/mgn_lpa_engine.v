@@ -93,6 +93,7 @@ module mgn_lpa_engine (
   reg        [   LPA_SHIFT_W-1:0] eng_cn_shift_q;
   reg        [   LPA_CN_S1_W-1:0] eng_cn_s1_q;
   reg        [   LPA_CN_S2_W-1:0] eng_cn_s2_q;
+  reg        [   LPA_CN_S3_W-1:0] eng_cn_s3_q;
 
   // discriminators
   wire       [    LPA_COEF_W-1:0] disc_mul_a;
@@ -121,6 +122,7 @@ module mgn_lpa_engine (
   wire       [   LPA_SHIFT_W-1:0] lock_window_shift;
   wire       [   LPA_CN_S1_W-1:0] lock_window_s1;
   wire       [   LPA_CN_S2_W-1:0] lock_window_s2;
+  wire       [   LPA_CN_S3_W-1:0] lock_window_s3;
   reg                             eng_bs_update_q;
 
   wire                            chan_reseed;
@@ -187,6 +189,7 @@ module mgn_lpa_engine (
   assign eng_ram_we = (eng_state_q == LPA_SEQ_WRITE);
   assign eng_ram_addr = eng_pop ? head_ch : eng_ch_q;
   assign eng_ram_wdata = {
+    eng_cn_s3_q,
     eng_cn_s2_q,
     eng_cn_s1_q,
     eng_cn_shift_q,
@@ -260,6 +263,7 @@ module mgn_lpa_engine (
       .window_shift_in(eng_cn_shift_q),
       .window_s1_in   (eng_cn_s1_q),
       .window_s2_in   (eng_cn_s2_q),
+      .window_s3_in   (eng_cn_s3_q),
       .cfg_pl_on      (cfg_pl_on),
       .cfg_pl_off     (cfg_pl_off),
       .cfg_pl_shift   (cfg_pl_shift),
@@ -271,6 +275,7 @@ module mgn_lpa_engine (
       .window_shift   (lock_window_shift),
       .window_s1      (lock_window_s1),
       .window_s2      (lock_window_s2),
+      .window_s3      (lock_window_s3),
       .event_lock     (event_lock),
       .event_loss     (event_loss),
       .event_cn_loss  (event_cn_loss),
@@ -358,6 +363,7 @@ module mgn_lpa_engine (
       eng_cn_shift_q    <= {LPA_SHIFT_W{1'b0}};
       eng_cn_s1_q       <= {LPA_CN_S1_W{1'b0}};
       eng_cn_s2_q       <= {LPA_CN_S2_W{1'b0}};
+      eng_cn_s3_q       <= {LPA_CN_S3_W{1'b0}};
       eng_mul_a_q       <= {LPA_COEF_W{1'b0}};
       eng_mul_b_q       <= {LPA_COEF_W{1'b0}};
       eng_bs_clear_q    <= 1'b0;
@@ -421,6 +427,7 @@ module mgn_lpa_engine (
             eng_cn_shift_q <= {LPA_SHIFT_W{1'b0}};
             eng_cn_s1_q <= {LPA_CN_S1_W{1'b0}};
             eng_cn_s2_q <= {LPA_CN_S2_W{1'b0}};
+            eng_cn_s3_q <= {LPA_CN_S3_W{1'b0}};
             eng_bs_clear_q <= ~chan_carry;
             eng_lock_clear_q <= 1'b1;
           end else begin
@@ -435,6 +442,7 @@ module mgn_lpa_engine (
             eng_cn_shift_q   <= eng_ram_rdata[LPA_ST_CN_SHIFT_LSB+:LPA_SHIFT_W];
             eng_cn_s1_q      <= eng_ram_rdata[LPA_ST_CN_S1_LSB+:LPA_CN_S1_W];
             eng_cn_s2_q      <= eng_ram_rdata[LPA_ST_CN_S2_LSB+:LPA_CN_S2_W];
+            eng_cn_s3_q      <= eng_ram_rdata[LPA_ST_CN_S3_LSB+:LPA_CN_S3_W];
           end
           if (eng_lost_q) begin
             eng_prev_valid_q <= 1'b0;
@@ -562,6 +570,7 @@ module mgn_lpa_engine (
             eng_cn_shift_q <= lock_window_shift;
             eng_cn_s1_q    <= lock_window_s1;
             eng_cn_s2_q    <= lock_window_s2;
+            eng_cn_s3_q    <= lock_window_s3;
             eng_state_q    <= LPA_SEQ_BITSYNC;
           end
         end

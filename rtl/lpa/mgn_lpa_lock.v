@@ -1,7 +1,7 @@
 // Lock detectors of the loop-assist engine. For each dump it updates the
 // channel's phase-lock average and flag, adds the prompt to the C/N0 window
-// and, when the window closes, forms the signal-to-noise ratio with a
-// sequential multiplier and divider. The window sums live in the engine's
+// and, when the window closes, forms the signal-to-noise ratio with two
+// sequential multipliers and a divider. The window sums live in the engine's
 // state word; the flags, averages and ratios of all channels live here.
 module mgn_lpa_lock (
     input  wire         clk,
@@ -17,6 +17,7 @@ module mgn_lpa_lock (
     input  wire [  4:0] window_shift_in,
     input  wire [ 22:0] window_s1_in,
     input  wire [ 37:0] window_s2_in,
+    input  wire [ 23:0] window_s3_in,
     input  wire [ 14:0] cfg_pl_on,
     input  wire [ 14:0] cfg_pl_off,
     input  wire [  2:0] cfg_pl_shift,
@@ -28,6 +29,7 @@ module mgn_lpa_lock (
     output reg  [  4:0] window_shift,
     output reg  [ 22:0] window_s1,
     output reg  [ 37:0] window_s2,
+    output reg  [ 23:0] window_s3,
     output reg          event_lock,
     output reg          event_loss,
     output reg          event_cn_loss,
@@ -80,10 +82,14 @@ module mgn_lpa_lock (
   wire        [             LPA_CN_N_W-1:0] lock_n_next;
   wire                                      lock_closes;
   wire signed [           2*LPA_NORM_W-1:0] lock_square;
+  wire        [            LPA_CN_S3_W-1:0] lock_qw_signed;
+  wire        [            LPA_CN_S3_W-1:0] lock_s3_abs;
 
   wire                                      mul_start;
   wire                                      mul_done;
   wire        [                 PROD_W-1:0] mul_prod;
+  wire                                      mul_q_done_unused;
+  wire        [                 PROD_W-1:0] mul_q_prod;
   wire        [                  DEN_W+1:0] lock_den;
   wire                                      lock_den_nonpositive;
   wire                                      div_start;
@@ -118,6 +124,13 @@ module mgn_lpa_lock (
   assign lock_iw = saturate_shift(lock_pi_q, window_shift);
   assign lock_qw = saturate_shift(lock_pq_q, window_shift);
   assign lock_iw_abs = lock_iw[LPA_NORM_W-1] ? (~lock_iw + 1'b1) : lock_iw;
+
+  // quadrature sum with the sign of the in-phase value, so that data bits cancel
+  assign lock_qw_signed = lock_iw[LPA_NORM_W-1]
+      ? (~{{(LPA_CN_S3_W - LPA_NORM_W) {lock_qw[LPA_NORM_W-1]}}, lock_qw} + 1'b1)
+      : {{(LPA_CN_S3_W - LPA_NORM_W) {lock_qw[LPA_NORM_W-1]}}, lock_qw};
+  assign lock_s3_abs = window_s3[LPA_CN_S3_W-1] ? (~window_s3 + 1'b1) : window_s3;
+  wire unused_s3_top = lock_s3_abs[LPA_CN_S3_W-1];
   assign lock_n_next = window_n + 1'b1;
   assign lock_closes = (lock_n_next >= lock_window);
   assign lock_square = (lock_step_q == 2'd0) ? ($signed(
@@ -130,9 +143,9 @@ module mgn_lpa_lock (
       lock_qw_q
   ));
 
-  // den = S2 * W - S1^2, signed
+  // den = S2 * W - S1^2 - S3^2, signed
   assign lock_den = ({{(DEN_W + 2 - LPA_CN_S2_W) {1'b0}}, window_s2} << lock_log2w)
-      - {2'b00, mul_prod};
+      - {2'b00, mul_prod} - {2'b00, mul_q_prod};
   assign lock_den_nonpositive = lock_den[DEN_W+1] | (lock_den == {(DEN_W + 2) {1'b0}});
 
   assign mul_start = (lock_state_q == LK_SQUARE) & (lock_step_q == 2'd2) & lock_closes;
@@ -149,6 +162,20 @@ module mgn_lpa_lock (
       .b_in   (window_s1),
       .done   (mul_done),
       .product(mul_prod)
+  );
+
+  // |S3| is at most 2^22, so its square fits the same multiplier width
+  mgn_lpa_mul #(
+      .A_W(LPA_CN_S1_W),
+      .B_W(LPA_CN_S1_W)
+  ) u_mul_q (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start  (mul_start),
+      .a_in   (lock_s3_abs[LPA_CN_S1_W-1:0]),
+      .b_in   (lock_s3_abs[LPA_CN_S1_W-1:0]),
+      .done   (mul_q_done_unused),
+      .product(mul_q_prod)
   );
 
   mgn_lpa_div #(
@@ -190,6 +217,7 @@ module mgn_lpa_lock (
       window_shift    <= {LPA_SHIFT_W{1'b0}};
       window_s1       <= {LPA_CN_S1_W{1'b0}};
       window_s2       <= {LPA_CN_S2_W{1'b0}};
+      window_s3       <= {LPA_CN_S3_W{1'b0}};
       done            <= 1'b0;
       event_lock      <= 1'b0;
       event_loss      <= 1'b0;
@@ -219,6 +247,7 @@ module mgn_lpa_lock (
             window_shift <= (window_n_in == {LPA_CN_N_W{1'b0}}) ? prompt_shift : window_shift_in;
             window_s1    <= window_s1_in;
             window_s2    <= window_s2_in;
+            window_s3    <= window_s3_in;
             lock_state_q <= LK_PHASE;
           end
         end
@@ -236,6 +265,7 @@ module mgn_lpa_lock (
           lock_iw_q    <= lock_iw;
           lock_qw_q    <= lock_qw;
           window_s1    <= window_s1 + {{(LPA_CN_S1_W - LPA_NORM_W) {1'b0}}, lock_iw_abs};
+          window_s3    <= window_s3 + lock_qw_signed;
           lock_step_q  <= 2'd0;
           lock_state_q <= LK_SQUARE;
         end
@@ -293,6 +323,7 @@ module mgn_lpa_lock (
           window_n     <= {LPA_CN_N_W{1'b0}};
           window_s1    <= {LPA_CN_S1_W{1'b0}};
           window_s2    <= {LPA_CN_S2_W{1'b0}};
+          window_s3    <= {LPA_CN_S3_W{1'b0}};
           done         <= 1'b1;
           lock_state_q <= LK_IDLE;
         end
