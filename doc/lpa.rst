@@ -236,21 +236,39 @@ window adds::
   Iw = sat(p_i >> sW),   Qw = sat(p_q >> sW)      (sat to [-16,384, 16,383])
   S1 = S1 + |Iw|
   S2 = S2 + Iw² + Qw²
+  S3 = S3 + Qw     if Iw >= 0
+  S3 = S3 - Qw     otherwise
 
-and after the dump that brings the window to W dumps or more (W as
-``CN_LOG2W`` gives it at that dump) the unit computes, with the sequential
+S3 is the quadrature sum taken with the sign of the in-phase sum, so that
+data bits cancel. Its square removes the mean of Q from the noise, so a
+static phase error does not count as noise. After the dump that brings the
+window to W dumps or more (W as ``CN_LOG2W`` gives it at that dump) the
+unit computes, with two sequential multipliers and the sequential
 divider::
 
   num = S1²
-  den = S2 × W - S1²
+  den = S2 × W - S1² - S3²
   CN0 = 65,535                               if den <= 0
   CN0 = min(floor(num × 2^8 / den), 65,535)  otherwise
+
+S3 is cleared with S1 and S2 when a window restarts and at a reseed. It
+is held exactly as a 24-bit signed value (|S3| is at most 256 × 16,384 =
+2^22).
 
 CN0 is the ratio of signal power to noise power in one dump as unsigned
 Q8.8, so C/N0 in dB-Hz is 10·log10(CN0 / 256 / T) for dump length T. The
 window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON``, and otherwise
 cleared when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
 channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status.
+
+With the channel in phase lock and its loops settled, the mean of the CN0
+estimates over successive windows of 32 dumps or more is within ±1 dB of the
+C/N0 at the correlators from 30 to 50 dB-Hz with 1 ms dumps and from 25 to
+40 dB-Hz with 20 ms dumps, including a carrier drift that the PLL follows
+with a static phase error of up to 10 degrees. A single window of 32 dumps
+scatters by about 1 dB (one standard deviation) around that mean. Below
+30 dB-Hz at 1 ms the estimate reads high (+2.3 dB at 25 dB-Hz), and CN0
+saturates at 65,535, which is 54.1 dB-Hz at 1 ms and 41.1 dB-Hz at 20 ms.
 
 Bit sync
 --------
@@ -506,7 +524,7 @@ Per-channel state
 -----------------
 
 The integrators, the FLL history and the C/N0 sums of the 24 channels
-(224 bits each, 5,376 bits in all) are held in a single-port RAM. They are
+(248 bits each, 5,952 bits in all) are held in a single-port RAM. They are
 read when a dump leaves the queue and written back when it is done. The
 lock flags, lock average, CN0 value, bit-sync histogram, the generation last
 seen and the noted ``OVERRIDE`` generations sit in flops, which the
