@@ -559,15 +559,16 @@ Synthesis
 ---------
 
 Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), after
-the epoch field, lost-dump and ``HOLD`` changes, the unit meets the
-16.29 ns clock with 7.15 ns of slack by the synthesis estimate, which
-includes no layout. That path runs from the ``fe_tick`` port, which carries
-a quarter-period input delay, into the hand-off's start tick, and the
-estimate puts the period of the unit at 6.04 ns. It came to 86,060 cells,
-15,249 of them registers, with four single-port 64x64 macros for the state
-words and nine two-port 64x32 macros for the queue (280 bits a dump). The
-run used the synthesis script of ``make synth`` on the unit bench's file
-list (``dv/tests/lpa/lpa.f``), by hand. No layout was run.
+the epoch field, lost-dump, ``HOLD`` and C/N0 changes, the unit meets the
+16.29 ns clock with 7.07 ns of slack by the synthesis estimate, which
+includes no layout. That path runs from the ``trk_epoch_done`` port, which
+carries a quarter-period input delay, into the time base's counter, and the
+estimate puts the period of the unit at 6.20 ns (from the engine's channel
+register to the carrier NCO word). It came to 86,927 cells, 15,398 of them
+registers, with four single-port 64x64 macros for the state words (248 bits
+a channel) and nine two-port 64x32 macros for the queue (280 bits a dump).
+The run used the synthesis script of ``make synth`` on the unit bench's
+file list (``dv/tests/lpa/lpa.f``), by hand. No layout was run.
 
 Verification
 ------------
