@@ -605,8 +605,8 @@ Results
 ~~~~~~~
 
 The unit bench and the top-level tracking tests were run with seed 1 after
-the epoch field, lost-dump, ``HOLD`` and hand-off mode changes, with every
-bound checker in. Both acceptance case 6 runs predate those changes (they
+the epoch field, lost-dump, ``HOLD``, hand-off mode and C/N0 changes, with
+every bound checker in. Both acceptance case 6 runs predate those changes (they
 ran after the engine split) and were not run again. Acceptance case 6 was
 run under Verilator, where the long runs have no assertions, on a machine
 shared with other simulations.
@@ -618,11 +618,13 @@ shared with other simulations.
    * - Run
      - Outcome
    * - ``make test-lpa``
-     - All nine tests pass.
+     - All nine tests pass (44 seconds of simulation). ``random_dumps``
+       fails when the reference leaves out the S3 term.
    * - ``make test-top-trk``
-     - All six tests pass (288 seconds of simulation), with the same 369
-       dumps and 368 loop words, 52 epochs and hand-off figures as before
-       the changes.
+     - All six tests pass, with the same 369 dumps and 368 loop words, 52
+       epochs and hand-off figures as before the changes (273 seconds of
+       simulation, run again after the C/N0 change with the model not yet
+       changed).
    * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, channel 0,
        45 dB-Hz)
      - Stopped unfinished. The report was right (status 0, PSNR 19.5 dB,

@@ -1217,7 +1217,8 @@ alone, fires it under Verilator.
        chips from the reported one and 0.265 chips from the signal (the
        grid's point is half a chip wide). Run again after the
        ``LATCH_VALID``, epoch field, lost-dump and hand-off mode changes
-       with the same figures, in 288 seconds of simulation.
+       with the same figures, in 288 seconds of simulation, and after the
+       C/N0 change (with the model not yet changed) in 273 seconds.
    * - ``make test-trk``
      - All twelve unit tests pass, in 217 seconds of simulation (run after
        the ``LATCH_VALID``, first-epoch and hand-off mode changes).
@@ -1226,8 +1227,8 @@ alone, fires it under Verilator.
        of simulation after a 202-second build (run after the
        ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-lpa``
-     - All nine unit tests pass, in 101 seconds of simulation (run after the
-       epoch field, lost-dump, ``HOLD`` and hand-off mode changes).
+     - All nine unit tests pass, in 44 seconds of simulation (run after the
+       epoch field, lost-dump, ``HOLD``, hand-off mode and C/N0 changes).
    * - ``make acceptance-trk``
      - Stopped unfinished after 42 minutes, at 112 ms of the 740 ms of
        simulated time the full case needs (100 passes, 600 ms of tracking),
