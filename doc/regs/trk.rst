@@ -251,8 +251,9 @@ writes. Every access is answered in the second cycle after the request.
      - RO
      - 0
      - [23:0] bit n: channel n holds a latch not read yet. Set by a latch,
-       cleared by a read of ``LATCH_CARRn`` and, at the end of an epoch, for
-       every channel that did not latch at it. A latch in the cycle of the
+       cleared by a read of ``LATCH_CARRn`` that follows a read of
+       ``LATCH_CHIPn`` made after the latch and, at the end of an epoch, for
+       every channel that did not latch at it. A latch in the cycle of a
        read wins, and the read returns the older word.
    * - ``0xC80 + 4n``
      - ``LATCH_CHIP0 to LATCH_CHIP23``

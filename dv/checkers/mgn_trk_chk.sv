@@ -20,6 +20,8 @@ module mgn_trk_chk (
     input logic [23:0] latch_set,
     input logic [23:0] latch_hit,
     input logic [23:0] latch_read,
+    input logic [23:0] latch_carr_read,
+    input logic [23:0] latch_fresh,
     input logic        trk_ho_ack,
     input logic        ho_pend_q,
     input logic        ho_accept,
@@ -102,6 +104,12 @@ module mgn_trk_chk (
   carr_read_clears_valid :
   assert property (latch_read != 24'd0 |=> (latch_valid & $past(latch_read & ~latch_set)) == 24'd0)
   else $error("mgn_trk: latch valid kept after a LATCH_CARR read");
+
+  carr_read_after_new_latch_keeps_valid :
+  assert property ((latch_carr_read & latch_fresh) != 24'd0
+                   |=> (latch_valid & $past(latch_carr_read & latch_fresh))
+                       == $past(latch_carr_read & latch_fresh))
+  else $error("mgn_trk: LATCH_CARR read cleared a latch that came after the LATCH_CHIP read");
 
   epoch_end_clears_stale :
   assert property (trk_epoch_done |=> (latch_valid & ~$past(latch_hit | latch_set)) == 24'd0)
@@ -236,6 +244,8 @@ bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
     .latch_set(chan_latch_set),
     .latch_hit(chan_latched),
     .latch_read(u_regs.latch_read),
+    .latch_carr_read(u_regs.latch_carr_read),
+    .latch_fresh(u_regs.latch_fresh_q),
     .trk_ho_ack(trk_ho_ack),
     .ho_pend_q(ho_pend_q),
     .ho_accept(ho_accept),

@@ -124,6 +124,7 @@ module mgn_trk_regs (
 
   // common registers
   reg [23:0] latch_valid_q;
+  reg [23:0] latch_fresh_q;
   reg [23:0] both_q;
   reg [TRK_IRQ_BITS-1:0] irq_status_q;
   reg [TRK_IRQ_BITS-1:0] irq_enable_q;
@@ -208,20 +209,27 @@ module mgn_trk_regs (
     end
   end
 
-  wire        acc_write = req_q && req_write_q && !acc_err;
+  wire acc_write = req_q && req_write_q && !acc_err;
 
   // latch valid bits
   // A read of LATCH_CARRn counts in its decode cycle, where the data is taken.
   // A latch in that cycle still sets the bit, and the read returns the old word.
-  wire        latch_read_go = req_q && !req_write_q && dec_latch && dec_array == PAGE_LATCH_CARR;
-  wire [23:0] latch_read = latch_read_go ? (24'd1 << dec_array_ch) : 24'd0;
+  // The read clears the bit only if LATCH_CHIPn was read after the last latch,
+  // so a latch that lands between the two reads leaves the bit set.
+  wire latch_page_read = req_q && !req_write_q && dec_latch;
+  wire [23:0] latch_read_ch = 24'd1 << dec_array_ch;
+  wire [23:0] latch_chip_read = (latch_page_read && dec_array == PAGE_LATCH_CHIP) ? latch_read_ch : 24'd0;
+  wire [23:0] latch_carr_read = (latch_page_read && dec_array == PAGE_LATCH_CARR) ? latch_read_ch : 24'd0;
+  wire [23:0] latch_read = latch_carr_read & ~latch_fresh_q;
   wire [23:0] latch_stale = epoch_done ? ~latch_hit : 24'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       latch_valid_q <= 24'd0;
+      latch_fresh_q <= 24'd0;
     end else begin
       latch_valid_q <= (latch_valid_q & ~latch_read & ~latch_stale) | latch_set;
+      latch_fresh_q <= (latch_fresh_q & ~latch_chip_read) | latch_set;
     end
   end
 
@@ -230,11 +238,13 @@ module mgn_trk_regs (
   wire both_mode = req_wdata_q[1:0] == MGN_GEN_CMCL &&
       req_wdata_q[TRK_GEN_L2C_LSB+:2] == TRK_L2C_BOTH;
 
+  wire [23:0] both_next = (both_q & ~(24'd1 << dec_ch)) | ({23'd0, both_mode} << dec_ch);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       both_q <= 24'd0;
     end else if (both_write) begin
-      both_q[dec_ch] <= both_mode;
+      both_q <= both_next;
     end
   end
 
@@ -286,7 +296,8 @@ module mgn_trk_regs (
   assign trk_rb_err     = err_q;
   assign trk_rb_rdata   = rdata_q;
   assign trk_irq        = |(irq_status_q & irq_enable_q);
-  assign chan_both      = both_q;
+  // a hand-off in the cycle of a GEN_CTRL write sees the new setting
+  assign chan_both      = both_write ? both_next : both_q;
 
   assign lane_wr_en     = acc_write && dec_page;
   assign lane_wr_lane   = dec_lane;

@@ -632,8 +632,8 @@ async def data_wipe(dut):
 @cocotb.test()
 @watchdog(120_000)
 async def latch_valid_rule(dut):
-    """LATCH_VALID stays set after the epoch until LATCH_CARR is read, and an epoch end clears only
-    the channels that did not latch at it."""
+    """LATCH_VALID stays set after the epoch until LATCH_CARR is read after LATCH_CHIP, and an epoch end
+    clears only the channels that did not latch at it."""
     env = TrkEnv(dut)
     await env.start("latch_valid")
     rng = np.random.default_rng(env.seed * 11 + 10)
@@ -650,6 +650,7 @@ async def latch_valid_rule(dut):
     scenario.add_stream(1, [], trksig.RATE_4M, rng)
     await scenario.program_and_start()
     scenario.play()
+    await env.read(LATCH_CHIP + 4 * 7)
 
     # first epoch: both channels latch
     await scenario.wait_tick(3_000)
@@ -665,6 +666,9 @@ async def latch_valid_rule(dut):
     assert await env.read(LATCH_VALID) == 1 << 3 | 1 << 7, "LATCH_VALID changed by reads before LATCH_CARR"
     first_words.append(await env.read(LATCH_CARR + 4 * 3))
     assert await env.read(LATCH_VALID) == 1 << 7, "LATCH_CARR3 read did not clear bit 3 alone"
+    for offset in (LATCH_CODE, LATCH_CYCLES, LATCH_CARR):
+        await env.read(offset + 4 * 7)
+    assert await env.read(LATCH_VALID) == 1 << 7, "LATCH_CARR7 read cleared a latch newer than the LATCH_CHIP7 read"
 
     # channel 7 stops before the second epoch, so its older words lose their valid bit at the epoch end
     await command(env, 7, OP_STOP, stopped.stop_tick)
@@ -748,4 +752,63 @@ async def handoff_both_codes(dut):
     await hand_off(plan.start)
     assert await watch == 0, "hand-off to a CM-only channel not taken"
     assert await env.read(reg(20, "CARR_FREQ")) == plan.start.carr_freq
+    await scenario.finish()
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def handoff_meets_gen_ctrl_write(dut):
+    """A hand-off that arrives in the cycle a GEN_CTRL write to its channel is decoded sees the new mode: a
+    switch from CM only to both codes in that cycle refuses the hand-off."""
+    env = TrkEnv(dut)
+    await env.start("handoff_gen_ctrl")
+    rng = np.random.default_rng(env.seed * 11 + 12)
+    scenario = Scenario(env, 0, 12_000)
+    plan, signal = short_plan(20, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    writes = dict(plan.config.register_writes(0))
+    for name, value in writes.items():
+        await env.write(reg(20, name), value)
+    gen_ctrl = writes["GEN_CTRL"] & ~(3 | 3 << 20)
+    await env.write(reg(20, "GEN_CTRL"), gen_ctrl | 2 | 1 << 20)
+    scenario.play()
+    await scenario.wait_tick(2_000)
+
+    answers = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk_core)
+            await ReadOnly()
+            if int(dut.trk_ho_ack.value):
+                answers.append(int(dut.trk_ho_err.value))
+                return
+
+    cocotb.start_soon(watch())
+
+    # request in one cycle, decode and hand-off in the next
+    await FallingEdge(env.clk)
+    dut.ctl_rb_addr.value = reg(20, "GEN_CTRL")
+    dut.ctl_rb_write.value = 1
+    dut.ctl_rb_wdata.value = gen_ctrl | 2
+    dut.ctl_rb_req.value = 1
+    await FallingEdge(env.clk)
+    dut.ctl_rb_req.value = 0
+    start_point = plan.start
+    values = dict(lpa_ho_ch=20, lpa_ho_tick=start_point.tick, lpa_ho_chip=start_point.chip,
+                  lpa_ho_code_phase=start_point.code_phase, lpa_ho_code_freq=start_point.code_freq,
+                  lpa_ho_carr_freq=start_point.carr_freq, lpa_ho_carr_phase=start_point.carr_phase)
+    for name, value in values.items():
+        getattr(dut, name).value = value
+    dut.lpa_ho_valid.value = 1
+    await FallingEdge(env.clk)
+    dut.lpa_ho_valid.value = 0
+    for _ in range(20):
+        if answers:
+            break
+        await FallingEdge(env.clk)
+
+    assert answers == [3], f"hand-off answers {answers}, expected the refusal 3"
+    assert await env.read(reg(20, "GEN_CTRL")) & (3 | 3 << 20) == 2, "GEN_CTRL write lost"
+    assert await env.read(reg(20, "STATUS")) & 3 == 0, "channel started by a refused hand-off"
     await scenario.finish()
