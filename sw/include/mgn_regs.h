@@ -232,6 +232,11 @@
 #define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
 #define MGN_SCALE_INV(v) MGN_FIELD(v, 16, 16)
 
+/* default schedules: every forward stage halved, inverse stages 3 to 0 halved */
+#define MGN_SCALE_INV_DEFAULT 0x000Fu
+#define MGN_SCALE_DEFAULT(log2n) \
+  (MGN_SCALE_FWD((1u << (log2n)) - 1u) | MGN_SCALE_INV(MGN_SCALE_INV_DEFAULT))
+
 /* DET_SCALE, signed exponents */
 #define MGN_DET_REF_EXP(v)    MGN_FIELD(v, 0, 8)
 #define MGN_DET_PREV_EXP(v)   MGN_FIELD(v, 8, 6)
