@@ -8,7 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from mgn_model import fft as model
-from mgn_model import firmware
+from mgn_model import firmware, floatmodel, scenario, wipe
+from mgn_model import job as model_job
 
 CORE_PERIOD_PS = 16292
 KIND_CODE = 0
@@ -358,6 +359,36 @@ async def exponent_clamp(dut):
         expected, _ = job.expected()
         assert expected[0][2].exp_raw != expected[0][2].exp
         await bench.run(job, busy=0.0)
+
+
+def satellite_blocks(rate, log2n, periods, cn0, rng):
+    """Code block and two data blocks of a C/A job, from the model's wipe of a 2-bit snapshot."""
+    setup, code, chip_rate = scenario.ca_job(7, log2n=log2n, rate=rate, p=periods, passes=2)
+    stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0)
+    desc = setup.descriptor()
+    i_codes, q_codes, _ = floatmodel.snapshot_samples(stream, desc, rng)
+    return wipe.job_blocks(desc, i_codes, q_codes, model_job.generator(desc))
+
+
+@cocotb.test()
+async def strong_signal_default_schedule(dut):
+    """55 dB-Hz C/A blocks at P = 1 and P = 20 through the default schedules: no saturation."""
+    bench = Bench(dut, seed())
+    await bench.start()
+    rng = np.random.default_rng(seed() + 600)
+    cases = ((firmware.RATE_2M, 11, 1), (firmware.RATE_4M, 13, 1), (firmware.RATE_4M, 13, 20),
+             (firmware.RATE_20M, 12, 20))
+    for rate, log2n, periods in cases:
+        blocks = satellite_blocks(rate, log2n, periods, 55.0, rng)
+        job = Job(log2n, 2, 1, -1, 1, firmware.default_scale(log2n), blocks)
+        dut._log.info("rate %d, N = %d, P = %d, scale 0x%08x", rate, 1 << log2n, periods, job.scale)
+        saturations = await bench.run(job, busy=0.0)
+        assert saturations == 0, f"{saturations} saturations on the default schedule"
+
+    # the same blocks with no inverse halving clip at the peak
+    unhalved = Job(log2n, 2, 1, -1, 1, firmware.scale_word(firmware.full_schedule(log2n), 0), blocks)
+    saturations = await bench.run(unhalved, busy=0.0)
+    assert saturations > 0, "an unhalved inverse schedule did not saturate at 55 dB-Hz"
 
 
 @cocotb.test()
