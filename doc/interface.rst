@@ -517,7 +517,7 @@ p × ``P`` + h × ``HOFF``.
    * - 26
      - ``SCALE``
      - 32
-     - FFT scaling schedules (see Correlation engine)
+     - FFT scaling schedules and their default (see Correlation engine)
    * - 27
      - ``DET_SCALE``
      - 32

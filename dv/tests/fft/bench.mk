@@ -13,3 +13,10 @@ test-fft: test-fft-pass
 test-fft-pass: fft_MODULES := test_fft_pass
 test-fft-pass:
 	$(call sim_run,fft,1,$(BUILD)/sim/fft/pass)
+
+# By hand: inverse-frame headroom of C/A jobs on the model, behind the default schedules
+# (about 15 minutes on two processes)
+STUDY_ARGS ?=
+.PHONY: stats-schedule
+stats-schedule:
+	python3 dv/tests/fft/schedule_study.py $(STUDY_ARGS)

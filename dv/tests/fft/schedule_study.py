@@ -10,7 +10,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "model"))
 
-from mgn_model import fft, firmware, floatmodel, job, scenario, wipe  # noqa: E402
+from mgn_model import cgen, codes, fft, firmware, floatmodel, job, scenario, wipe  # noqa: E402
 
 RATES = {"2.046": firmware.RATE_2M, "4.092": firmware.RATE_4M, "20.46": firmware.RATE_20M}
 PRN = 7
@@ -55,10 +55,21 @@ def stage_maxima(re, im, log2n):
     return np.stack(maxima, axis=1), y_re, y_im
 
 
+def job_for(code_name, rate_name, log2n, periods):
+    if code_name == "ca":
+        return scenario.ca_job(PRN, log2n=log2n, rate=RATES[rate_name], p=periods, passes=2)
+    length = int(code_name)
+    generator = cgen.test127_fields() if length == 127 else cgen.test255_fields()
+    chips = codes.test127() if length == 127 else codes.test255()
+    setup = firmware.Job(code_length=length, rate=RATES[rate_name], log2n=log2n, p=periods, passes=2,
+                         generator=generator)
+    return setup, chips, codes.CA_CHIP_RATE
+
+
 def trial(task):
-    rate_name, log2n, p, cn0, seed = task
+    code_name, rate_name, log2n, p, cn0, seed = task
     rng = np.random.default_rng(seed)
-    setup, code, chip_rate = scenario.ca_job(PRN, log2n=log2n, rate=RATES[rate_name], p=p, passes=2)
+    setup, code, chip_rate = job_for(code_name, rate_name, log2n, p)
     stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0)
     desc = setup.descriptor()
     i_codes, q_codes, _ = floatmodel.snapshot_samples(stream, desc, rng)
@@ -100,7 +111,7 @@ def largest_part(maxima, log2n, schedule):
 
 
 def case_line(case, frames):
-    rate, log2n, periods, cn0 = case
+    _, rate, log2n, periods, cn0 = case
     top = max(max(maxima) for maxima, *_ in frames)
     rms = np.mean([noise for _, noise, *_ in frames])
     product = max(value for _, _, value, *_ in frames)
@@ -115,6 +126,7 @@ def case_line(case, frames):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--code", choices=("ca", "127", "255"), default="ca")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seeds", type=int, default=10)
     parser.add_argument("--rates", default="2.046,4.092,20.46")
@@ -122,7 +134,7 @@ def main():
     parser.add_argument("--periods", default="1,2,5,10,20")
     parser.add_argument("--cn0", default="25,35,45,49,52,55,58,62")
     args = parser.parse_args()
-    cases = [(rate, int(log2n), int(periods), float(cn0)) for rate in args.rates.split(",")
+    cases = [(args.code, rate, int(log2n), int(periods), float(cn0)) for rate in args.rates.split(",")
              for log2n in args.sizes.split(",") for periods in args.periods.split(",")
              for cn0 in args.cn0.split(",")]
     tasks = [case + (seed,) for case in cases for seed in range(args.seeds)]
@@ -130,19 +142,19 @@ def main():
     done = {case: 0 for case in cases}
     with multiprocessing.Pool(args.jobs) as pool:
         for task, out in pool.imap_unordered(trial, tasks):
-            case = task[:4]
+            case = task[:5]
             results[case].extend(out)
             done[case] += 1
             if done[case] == args.seeds:
                 print(case_line(case, results[case]), flush=True)
 
     # worst case over rates and sizes, as in the engine document
-    periods = sorted({case[2] for case in cases})
-    levels = sorted({case[3] for case in cases})
+    periods = sorted({case[3] for case in cases})
+    levels = sorted({case[4] for case in cases})
     print("log2 of the largest unhalved part, worst over rates and sizes")
     print("  C/N0  " + "".join(f"  P = {p:<3d}" for p in periods))
     for cn0 in levels:
-        row = [max(max(max(m) for m, *_ in results[case]) for case in cases if case[2] == p and case[3] == cn0)
+        row = [max(max(max(m) for m, *_ in results[case]) for case in cases if case[3] == p and case[4] == cn0)
                for p in periods]
         print(f"  {cn0:4.0f}  " + "".join(f"  {np.log2(value):7.2f}" for value in row))
     frames = [frame for case in cases for frame in results[case]]
