@@ -35,6 +35,11 @@ Notation
 Frame fields come from the frame's first cell (``fft_out_sof``): exponent
 e (``fft_out_exp``, signed), pass p (``fft_out_pass``), plane h, bin b
 and the last-pass flag. Job fields are latched at ``ctl_job_start``.
+The plane keeps all seven bits of ``fft_out_plane`` through the offset
+stage, both accumulation paths, the statistic, the write-back and the
+candidate tap, so the grid itself takes every plane count that the 7-bit
+``PLANES`` field can hold, in plain and segmented jobs alike. The plane
+limits of a job are checked by push only.
 
 .. list-table::
    :header-rows: 1

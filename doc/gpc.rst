@@ -71,6 +71,13 @@ Candidate i is *active* when it was latched from the table, or from a
 valid peak. When two active candidates name the same cell, only the lower
 index is tapped and the other gets no data.
 
+Planes are kept and compared at their full seven bits everywhere on this
+path: in the table, in the peak list, in the latched candidates, in the
+tap's compares and in report word 29. A valid peak from any plane of a
+code-planes job (0 to 74) is therefore an active candidate. It gets data
+only if the confirmation job has that plane, which a job of at most 20
+planes does not for plane 20 and above.
+
 Candidate tap
 -------------
 
@@ -500,15 +507,19 @@ Interface to the grid
      - Dir
      - Meaning
    * - ``gpc_cand_table``
-     - 64 × 25
+     - 64 × 27
      - gpc to det
-     - Candidate table, entry i at bits [25i+24:25i] as
-       {plane[4:0], bin[6:0], point[12:0]}
+     - Candidate table, entry i at bits [27i+26:27i] as
+       {plane[6:0], bin[6:0], point[12:0]}
    * - ``pk_peak_list``
-     - 8 × 58
+     - 8 × 60
      - pk to det
-     - The running peak list, entry i at bits [58i+57:58i] as {valid,
-       plane[4:0], bin[6:0], point[12:0], value[31:0]}
+     - The running peak list, entry i at bits [60i+59:60i] as {valid,
+       plane[6:0], bin[6:0], point[12:0], value[31:0]}
+   * - ``det_tap_cands``
+     - 64 × 27
+     - det to gpc
+     - The candidates latched at job start, in the table's format
    * - ``det_tap_valid``
      - 1
      - det to gpc
@@ -565,7 +576,7 @@ Memories
      - 3 × 64 × 32
      - flops
    * - Candidate table (window and tap)
-     - 2 × 64 × 25
+     - 2 × 64 × 27
      - flops
 
 Verification

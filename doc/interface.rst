@@ -537,9 +537,8 @@ p × ``P`` + h × ``HOFF``.
      -
      - [23]
      - ``CAND_SRC``: 0 the candidate table of the confirmation window,
-       1 the peaks of the previous job, strongest first (at most eight).
-       A peak in plane 32 or above, which only a code-planes job gives,
-       counts as invalid.
+       1 the peaks of the previous job, strongest first (at most eight),
+       each valid peak whatever its plane
    * - 29
      - ``DUMP_ADDR``
      - 32
@@ -814,7 +813,7 @@ for an aborted job.
      - [22:16]
      - Its bin
    * -
-     - [28:24]
+     - [30:24]
      - Its plane
    * -
      - [37:32]

@@ -92,4 +92,4 @@ within four cycles, every other access in the next cycle.
      - ``CAND0`` to ``CAND63``
      - RW
      - 0
-     - Candidate n: [12:0] ``POINT``, [22:16] ``BIN``, [28:24] ``PLANE``
+     - Candidate n: [12:0] ``POINT``, [22:16] ``BIN``, [30:24] ``PLANE``
