@@ -245,8 +245,8 @@ module mgn_top (
   wire                              det_dump_last;
   wire                              ctl_dump_ready;
   wire                              det_done;
-  wire [                    1599:0] gpc_cand_table;
-  wire [                    1599:0] det_tap_cands;
+  wire [                    1727:0] gpc_cand_table;
+  wire [                    1727:0] det_tap_cands;
   wire                              det_tap_valid;
   wire [                       5:0] det_tap_cand;
   wire [                       3:0] det_tap_pass;
@@ -260,7 +260,7 @@ module mgn_top (
   wire [                       5:0] det_tap_hi_cand;
   wire [                      31:0] det_tap_stat;
   wire                              gpc_tap_ready;
-  wire [                     463:0] pk_peak_list;
+  wire [                     479:0] pk_peak_list;
   wire [                      31:0] det_sat_count;
   wire                              det_acc_done;
   wire [                      15:0] det_passes_done;

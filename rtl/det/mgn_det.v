@@ -70,10 +70,10 @@ module mgn_det (
     output reg [31:0] det_sat_count,
 
     // confirmation candidate tap
-    input  wire [1599:0] gpc_cand_table,
-    input  wire [ 463:0] pk_peak_list,
+    input  wire [1727:0] gpc_cand_table,
+    input  wire [ 479:0] pk_peak_list,
     input  wire          gpc_tap_ready,
-    output wire [1599:0] det_tap_cands,
+    output wire [1727:0] det_tap_cands,
     output wire          det_tap_valid,
     output wire [   5:0] det_tap_cand,
     output wire [   3:0] det_tap_pass,
@@ -384,7 +384,7 @@ module mgn_det (
   assign in_last_eof = fft_out_valid && fft_out_eof && fft_out_last;
 
   // frame offset beside a cell delay of the same length
-  localparam integer TAG_W = 11 + 5 + 7 + 6 + 2 + 8 + 8 + 2;
+  localparam integer TAG_W = 11 + 7 + 7 + 6 + 2 + 8 + 8;
   wire             frame_valid;
   wire [TAG_W-1:0] frame_tag;
   wire [     12:0] frame_offset;
@@ -401,16 +401,15 @@ module mgn_det (
       .in_valid(cell_valid_0 && cell_sof_0),
       .in_bin(tag_bin_0),
       .in_pass(tag_pass_0),
-      .in_plane(tag_plane_0[4:0]),
+      .in_plane(tag_plane_0),
       .in_tag({
-        tag_plane_0[6:5],
         tag_row_0,
         tag_seg_0,
         tag_last_0,
         tag_last_pass_0,
         tag_exp_0,
         tag_bin_0,
-        tag_plane_0[4:0],
+        tag_plane_0,
         tag_pass_0
       }),
       .cfg_nsub(cfg_nsub),
@@ -527,7 +526,7 @@ module mgn_det (
   wire [31:0] acc_sum_im;
   wire [12:0] acc_point;
   wire [ 6:0] acc_bin;
-  wire [ 4:0] acc_plane;
+  wire [ 6:0] acc_plane;
   wire [10:0] acc_pass;
   wire        acc_final;
   wire [ 1:0] acc_sat_count;
@@ -551,12 +550,12 @@ module mgn_det (
       .in_eof         (delayed[46]),
       .in_offset      (frame_offset),
       .in_base        (frame_base),
-      .in_exp         (frame_tag[23+:6]),
+      .in_exp         (frame_tag[25+:6]),
       .in_pass        (frame_tag[0+:11]),
-      .in_plane       (frame_tag[11+:5]),
-      .in_bin         (frame_tag[16+:7]),
-      .in_last_pass   (frame_tag[29]),
-      .in_last        (frame_tag[30]),
+      .in_plane       (frame_tag[11+:7]),
+      .in_bin         (frame_tag[18+:7]),
+      .in_last_pass   (frame_tag[31]),
+      .in_last        (frame_tag[32]),
       .prev_en        (acc_prev_en),
       .prev_we        (acc_prev_we),
       .prev_addr      (acc_prev_addr),
@@ -616,14 +615,14 @@ module mgn_det (
       .in_index       (delayed[32+:13]),
       .in_sof         (delayed[45]),
       .in_eof         (delayed[46]),
-      .in_exp         (frame_tag[23+:6]),
+      .in_exp         (frame_tag[25+:6]),
       .in_pass        (frame_tag[0+:11]),
-      .in_plane       ({frame_tag[47+:2], frame_tag[11+:5]}),
-      .in_bin         (frame_tag[16+:7]),
-      .in_seg         (frame_tag[31+:8]),
-      .in_row         (frame_tag[39+:8]),
-      .in_last_pass   (frame_tag[29]),
-      .in_last        (frame_tag[30]),
+      .in_plane       (frame_tag[11+:7]),
+      .in_bin         (frame_tag[18+:7]),
+      .in_seg         (frame_tag[33+:8]),
+      .in_row         (frame_tag[41+:8]),
+      .in_last_pass   (frame_tag[31]),
+      .in_last        (frame_tag[32]),
       .prev_en        (seg_prev_en),
       .prev_we        (seg_prev_we),
       .prev_addr      (seg_prev_addr),
@@ -658,7 +657,7 @@ module mgn_det (
   wire [31:0] cell_sum_im = cfg_segment ? seg_sum_im : acc_sum_im;
   wire [13:0] cell_point = cfg_segment ? seg_point : {1'b0, acc_point};
   wire [ 6:0] cell_bin = cfg_segment ? seg_bin : acc_bin;
-  wire [ 6:0] cell_plane = cfg_segment ? seg_plane : {2'd0, acc_plane};
+  wire [ 6:0] cell_plane = cfg_segment ? seg_plane : acc_plane;
   wire [10:0] cell_pass = cfg_segment ? seg_pass : acc_pass;
   wire        cell_final = cfg_segment ? seg_final : acc_final;
   wire [ 1:0] cell_sat_count = cfg_segment ? {1'b0, seg_sat} : acc_sat_count;
@@ -682,15 +681,15 @@ module mgn_det (
       .in_im            (delayed[16+:16]),
       .in_index         (delayed[32+:13]),
       .in_offset        (frame_offset),
-      .in_exp           (frame_tag[23+:6]),
+      .in_exp           (frame_tag[25+:6]),
       .in_pass          (frame_tag[0+:11]),
-      .in_plane         (frame_tag[11+:5]),
-      .in_bin           (frame_tag[16+:7]),
+      .in_plane         (frame_tag[11+:7]),
+      .in_bin           (frame_tag[18+:7]),
       .wb_valid         (det_wb_valid),
       .wb_value         (det_wb_value),
       .wb_point         (det_wb_point[12:0]),
       .wb_bin           (det_wb_bin),
-      .wb_plane         (det_wb_plane[4:0]),
+      .wb_plane         (det_wb_plane),
       .wb_final         (det_wb_final),
       .det_tap_cands    (det_tap_cands),
       .det_tap_valid    (det_tap_valid),
@@ -762,7 +761,7 @@ module mgn_det (
   );
 
   // statistic of written-back and zone cells
-  localparam integer STAT_TAG_W = 14 + 7 + 5 + 5 + 2;
+  localparam integer STAT_TAG_W = 14 + 7 + 7 + 5;
   wire                  stat_valid;
   wire [          31:0] stat_value;
   wire [STAT_TAG_W-1:0] stat_tag;
@@ -781,13 +780,12 @@ module mgn_det (
       .in_sum_re(stat_in_zone ? zone_sum_re : cell_sum_re),
       .in_sum_im(stat_in_zone ? zone_sum_im : cell_sum_im),
       .in_tag({
-        cell_plane[6:5],
         stat_in_zone,
         cell_last,
         cell_eof,
         cell_final,
         cell_valid,
-        cell_plane[4:0],
+        cell_plane,
         cell_bin,
         cell_point
       }),
@@ -796,9 +794,9 @@ module mgn_det (
       .out_tag(stat_tag)
   );
 
-  wire stat_zone = stat_tag[30];
-  wire stat_kept = stat_tag[26];
-  assign stat_last = stat_valid && !stat_zone && stat_tag[29];
+  wire stat_zone = stat_tag[32];
+  wire stat_kept = stat_tag[28];
+  assign stat_last = stat_valid && !stat_zone && stat_tag[31];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -807,7 +805,7 @@ module mgn_det (
       det_zone_valid <= 1'b0;
     end else begin
       det_wb_valid   <= stat_valid && !stat_zone && stat_kept && !squash;
-      det_wb_eof     <= stat_valid && !stat_zone && stat_tag[28] && !squash;
+      det_wb_eof     <= stat_valid && !stat_zone && stat_tag[30] && !squash;
       det_zone_valid <= stat_valid && stat_zone && !squash;
     end
   end
@@ -816,8 +814,8 @@ module mgn_det (
     det_wb_value   <= stat_value;
     det_wb_point   <= stat_tag[0+:14];
     det_wb_bin     <= stat_tag[14+:7];
-    det_wb_plane   <= {stat_tag[31+:2], stat_tag[21+:5]};
-    det_wb_final   <= stat_tag[27];
+    det_wb_plane   <= stat_tag[21+:7];
+    det_wb_final   <= stat_tag[29];
     det_zone_value <= stat_value;
   end
 

@@ -30,7 +30,7 @@ module mgn_det_accum (
     input wire [14:0] in_base,
     input wire [ 5:0] in_exp,
     input wire [10:0] in_pass,
-    input wire [ 4:0] in_plane,
+    input wire [ 6:0] in_plane,
     input wire [ 6:0] in_bin,
     input wire        in_last_pass,
     input wire        in_last,
@@ -57,7 +57,7 @@ module mgn_det_accum (
     output reg [31:0] out_sum_im,
     output reg [12:0] out_point,
     output reg [ 6:0] out_bin,
-    output reg [ 4:0] out_plane,
+    output reg [ 6:0] out_plane,
     output reg [10:0] out_pass,
     output reg        out_final,
     output reg [ 1:0] out_sat_count
@@ -71,11 +71,11 @@ module mgn_det_accum (
   localparam integer CTX_EXP = 0;
   localparam integer CTX_PASS = 6;
   localparam integer CTX_PLANE = 17;
-  localparam integer CTX_BIN = 22;
-  localparam integer CTX_FINAL = 29;
-  localparam integer CTX_LAST = 30;
-  localparam integer CTX_BASE = 31;
-  localparam integer CTX_W = 46;
+  localparam integer CTX_BIN = 24;
+  localparam integer CTX_FINAL = 31;
+  localparam integer CTX_LAST = 32;
+  localparam integer CTX_BASE = 33;
+  localparam integer CTX_W = 48;
 
   // cell record fields after placement
   localparam integer CELL_RE = 0;
@@ -821,7 +821,7 @@ module mgn_det_accum (
     out_sum_im <= emit_cell[CELL_HALF] ? emit_im[63:32] : emit_im[31:0];
     out_point  <= emit_cell[CELL_POINT+:13];
     out_bin    <= emit_ctx[CTX_BIN+:7];
-    out_plane  <= emit_ctx[CTX_PLANE+:5];
+    out_plane  <= emit_ctx[CTX_PLANE+:7];
     out_pass   <= emit_ctx[CTX_PASS+:11];
     out_final  <= emit_ctx[CTX_FINAL];
   end

@@ -11,7 +11,7 @@ module mgn_det_offset #(
     input  wire             in_valid,
     input  wire [      6:0] in_bin,
     input  wire [     10:0] in_pass,
-    input  wire [      4:0] in_plane,
+    input  wire [      6:0] in_plane,
     input  wire [TAG_W-1:0] in_tag,
     input  wire [      3:0] cfg_nsub,
     input  wire [      7:0] cfg_bins,
@@ -57,7 +57,7 @@ module mgn_det_offset #(
   reg [      6:0] bin_s1;
   reg [     10:0] pass_s1;
   reg [     17:0] quot_s1;
-  reg [     11:0] grid_row_s1;
+  reg [     14:0] grid_row_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,7 +72,7 @@ module mgn_det_offset #(
     bin_s1      <= in_bin;
     pass_s1     <= in_pass;
     quot_s1     <= in_bin * recip;
-    grid_row_s1 <= in_plane * cfg_bins + {5'd0, in_bin};
+    grid_row_s1 <= in_plane * cfg_bins + {8'd0, in_bin};
   end
 
   // stage 2: row, sub-offset, rotation, row base
@@ -102,7 +102,7 @@ module mgn_det_offset #(
     row_s2  <= row_s1;
     sub_s2  <= bin_s1[2:0] - row_nsub_s1[2:0];
     rot_s2  <= row_step_s1 + {{8{cfg_rot_first[15]}}, cfg_rot_first};
-    base_s2 <= grid_row_s1[11:0] * cfg_win_len;
+    base_s2 <= grid_row_s1 * cfg_win_len;
   end
 
   // stage 3: partial products of the slip, the rotation cut into 12-bit halves

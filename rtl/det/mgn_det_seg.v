@@ -78,12 +78,11 @@ module mgn_det_seg (
   localparam integer CTX_EXP = 0;
   localparam integer CTX_PASS = 6;
   localparam integer CTX_PLANE = 17;
-  localparam integer CTX_BIN = 22;
-  localparam integer CTX_SEG = 29;
-  localparam integer CTX_ROW = 37;
-  localparam integer CTX_FINAL = 45;
-  localparam integer CTX_LAST = 46;
-  localparam integer CTX_PLANE_HIGH = 47;
+  localparam integer CTX_BIN = 24;
+  localparam integer CTX_SEG = 31;
+  localparam integer CTX_ROW = 39;
+  localparam integer CTX_FINAL = 47;
+  localparam integer CTX_LAST = 48;
   localparam integer CTX_W = 49;
 
   // cell record fields after placement
@@ -103,16 +102,15 @@ module mgn_det_seg (
   localparam integer OP_EXP = 0;
   localparam integer OP_PASS = 6;
   localparam integer OP_PLANE = 17;
-  localparam integer OP_BIN = 22;
-  localparam integer OP_FINAL = 29;
-  localparam integer OP_LAST = 30;
-  localparam integer OP_EOF = 31;
-  localparam integer OP_FIRST_SEG = 32;
-  localparam integer OP_PERIOD = 33;
-  localparam integer OP_LAST_ROW = 34;
-  localparam integer OP_UCLIP = 35;
-  localparam integer OP_POINT = 36;
-  localparam integer OP_PLANE_HIGH = 50;
+  localparam integer OP_BIN = 24;
+  localparam integer OP_FINAL = 31;
+  localparam integer OP_LAST = 32;
+  localparam integer OP_EOF = 33;
+  localparam integer OP_FIRST_SEG = 34;
+  localparam integer OP_PERIOD = 35;
+  localparam integer OP_LAST_ROW = 36;
+  localparam integer OP_UCLIP = 37;
+  localparam integer OP_POINT = 38;
   localparam integer OP_W = 52;
 
   // {left, right} shift amounts, clamped where the result stops changing
@@ -179,9 +177,7 @@ module mgn_det_seg (
 
   // frame context
   reg [CTX_W-1:0] ctx_q;
-  wire [CTX_W-1:0] ctx_in = {
-    in_plane[6:5], in_last, in_last_pass, in_row, in_seg, in_bin, in_plane[4:0], in_pass, in_exp
-  };
+  wire [CTX_W-1:0] ctx_in = {in_last, in_last_pass, in_row, in_seg, in_bin, in_plane, in_pass, in_exp};
   wire [CTX_W-1:0] ctx_now = (in_valid && in_sof) ? ctx_in : ctx_q;
 
   always @(posedge clk) begin
@@ -275,8 +271,7 @@ module mgn_det_seg (
       u_im_x1,
       u_re_x1
     };
-    plane_bin_x2 <= {ctx_x1[CTX_PLANE_HIGH+:2], ctx_x1[CTX_PLANE+:5]} * cfg_bins +
-        {5'd0, ctx_x1[CTX_BIN+:7]};
+    plane_bin_x2 <= ctx_x1[CTX_PLANE+:7] * cfg_bins + {5'd0, ctx_x1[CTX_BIN+:7]};
   end
 
   // x3: grid row of the cell, ((h x B + b) x R + q)
@@ -354,7 +349,6 @@ module mgn_det_seg (
     u_re_r <= rec_pa[REC_URE+:32];
     u_im_r <= rec_pa[REC_UIM+:32];
     op_r <= {
-      ctx_pa[CTX_PLANE_HIGH+:2],
       point_pa[13:0],
       rec_pa[REC_UCLIP],
       rec_pa[REC_QROW+:8] == row_last,
@@ -364,7 +358,7 @@ module mgn_det_seg (
       ctx_pa[CTX_LAST],
       ctx_pa[CTX_FINAL],
       ctx_pa[CTX_BIN+:7],
-      ctx_pa[CTX_PLANE+:5],
+      ctx_pa[CTX_PLANE+:7],
       ctx_pa[CTX_PASS+:11],
       ctx_pa[CTX_EXP+:6]
     };
@@ -676,7 +670,7 @@ module mgn_det_seg (
     out_sum_im <= s_im_9;
     out_point  <= op_9[OP_POINT+:14];
     out_bin    <= op_9[OP_BIN+:7];
-    out_plane  <= {op_9[OP_PLANE_HIGH+:2], op_9[OP_PLANE+:5]};
+    out_plane  <= op_9[OP_PLANE+:7];
     out_pass   <= op_9[OP_PASS+:11];
     out_final  <= op_9[OP_FINAL];
   end

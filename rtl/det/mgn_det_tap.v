@@ -14,8 +14,8 @@ module mgn_det_tap (
     input wire          ctl_job_abort,
 
     // candidate sources
-    input wire [1599:0] gpc_cand_table,
-    input wire [ 463:0] pk_peak_list,
+    input wire [1727:0] gpc_cand_table,
+    input wire [ 479:0] pk_peak_list,
 
     // grid settings
     input wire [12:0] cfg_point_mask,
@@ -31,7 +31,7 @@ module mgn_det_tap (
     input wire [12:0] in_offset,
     input wire [ 5:0] in_exp,
     input wire [10:0] in_pass,
-    input wire [ 4:0] in_plane,
+    input wire [ 6:0] in_plane,
     input wire [ 6:0] in_bin,
 
     // write-back stream
@@ -39,11 +39,11 @@ module mgn_det_tap (
     input wire [31:0] wb_value,
     input wire [12:0] wb_point,
     input wire [ 6:0] wb_bin,
-    input wire [ 4:0] wb_plane,
+    input wire [ 6:0] wb_plane,
     input wire        wb_final,
 
     // to mgn_gpc
-    output wire [1599:0] det_tap_cands,
+    output wire [1727:0] det_tap_cands,
     output reg           det_tap_valid,
     output reg  [   5:0] det_tap_cand,
     output reg  [   3:0] det_tap_pass,
@@ -73,7 +73,7 @@ module mgn_det_tap (
   // candidate table
   reg [12:0] cand_point[0:CANDS-1];
   reg [6:0] cand_bin[0:CANDS-1];
-  reg [4:0] cand_plane[0:CANDS-1];
+  reg [6:0] cand_plane[0:CANDS-1];
   reg [7:0] cand_lo_bin[0:CANDS-1];
   reg [7:0] cand_hi_bin[0:CANDS-1];
   reg [CANDS-1:0] cand_active;
@@ -99,7 +99,7 @@ module mgn_det_tap (
       for (i = 0; i < CANDS; i = i + 1) begin
         cand_point[i]  <= 13'd0;
         cand_bin[i]    <= 7'd0;
-        cand_plane[i]  <= 5'd0;
+        cand_plane[i]  <= 7'd0;
         cand_lo_bin[i] <= 8'd0;
         cand_hi_bin[i] <= 8'd0;
       end
@@ -108,14 +108,14 @@ module mgn_det_tap (
       neighbours_pending <= 1'b1;
       for (i = 0; i < CANDS; i = i + 1) begin
         if (desc_cand_src && i < GPC_PEAKS) begin
-          cand_point[i] <= pk_peak_list[GPC_PEAK_W*i+32+:13];
-          cand_bin[i] <= pk_peak_list[GPC_PEAK_W*i+45+:7];
-          cand_plane[i] <= pk_peak_list[GPC_PEAK_W*i+52+:5];
-          cand_active[i] <= desc_tap_on && (i < desc_cand_n) && pk_peak_list[GPC_PEAK_W*i+57];
+          cand_point[i] <= pk_peak_list[GPC_PEAK_W*i+GPC_PEAK_POINT_LSB+:13];
+          cand_bin[i] <= pk_peak_list[GPC_PEAK_W*i+GPC_PEAK_BIN_LSB+:7];
+          cand_plane[i] <= pk_peak_list[GPC_PEAK_W*i+GPC_PEAK_PLANE_LSB+:7];
+          cand_active[i] <= desc_tap_on && (i < desc_cand_n) && pk_peak_list[GPC_PEAK_W*i+GPC_PEAK_VALID];
         end else begin
           cand_point[i] <= gpc_cand_table[GPC_CAND_W*i+GPC_CAND_POINT_LSB+:13];
           cand_bin[i] <= gpc_cand_table[GPC_CAND_W*i+GPC_CAND_BIN_LSB+:7];
-          cand_plane[i] <= gpc_cand_table[GPC_CAND_W*i+GPC_CAND_PLANE_LSB+:5];
+          cand_plane[i] <= gpc_cand_table[GPC_CAND_W*i+GPC_CAND_PLANE_LSB+:7];
           cand_active[i] <= desc_tap_on && !desc_cand_src && (i < desc_cand_n);
         end
       end
@@ -154,7 +154,7 @@ module mgn_det_tap (
   reg cell_valid_0;
   reg [12:0] cell_point_0;
   reg [6:0] cell_bin_0;
-  reg [4:0] cell_plane_0;
+  reg [6:0] cell_plane_0;
   reg [3:0] cell_pass_0;
   reg [15:0] cell_re_0;
   reg [15:0] cell_im_0;

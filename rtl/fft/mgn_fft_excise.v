@@ -53,7 +53,7 @@ module mgn_fft_excise (
   reg     [     31:0] sub_q;
   reg     [     15:0] passes_q;
   reg     [      4:0] folds_q;
-  reg     [      4:0] planes_q;
+  reg     [      6:0] planes_q;
   reg     [      7:0] hoff_q;
   reg     [      3:0] nsub_q;
   reg     [     15:0] half_q;
@@ -73,7 +73,7 @@ module mgn_fft_excise (
       sub_q        <= 32'd0;
       passes_q     <= 16'd0;
       folds_q      <= 5'd0;
-      planes_q     <= 5'd0;
+      planes_q     <= 7'd0;
       hoff_q       <= 8'd0;
       nsub_q       <= 4'd0;
       half_q       <= 16'd0;
@@ -89,7 +89,7 @@ module mgn_fft_excise (
       sub_q     <= job_desc[SUB_BASE+:32];
       passes_q  <= job_desc[PASS_BASE+MGN_PASS_COUNT_LSB+:16];
       folds_q   <= job_desc[PASS_BASE+MGN_PASS_PREFILT_LSB+:5];
-      planes_q  <= job_desc[GRID_BASE+MGN_GRID_PLANES_LSB+:5];
+      planes_q  <= job_desc[GRID_BASE+MGN_GRID_PLANES_LSB+:7];
       hoff_q    <= job_desc[GRID_BASE+MGN_GRID_HOFF_LSB+:8];
       nsub_q    <= job_desc[GRID_BASE+MGN_GRID_NSUB_LSB+:4];
       half_q    <= icm_exc_half;
@@ -151,7 +151,7 @@ module mgn_fft_excise (
         operand_b = {27'd0, folds_q};
       end
       OP_SPAN_PLANES: begin
-        operand_a = {27'd0, planes_q - 1'b1};
+        operand_a = {25'd0, planes_q - 1'b1};
         operand_b = {24'd0, hoff_q};
       end
       OP_RATE_W: begin

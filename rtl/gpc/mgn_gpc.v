@@ -27,8 +27,8 @@ module mgn_gpc (
     output reg           gpc_done,
 
     // candidate tap
-    output wire [1599:0] gpc_cand_table,
-    input  wire [1599:0] det_tap_cands,
+    output wire [1727:0] gpc_cand_table,
+    input  wire [1727:0] det_tap_cands,
     input  wire          det_tap_valid,
     input  wire [   5:0] det_tap_cand,
     input  wire [   3:0] det_tap_pass,
@@ -424,8 +424,8 @@ module mgn_gpc (
         best_k,
         2'd0,
         best_cand,
-        3'd0,
-        best_entry[GPC_CAND_PLANE_LSB+:5],
+        1'b0,
+        best_entry[GPC_CAND_PLANE_LSB+:7],
         1'b0,
         best_entry[GPC_CAND_BIN_LSB+:7],
         3'd0,

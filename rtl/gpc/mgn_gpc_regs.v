@@ -15,7 +15,7 @@ module mgn_gpc_regs (
     output reg         gpc_rb_err,
 
     // settings
-    output wire [1599:0] gpc_cand_table,
+    output wire [1727:0] gpc_cand_table,
     output reg  [   3:0] reg_lag_shift,
     output reg  [   5:0] reg_res_sel,
 
@@ -151,15 +151,15 @@ module mgn_gpc_regs (
             reg_res_sel <= ctl_rb_wdata[5:0];
           end else if (table_hit) begin
             cand_entry[table_index] <= {
-              ctl_rb_wdata[28:24], ctl_rb_wdata[22:16], ctl_rb_wdata[12:0]
+              ctl_rb_wdata[30:24], ctl_rb_wdata[22:16], ctl_rb_wdata[12:0]
             };
           end else begin
             gpc_rb_err <= 1'b1;
           end
         end else if (table_hit) begin
           gpc_rb_rdata <= {
-            3'd0,
-            cand_entry[table_index][GPC_CAND_PLANE_LSB+:5],
+            1'b0,
+            cand_entry[table_index][GPC_CAND_PLANE_LSB+:7],
             1'b0,
             cand_entry[table_index][GPC_CAND_BIN_LSB+:7],
             3'd0,
@@ -181,7 +181,7 @@ module mgn_gpc_regs (
     end
   end
 
-  wire unused_result = ^{res_rdata[143:138], ctl_rb_addr[1:0], ctl_rb_wdata[31:29],
+  wire unused_result = ^{res_rdata[143:138], ctl_rb_addr[1:0], ctl_rb_wdata[31],
                          ctl_rb_wdata[23], ctl_rb_wdata[15:13]};
 
 endmodule

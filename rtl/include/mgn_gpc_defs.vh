@@ -3,7 +3,7 @@
 // candidates
 localparam integer GPC_CANDS = 64;
 localparam integer GPC_CAND_IDX_W = 6;
-localparam integer GPC_CAND_W = 25;
+localparam integer GPC_CAND_W = 27;
 localparam integer GPC_TABLE_W = GPC_CANDS * GPC_CAND_W;
 localparam integer GPC_NH_CANDS = 4;
 
@@ -14,8 +14,14 @@ localparam integer GPC_CAND_PLANE_LSB = 20;
 
 // peak list from the peak search
 localparam integer GPC_PEAKS = 8;
-localparam integer GPC_PEAK_W = 58;
+localparam integer GPC_PEAK_W = 60;
 localparam integer GPC_PEAK_LIST_W = GPC_PEAKS * GPC_PEAK_W;
+
+// peak list entry fields
+localparam integer GPC_PEAK_POINT_LSB = 32;
+localparam integer GPC_PEAK_BIN_LSB = 45;
+localparam integer GPC_PEAK_PLANE_LSB = 52;
+localparam integer GPC_PEAK_VALID = 59;
 
 // tap FIFO: entry {cand, pass mod 16, im, re}
 localparam integer GPC_FIFO_ADDR_W = 9;

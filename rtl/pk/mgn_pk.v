@@ -49,14 +49,13 @@ module mgn_pk (
     output reg  [63:0] pk_rpt_word,
 
     // peak list for confirmation candidates
-    output wire [463:0] pk_peak_list
+    output wire [479:0] pk_peak_list
 );
 
   `include "mgn_defs.vh"
 
   localparam integer PEAKS = 8;
   localparam integer ENTRY_W = 60;
-  localparam integer PEAK_LIST_W = 58;
   localparam integer GEOMETRY_CYCLES = 20;
   localparam integer SETTLE_CYCLES = 4;
 
@@ -173,17 +172,7 @@ module mgn_pk (
   wire [              3:0] peak_count;
   wire [PEAKS*ENTRY_W-1:0] peak_entries;
 
-  // The candidate tap keeps 5-bit planes. It runs only in jobs of at most 20 planes, where a
-  // peak from plane 32 or above could never match, so such a peak is handed over as invalid.
-  genvar peak;
-  generate
-    for (peak = 0; peak < PEAKS; peak = peak + 1) begin : g_peak_list
-      assign pk_peak_list[PEAK_LIST_W*peak+:PEAK_LIST_W] = {
-        peak_entries[ENTRY_W*peak+59] && (peak_entries[ENTRY_W*peak+57+:2] == 2'd0),
-        peak_entries[ENTRY_W*peak+:57]
-      };
-    end
-  endgenerate
+  assign pk_peak_list = peak_entries;
 
   mgn_pk_list u_list (
       .clk            (clk),
@@ -430,7 +419,7 @@ module mgn_pk (
       .in_valid      (feeding),
       .in_bin        (feed_entry[45+:7]),
       .in_pass       (cfg_mid_pass),
-      .in_plane      (5'd0),
+      .in_plane      (7'd0),
       .in_tag        (feed_index),
       .cfg_nsub      (cfg_nsub),
       .cfg_bins      (8'd0),

@@ -76,9 +76,9 @@ module mgn_det_tb (
   wire [   6:0] unit_zone_bin;
   wire [  12:0] unit_zone_point;
 
-  // confirmation tap: no candidates, frame issue never held
-  wire [ 463:0] pk_peak_list;
-  wire [1599:0] tap_cands;
+  // confirmation tap: candidates from the peak list only, frame issue never held
+  wire [ 479:0] pk_peak_list;
+  wire [1727:0] tap_cands;
   wire          tap_valid;
   wire [   5:0] tap_cand;
   wire [   3:0] tap_pass;
@@ -143,7 +143,7 @@ module mgn_det_tb (
       .ctl_dump_ready   (ctl_dump_ready),
       .det_done         (det_done),
       .det_sat_count    (det_sat_count),
-      .gpc_cand_table   (1600'd0),
+      .gpc_cand_table   (1728'd0),
       .pk_peak_list     (pk_peak_list),
       .gpc_tap_ready    (1'b1),
       .det_tap_cands    (tap_cands),

@@ -1,6 +1,6 @@
 """Grid accumulation and peak search together: the zone comes back through the grid."""
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from mgn_watchdog import watchdog
 from det_env import DetBench, random_frames
@@ -100,3 +100,47 @@ async def coherent_window_outer_bins(dut):
               spp=(4092 << 24) + 77, prefilter=2, carr_freq=-1000, sub_freq=3, rot_freq=-0x10_0000)
     frames = random_frames(job, bench.rng, amplitude=3000, exp_choices=(-1, 0, 1))
     await run_full_job(bench, job, frames, gaps=(0, 3))
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def high_planes_and_peak_candidate(dut):
+    """A plain job of 40 planes keeps every plane bit, and a GPCDD job after it taps the cell
+    of the plane-37 peak that it takes as candidate 0 (CAND_SRC = 1)."""
+    bench = DetBench(dut, seed=35)
+    await bench.start()
+    geometry = dict(log2n=8, nrot=1, nsub=1, planes=40, passes=2, ref_exp=8, win_start=20, win_len=16)
+    job = Job(detector=MODE_PCND, excl_points=2, excl_bins=0, thresh=0x0400, **geometry)
+    frames = random_frames(job, bench.rng, amplitude=1200, signal=(37, 0, 30, 6000, 0))
+    _, _, words = await run_full_job(bench, job, frames)
+    top = words[8]
+    assert top >> 63 and (top >> 56) & 127 == 37, f"top peak {top:#018x}"
+
+    tapped = []
+
+    async def tap_monitor():
+        while True:
+            await RisingEdge(dut.clk_core)
+            await ReadOnly()
+            if dut.tap_valid.value:
+                tapped.append((int(dut.tap_cand.value), int(dut.tap_pass.value), int(dut.tap_re.value),
+                               int(dut.tap_im.value)))
+
+    monitor = cocotb.start_soon(tap_monitor())
+    confirm = Job(detector=3, thresh=0x0400 | 1 << 16 | 1 << 23, **geometry)
+    frames = random_frames(confirm, bench.rng, amplitude=1200, signal=(37, 0, 30, 6000, 0))
+    dut.use_pk.value = 1
+    done = bench.pk_done
+    await bench.job_start(confirm)
+    entry = int(dut.tap_cands.value) & ((1 << 27) - 1)
+    assert entry == 37 << 20 | 30, f"candidate 0 latched as {entry:#x}"
+    await bench.send_frames(confirm, frames)
+    assert await bench.wait_for("pk_done", done + 1, 100000), "no pk_done"
+    dut.use_pk.value = 0
+    monitor.cancel()
+    expected = []
+    for frame in frames:
+        if frame.plane == 37 and frame.bin_index == 0:
+            re, im = frame.cells[(30 + confirm.offset(0, frame.pass_index)) % confirm.points]
+            expected.append((0, frame.pass_index, re & 0xFFFF, im & 0xFFFF))
+    assert tapped == expected, f"tap outputs {tapped}, expected {expected}"

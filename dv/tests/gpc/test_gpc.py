@@ -117,7 +117,7 @@ class GpcBench:
         await wait_until(dut.clk_core, lambda: dut.gpc_idle.value, 100_000, "gpc_idle")
         table = 0
         for index, (plane, bin_index, point) in enumerate(cells):
-            table |= ((plane << 20) | (bin_index << 13) | point) << (25 * index)
+            table |= ((plane << 20) | (bin_index << 13) | point) << (27 * index)
         dut.det_tap_cands.value = table
         dut.ctl_job_desc.value = desc
         dut.ctl_job_start.value = 1
@@ -257,12 +257,13 @@ async def gpcdd_job(dut):
 @cocotb.test()
 @watchdog(2_000_000)
 async def mcdd_job(dut):
-    """NH20 and NH10 with a residual carrier: the scored phase is the one sent."""
+    """NH20 and NH10 with a residual carrier: the scored phase is the one sent, and a
+    candidate in plane 66 is reported with all seven plane bits."""
     bench = GpcBench(dut, cocotb.RANDOM_SEED + 10)
     await bench.start()
     rng = bench.rng
     for length, overlay in ((20, 0x72B4C), (10, 0x0CA)):
-        cells = [(0, 2, 40), (0, 5, 41)]
+        cells = [(66, 2, 40), (0, 5, 41)]
         shift = 3
         await bench.write(REG_CTRL, shift)
         ref = Confirmation(True, 0, len(cells), shift, length, overlay)
@@ -311,7 +312,9 @@ async def abort_and_other_detector(dut):
         assert await bench.report(index) == 0
     # table registers read back their fields
     await bench.write(cand_reg(63), 0xFFFF_FFFF)
-    assert await bench.read(cand_reg(63)) == 0x1F7F_1FFF
+    assert await bench.read(cand_reg(63)) == 0x7F7F_1FFF
+    await bench.write(cand_reg(5), 0x5A03_0102)
+    assert await bench.read(cand_reg(5)) == 0x5A03_0102
     _, error = await bench.access(REG_STATUS, True, 1)
     assert error, "write to STATUS must fail"
     _, error = await bench.access(0x040)

@@ -406,6 +406,13 @@ async def excision_ranges(dut):
                                                       (f["carr_freq"] + rng.randrange(-500000, 500000)) & 0xFFFFFFFF]))
                  for _ in range(8)]
         cases.append((f, tones, rng.choice([0, 0x180, rng.randrange(1 << 16)]), rng.choice([0, 16, 3, 8191])))
+    # more planes than push allows, so the span needs all seven bits of PLANES
+    for planes in (40, 127):
+        f = dict(review, planes=planes, hoff=3, carr_rate=2_000_000)
+        tones = [(1, (f["carr_freq"] + round(150 * khz)) & 0xFFFFFFFF)] + [(0, 0)] * 3
+        low_bits = icm_ref.excision_words(dict(f, planes=planes % 32), tones, 0x180, 8191)[0]
+        assert icm_ref.excision_words(f, tones, 0x180, 8191)[0] != low_bits
+        cases.append((f, tones, 0x180, 8191))
     for number, (f, tones, half, widest) in enumerate(cases):
         await env.write(EXC_CFG, widest << 16 | half)
         all_tones = tones if len(tones) == 8 else tones + [(0, 0)] * 4

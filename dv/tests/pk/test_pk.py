@@ -239,3 +239,26 @@ async def registers_and_abort(dut):
     assert status & 3 == 1, f"status {status:#x} after the abort"
     # and the next job is clean
     await run_pk_job(bench, job, cells)
+
+
+@cocotb.test()
+@watchdog(40_000)
+async def peak_list_high_planes(dut):
+    """75 planes: peaks from plane 32 and above reach the candidate list valid, with all seven plane bits."""
+    bench = PkBench(dut, seed=25)
+    await bench.start()
+    job = base_job(planes=75, nrot=1, nsub=1, passes=1, win_len=8, excl_points=2, excl_bins=0)
+    rng = bench.rng
+    spikes = {(70, 0, 42): 9000000, (33, 0, 45): 7000000, (5, 0, 41): 5000000}
+
+    def value_of(pass_index, plane, bin_index, point):
+        return spikes.get((plane, bin_index, point), 1000 + rng.randrange(2000))
+
+    cells = grid_cells(job, rng, value_of)
+    _, words, _ = await run_pk_job(bench, job, cells)
+    assert [(word >> 56) & 127 for word in words[8:11]] == [70, 33, 5]
+    peak_list = int(dut.pk_peak_list.value)
+    for index, ((plane, bin_index, point), value) in enumerate(spikes.items()):
+        entry = peak_list >> (60 * index) & ((1 << 60) - 1)
+        want = 1 << 59 | plane << 52 | bin_index << 45 | point << 32 | value
+        assert entry == want, f"candidate list entry {index}: {entry:#x}, expected {want:#x}"
