@@ -22,6 +22,7 @@ SHIPPED := rtl/mgn_top.f:mgn_top
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/equiv.mk
 include dv/model/model.mk
 include dv/model/acceptance.mk
 include dv/model/accept_l5.mk

@@ -7,6 +7,9 @@ compares the two in mode reset: registers are matched freely, and both
 designs start from their own asynchronous reset. RAM, FIFO and synchronizer
 wrappers are black boxes in both designs, so their pins are compared like
 ports. Exit 0 means equivalent; anything else means not proved.
+
+--gold and --gate each take one or more files, so a module that was split
+into several files can be compared with the single file it came from.
 """
 import argparse
 import os
@@ -49,52 +52,55 @@ def run(command, cwd, log, timeout):
             return None
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--module", required=True, help="top of the comparison, the mutated module or one above it")
-    parser.add_argument("--boxes", nargs="*", default=[], help="unchanged modules read as black boxes")
-    parser.add_argument("--gold", required=True, help="original source of the module")
-    parser.add_argument("--gate", required=True, help="mutated source of the module")
-    parser.add_argument("--sources", nargs="*", default=[], help="other sources the module instantiates")
-    parser.add_argument("--include", required=True)
-    parser.add_argument("--work", required=True)
-    parser.add_argument("--timeout", type=int, default=1200)
-    args = parser.parse_args()
+def copies(files, folder):
+    folder.mkdir()
+    names = []
+    for source in files:
+        target = folder / pathlib.Path(source).name
+        if target.exists():
+            sys.exit(f"two sources named {target.name}")
+        shutil.copy2(source, target)
+        names.append(str(target.relative_to(folder.parent)))
+    return names
 
-    work = pathlib.Path(args.work).resolve()
+
+def prove(module, gold, gate, sources, include, work, timeout, extra_boxes=()):
+    """Return 0 when gate (list of files) is proved equal to gold from reset."""
+    work = pathlib.Path(work).resolve()
     if work.exists():
         shutil.rmtree(work)
     (work / "in").mkdir(parents=True)
     lib = library()
-    texts = [pathlib.Path(args.gold).read_text()] + [pathlib.Path(s).read_text() for s in args.sources]
-    holder = [text for text in texts if re.search(rf"module\s+{args.module}\b", text)]
+    texts = [pathlib.Path(s).read_text() for s in list(gold) + list(sources)]
+    holder = [text for text in texts if re.search(rf"module\s+{module}\b", text)]
     if not holder:
-        sys.exit(f"module {args.module} not found in the sources")
-    clock, reset = ports(holder[0], args.module)
-    shutil.copy2(args.gold, work / "gold.v")
-    shutil.copy2(args.gate, work / "gate.v")
-    others = [str(pathlib.Path(s).resolve()) for s in args.sources]
+        sys.exit(f"module {module} not found in the sources")
+    clock, reset = ports(holder[0], module)
+    gold_names = copies(gold, work / "gold")
+    gate_names = copies(gate, work / "gate")
+    others = [str(pathlib.Path(s).resolve()) for s in sources]
     boxes = ["--boxes-by-parameters"]
-    for box in BOXES + args.boxes:
+    for box in BOXES + list(extra_boxes):
         boxes += ["--blackbox", box]
+    include = str(pathlib.Path(include).resolve())
 
-    reference = ["gatesyn", "ref", "--top", args.module, "--lib", str(lib), "-o", "in/ref.v",
-                 "-I", str(pathlib.Path(args.include).resolve())] + boxes + ["gold.v"] + others
-    if run(reference, work, work / "ref.log", args.timeout) != 0:
-        print(f"{args.module}: reference not written, see {work / 'ref.log'}")
+    reference = ["gatesyn", "ref", "--top", module, "--lib", str(lib), "-o", "in/ref.v",
+                 "-I", include] + boxes + gold_names + others
+    if run(reference, work, work / "ref.log", timeout) != 0:
+        print(f"{module}: reference not written, see {work / 'ref.log'}")
         return 2
-    synthesis = ["gatesyn", "--top", args.module, "--lib", str(lib), "--same-polarity", "--stages", "in/st",
-                 "-o", "in/net.v", "-I", str(pathlib.Path(args.include).resolve())] + boxes + ["gate.v"] + others
-    if run(synthesis, work, work / "synth.log", args.timeout) != 0:
-        print(f"{args.module}: mutant not synthesized, see {work / 'synth.log'}")
+    synthesis = ["gatesyn", "--top", module, "--lib", str(lib), "--same-polarity", "--stages", "in/st",
+                 "-o", "in/net.v", "-I", include] + boxes + gate_names + others
+    if run(synthesis, work, work / "synth.log", timeout) != 0:
+        print(f"{module}: candidate not synthesized, see {work / 'synth.log'}")
         return 2
 
     job = "\n".join([
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
         "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{args.module}'",
-        f"verilog_design2_top: '{args.module}'",
+        f"verilog_design1_top: '{module}'",
+        f"verilog_design2_top: '{module}'",
         f"liberty_files: ['{lib}']",
         "mode: reset",
         f"reset: {{{reset}: 0}}",
@@ -103,15 +109,29 @@ def main():
         "coarse_cells: true",
         f"clock: ['{clock}']",
         "hints: ['in/st']",
-        f"budget_wall_s: {args.timeout}",
+        f"budget_wall_s: {timeout}",
         "report_json: 'report.json'",
         "",
     ])
     (work / "job.yaml").write_text(job)
-    code = run(["eqcheck", "--config", "job.yaml"], work, work / "eqcheck.log", args.timeout + 60)
+    code = run(["eqcheck", "--config", "job.yaml"], work, work / "eqcheck.log", timeout + 60)
     verdict = [line for line in (work / "eqcheck.log").read_text().splitlines() if "Verdict:" in line]
-    print(f"{args.module}: {verdict[-1].split('Verdict:', 1)[1].strip() if verdict else 'no verdict'}")
+    print(f"{module}: {verdict[-1].split('Verdict:', 1)[1].strip() if verdict else 'no verdict'}")
     return 0 if code == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--module", required=True, help="top of the comparison, the mutated module or one above it")
+    parser.add_argument("--boxes", nargs="*", default=[], help="unchanged modules read as black boxes")
+    parser.add_argument("--gold", required=True, nargs="+", help="original sources of the module")
+    parser.add_argument("--gate", required=True, nargs="+", help="mutated or restructured sources of the module")
+    parser.add_argument("--sources", nargs="*", default=[], help="other sources the module instantiates")
+    parser.add_argument("--include", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--timeout", type=int, default=1200)
+    args = parser.parse_args()
+    return prove(args.module, args.gold, args.gate, args.sources, args.include, args.work, args.timeout, args.boxes)
 
 
 if __name__ == "__main__":
