@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/det/mgn_det_slot.v
 rtl/det/mgn_det_shift.v
+rtl/det/mgn_det_term.v
 rtl/det/mgn_det_offset.v
 rtl/det/mgn_det_store.v
 rtl/det/mgn_det_accum.v

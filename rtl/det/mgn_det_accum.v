@@ -63,7 +63,6 @@ module mgn_det_accum (
     output reg [ 1:0] out_sat_count
 );
 
-  localparam [1:0] MODE_COH = 2'd0;
   localparam [1:0] MODE_PCND = 2'd1;
   localparam [1:0] MODE_PCDD = 2'd2;
 
@@ -466,62 +465,20 @@ module mgn_det_accum (
     ctx_7    <= ctx_6;
   end
 
-  // R+2: previous output word; R+3: products
+  // R+2: previous output word
   reg  [63:0] prev_last_wdata;
   reg  [63:0] sum_re_last_wdata;
   reg  [63:0] sum_im_last_wdata;
   wire [63:0] prev_word_2 = hazard_2 ? prev_last_wdata : prev_rdata;
-  wire        is_pcnd = cfg_mode == MODE_PCND;
-  wire        is_coh = cfg_mode == MODE_COH;
   wire        is_pcdd = cfg_mode == MODE_PCDD;
 
   reg  [63:0] prev_word_3;
-
-  function [67:0] cell_product(input [31:0] sample, input [31:0] prev_half, input pcnd);
-    reg signed [15:0] yr, yi, vr, vi;
-    reg signed [33:0] pr, pi;
-    begin
-      yr = sample[15:0];
-      yi = sample[31:16];
-      vr = pcnd ? yr : prev_half[15:0];
-      vi = pcnd ? yi : prev_half[31:16];
-      pr = yr * vr + yi * vi;
-      pi = yi * vr - yr * vi;
-      cell_product = {pi, pr};
-    end
-  endfunction
-
-  wire [67:0] product0_3 = cell_product(half0_3[31:0], prev_word_3[31:0], is_pcnd);
-  wire [67:0] product1_3 = cell_product(half1_3[31:0], prev_word_3[63:32], is_pcnd);
-
-  reg  [67:0] scaled_in0_4;
-  reg  [67:0] scaled_in1_4;
 
   always @(posedge clk) begin
     prev_word_3 <= prev_word_2;
   end
 
-  always @(posedge clk) begin
-    if (is_coh) begin
-      scaled_in0_4 <= {
-        {18{half0_3[CELL_IM+15]}},
-        half0_3[CELL_IM+:16],
-        {18{half0_3[CELL_RE+15]}},
-        half0_3[CELL_RE+:16]
-      };
-      scaled_in1_4 <= {
-        {18{half1_3[CELL_IM+15]}},
-        half1_3[CELL_IM+:16],
-        {18{half1_3[CELL_RE+15]}},
-        half1_3[CELL_RE+:16]
-      };
-    end else begin
-      scaled_in0_4 <= product0_3;
-      scaled_in1_4 <= product1_3;
-    end
-  end
-
-  // R+4 and R+5: scale to the reference exponent
+  // R+3 to R+6: detector terms, scaled to the reference exponent
   wire signed [9:0] exp_3 = $signed({{4{ctx_3[CTX_EXP+5]}}, ctx_3[CTX_EXP+:6]});
   wire signed [9:0] ref_exp = $signed({{2{cfg_ref_exp[7]}}, cfg_ref_exp});
   wire signed [9:0] prev_exp = $signed({{4{cfg_prev_exp[5]}}, cfg_prev_exp});
@@ -542,69 +499,6 @@ module mgn_det_accum (
   always @(posedge clk) begin
     term_left_4  <= term_amounts_3[15:8];
     term_right_4 <= term_amounts_3[7:0];
-  end
-
-  wire [31:0] term_re0_5, term_im0_5, term_re1_5, term_im1_5;
-  wire clip_re0_5, clip_im0_5, clip_re1_5, clip_im1_5;
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_re0 (
-      .clk         (clk),
-      .value       (scaled_in0_4[33:0]),
-      .left_amount (term_left_4),
-      .right_amount(term_right_4),
-      .out_unsigned(is_pcnd),
-      .result      (term_re0_5),
-      .clipped     (clip_re0_5)
-  );
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_im0 (
-      .clk         (clk),
-      .value       (scaled_in0_4[67:34]),
-      .left_amount (term_left_4),
-      .right_amount(term_right_4),
-      .out_unsigned(1'b0),
-      .result      (term_im0_5),
-      .clipped     (clip_im0_5)
-  );
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_re1 (
-      .clk         (clk),
-      .value       (scaled_in1_4[33:0]),
-      .left_amount (term_left_4),
-      .right_amount(term_right_4),
-      .out_unsigned(is_pcnd),
-      .result      (term_re1_5),
-      .clipped     (clip_re1_5)
-  );
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_im1 (
-      .clk         (clk),
-      .value       (scaled_in1_4[67:34]),
-      .left_amount (term_left_4),
-      .right_amount(term_right_4),
-      .out_unsigned(1'b0),
-      .result      (term_im1_5),
-      .clipped     (clip_im1_5)
-  );
-
-  reg [31:0] term_re0_6, term_im0_6, term_re1_6, term_im1_6;
-  reg term_clip0_6, term_clip1_6;
-
-  always @(posedge clk) begin
-    term_re0_6   <= term_re0_5;
-    term_im0_6   <= term_im0_5;
-    term_re1_6   <= term_re1_5;
-    term_im1_6   <= term_im1_5;
-    term_clip0_6 <= clip_re0_5 | (clip_im0_5 & !is_pcnd);
-    term_clip1_6 <= clip_re1_5 | (clip_im1_5 & !is_pcnd);
   end
 
   // R+3: previous output write
@@ -640,75 +534,43 @@ module mgn_det_accum (
   wire [10:0] pass_6 = ctx_6[CTX_PASS+:11];
   wire        write_zero_6 = is_pcdd && pass_6 == 11'd0;
   wire        write_first_6 = is_pcdd ? (pass_6 == 11'd1) : (pass_6 == 11'd0);
+  wire [31:0] new_re0_6, new_im0_6, new_re1_6, new_im1_6;
+  wire new_clip0_6, new_clip1_6;
 
-  function [32:0] sum_signed(input [31:0] sum, input [31:0] term);
-    reg signed [32:0] wide;
-    begin
-      wide = $signed({sum[31], sum}) + $signed({term[31], term});
-      if (wide > $signed(33'h0_7FFF_FFFF)) begin
-        sum_signed = {1'b1, 32'h7FFF_FFFF};
-      end else if (wide < $signed(33'h1_8000_0000)) begin
-        sum_signed = {1'b1, 32'h8000_0000};
-      end else begin
-        sum_signed = {1'b0, wide[31:0]};
-      end
-    end
-  endfunction
-
-  function [32:0] sum_unsigned(input [31:0] sum, input [31:0] term);
-    reg [32:0] wide;
-    begin
-      wide = {1'b0, sum} + {1'b0, term};
-      if (wide[32]) begin
-        sum_unsigned = {1'b1, 32'hFFFF_FFFF};
-      end else begin
-        sum_unsigned = wide;
-      end
-    end
-  endfunction
-
-  // {clip, im, re} of one half
-  function [64:0] half_update(input kept, input [31:0] old_re, input [31:0] old_im,
-                              input [31:0] term_re, input [31:0] term_im, input zero, input first,
-                              input pcnd);
-    reg [32:0] new_re, new_im;
-    begin
-      if (!kept) begin
-        half_update = {1'b0, old_im, old_re};
-      end else if (zero) begin
-        half_update = 65'd0;
-      end else if (first) begin
-        half_update = {1'b0, term_im, term_re};
-      end else if (pcnd) begin
-        new_re = sum_unsigned(old_re, term_re);
-        half_update = {new_re[32], old_im, new_re[31:0]};
-      end else begin
-        new_re = sum_signed(old_re, term_re);
-        new_im = sum_signed(old_im, term_im);
-        half_update = {new_re[32] | new_im[32], new_im[31:0], new_re[31:0]};
-      end
-    end
-  endfunction
-
-  wire [64:0] update0_6 = half_update(
-      half0_6[CELL_KEPT],
-      sum_re_word_6[31:0],
-      sum_im_word_6[31:0],
-      term_re0_6,
-      term_im0_6,
-      write_zero_6,
-      write_first_6,
-      is_pcnd
+  mgn_det_term u_term0 (
+      .clk         (clk),
+      .cfg_mode    (cfg_mode),
+      .in_re       (half0_3[CELL_RE+:16]),
+      .in_im       (half0_3[CELL_IM+:16]),
+      .prev_re     (prev_word_3[15:0]),
+      .prev_im     (prev_word_3[31:16]),
+      .left_amount (term_left_4),
+      .right_amount(term_right_4),
+      .sum_re      (sum_re_word_6[31:0]),
+      .sum_im      (sum_im_word_6[31:0]),
+      .sum_zero    (write_zero_6),
+      .sum_first   (write_first_6),
+      .new_re      (new_re0_6),
+      .new_im      (new_im0_6),
+      .new_clip    (new_clip0_6)
   );
-  wire [64:0] update1_6 = half_update(
-      half1_6[CELL_KEPT],
-      sum_re_word_6[63:32],
-      sum_im_word_6[63:32],
-      term_re1_6,
-      term_im1_6,
-      write_zero_6,
-      write_first_6,
-      is_pcnd
+
+  mgn_det_term u_term1 (
+      .clk         (clk),
+      .cfg_mode    (cfg_mode),
+      .in_re       (half1_3[CELL_RE+:16]),
+      .in_im       (half1_3[CELL_IM+:16]),
+      .prev_re     (prev_word_3[47:32]),
+      .prev_im     (prev_word_3[63:48]),
+      .left_amount (term_left_4),
+      .right_amount(term_right_4),
+      .sum_re      (sum_re_word_6[63:32]),
+      .sum_im      (sum_im_word_6[63:32]),
+      .sum_zero    (write_zero_6),
+      .sum_first   (write_first_6),
+      .new_re      (new_re1_6),
+      .new_im      (new_im1_6),
+      .new_clip    (new_clip1_6)
   );
 
   reg [63:0] new_re_7;
@@ -717,12 +579,16 @@ module mgn_det_accum (
   reg sat1_7;
 
   always @(posedge clk) begin
-    new_re_7 <= {update1_6[31:0], update0_6[31:0]};
-    new_im_7 <= {update1_6[63:32], update0_6[63:32]};
-    sat0_7 <= half0_6[CELL_KEPT] && !write_zero_6 && (update0_6[64] || term_clip0_6) ||
-        half0_6[CELL_KEPT] && is_pcdd && half0_6[CELL_VCLIP];
-    sat1_7 <= half1_6[CELL_KEPT] && !write_zero_6 && (update1_6[64] || term_clip1_6) ||
-        half1_6[CELL_KEPT] && is_pcdd && half1_6[CELL_VCLIP];
+    new_re_7 <= {
+      half1_6[CELL_KEPT] ? new_re1_6 : sum_re_word_6[63:32],
+      half0_6[CELL_KEPT] ? new_re0_6 : sum_re_word_6[31:0]
+    };
+    new_im_7 <= {
+      half1_6[CELL_KEPT] ? new_im1_6 : sum_im_word_6[63:32],
+      half0_6[CELL_KEPT] ? new_im0_6 : sum_im_word_6[31:0]
+    };
+    sat0_7 <= half0_6[CELL_KEPT] && (new_clip0_6 || is_pcdd && half0_6[CELL_VCLIP]);
+    sat1_7 <= half1_6[CELL_KEPT] && (new_clip1_6 || is_pcdd && half1_6[CELL_VCLIP]);
   end
 
   // R+4 read and R+7 write of the sum stores

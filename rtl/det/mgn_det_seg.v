@@ -70,7 +70,6 @@ module mgn_det_seg (
 
   localparam [1:0] MODE_PCND = 2'd1;
   localparam [1:0] MODE_PCDD = 2'd2;
-  localparam [1:0] MODE_COH = 2'd0;
 
   localparam integer WRITE_STAGE = 9;
 
@@ -142,15 +141,6 @@ module mgn_det_seg (
     end
   endfunction
 
-  // {clip, value} of an unsigned 32-bit sum
-  function [32:0] add_unsigned(input [31:0] left, input [31:0] right);
-    reg [32:0] wide;
-    begin
-      wide = {1'b0, left} + {1'b0, right};
-      add_unsigned = wide[32] ? {1'b1, 32'hFFFF_FFFF} : wide;
-    end
-  endfunction
-
   // {clip, value} of a 32-bit value clipped to 16 bits
   function [16:0] clip16(input [31:0] value);
     reg signed [31:0] wide;
@@ -166,9 +156,7 @@ module mgn_det_seg (
     end
   endfunction
 
-  wire is_pcnd = cfg_mode == MODE_PCND;
   wire is_pcdd = cfg_mode == MODE_PCDD;
-  wire is_coh = cfg_mode == MODE_COH;
   wire signed [9:0] seg_exp = $signed({{2{cfg_seg_exp[7]}}, cfg_seg_exp});
   wire signed [9:0] ref_exp = $signed({{2{cfg_ref_exp[7]}}, cfg_ref_exp});
   wire signed [9:0] prev_exp = $signed({{4{cfg_prev_exp[5]}}, cfg_prev_exp});
@@ -177,7 +165,9 @@ module mgn_det_seg (
 
   // frame context
   reg [CTX_W-1:0] ctx_q;
-  wire [CTX_W-1:0] ctx_in = {in_last, in_last_pass, in_row, in_seg, in_bin, in_plane, in_pass, in_exp};
+  wire [CTX_W-1:0] ctx_in = {
+    in_last, in_last_pass, in_row, in_seg, in_bin, in_plane, in_pass, in_exp
+  };
   wire [CTX_W-1:0] ctx_now = (in_valid && in_sof) ? ctx_in : ctx_q;
 
   always @(posedge clk) begin
@@ -447,16 +437,7 @@ module mgn_det_seg (
     yclip_4 <= y_re_3[16] || y_im_3[16];
   end
 
-  // R+4: products and the new previous output
-  wire signed [15:0] vr_4 = dat_p[4][DAT_V+:16];
-  wire signed [15:0] vi_4 = dat_p[4][DAT_V+16+:16];
-  wire signed [15:0] yr_4 = y_re_4;
-  wire signed [15:0] yi_4 = y_im_4;
-  wire signed [15:0] mr_4 = is_pcnd ? yr_4 : vr_4;
-  wire signed [15:0] mi_4 = is_pcnd ? yi_4 : vi_4;
-  wire signed [33:0] product_re_4 = yr_4 * mr_4 + yi_4 * mi_4;
-  wire signed [33:0] product_im_4 = yi_4 * mr_4 - yr_4 * mi_4;
-
+  // R+4: the new previous output
   wire [15:0] prev_amounts = shift_amounts(seg_exp - prev_exp, 8'd16, 8'd17);
   wire [15:0] v_re_4;
   wire [15:0] v_im_4;
@@ -489,21 +470,12 @@ module mgn_det_seg (
       .clipped     (v_im_clip_4)
   );
 
-  reg [33:0] scaled_re_5;
-  reg [33:0] scaled_im_5;
   reg [31:0] v_new_p[5:WRITE_STAGE];
   reg [WRITE_STAGE:5] vclip_p;
   reg [WRITE_STAGE:5] zclip_p;
   reg [WRITE_STAGE:5] yclip_p;
 
   always @(posedge clk) begin
-    if (is_coh) begin
-      scaled_re_5 <= {{18{y_re_4[15]}}, y_re_4};
-      scaled_im_5 <= {{18{y_im_4[15]}}, y_im_4};
-    end else begin
-      scaled_re_5 <= product_re_4;
-      scaled_im_5 <= product_im_4;
-    end
     v_new_p[5] <= {v_im_4, v_re_4};
     vclip_p[5] <= v_re_clip_4 || v_im_clip_4;
     zclip_p[5] <= zclip_4;
@@ -516,7 +488,7 @@ module mgn_det_seg (
     end
   end
 
-  // R+5 and R+6: scale to the reference exponent
+  // R+4 to R+7: detector term, scaled to the reference exponent, and the new sum
   reg signed [9:0] term_shift;
 
   always @(*) begin
@@ -528,77 +500,39 @@ module mgn_det_seg (
   end
 
   wire [15:0] detector_amounts = shift_amounts(term_shift, 8'd32, 8'd35);
-  wire [31:0] term_re_6;
-  wire [31:0] term_im_6;
-  wire        term_re_clip_6;
-  wire        term_im_clip_6;
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_re (
-      .clk         (clk),
-      .value       (scaled_re_5),
-      .left_amount (detector_amounts[15:8]),
-      .right_amount(detector_amounts[7:0]),
-      .out_unsigned(is_pcnd),
-      .result      (term_re_6),
-      .clipped     (term_re_clip_6)
-  );
-
-  mgn_det_shift #(
-      .STAGED(1)
-  ) u_term_im (
-      .clk         (clk),
-      .value       (scaled_im_5),
-      .left_amount (detector_amounts[15:8]),
-      .right_amount(detector_amounts[7:0]),
-      .out_unsigned(1'b0),
-      .result      (term_im_6),
-      .clipped     (term_im_clip_6)
-  );
-
-  reg [31:0] term_re_7;
-  reg [31:0] term_im_7;
-  reg        term_clip_7;
-
-  always @(posedge clk) begin
-    term_re_7   <= term_re_6;
-    term_im_7   <= term_im_6;
-    term_clip_7 <= term_re_clip_6 || (term_im_clip_6 && !is_pcnd);
-  end
-
-  // R+7: detector sums
   wire [10:0] pass_7 = op_p[7][OP_PASS+:11];
   wire        write_zero_7 = is_pcdd && pass_7 == 11'd0;
   wire        write_first_7 = is_pcdd ? (pass_7 == 11'd1) : (pass_7 == 11'd0);
-  wire [31:0] s_re_7 = dat_p[7][DAT_SRE+:32];
-  wire [31:0] s_im_7 = dat_p[7][DAT_SIM+:32];
-  wire [32:0] s_re_signed_7 = add_signed(s_re_7, term_re_7);
-  wire [32:0] s_im_signed_7 = add_signed(s_im_7, term_im_7);
-  wire [32:0] s_re_unsigned_7 = add_unsigned(s_re_7, term_re_7);
+  wire [31:0] s_new_re_7;
+  wire [31:0] s_new_im_7;
+  wire        s_clip_7;
 
-  reg  [31:0] s_new_re_8;
-  reg  [31:0] s_new_im_8;
-  reg         s_clip_8;
+  mgn_det_term u_term (
+      .clk         (clk),
+      .cfg_mode    (cfg_mode),
+      .in_re       (y_re_4),
+      .in_im       (y_im_4),
+      .prev_re     (dat_p[4][DAT_V+:16]),
+      .prev_im     (dat_p[4][DAT_V+16+:16]),
+      .left_amount (detector_amounts[15:8]),
+      .right_amount(detector_amounts[7:0]),
+      .sum_re      (dat_p[7][DAT_SRE+:32]),
+      .sum_im      (dat_p[7][DAT_SIM+:32]),
+      .sum_zero    (write_zero_7),
+      .sum_first   (write_first_7),
+      .new_re      (s_new_re_7),
+      .new_im      (s_new_im_7),
+      .new_clip    (s_clip_7)
+  );
+
+  reg [31:0] s_new_re_8;
+  reg [31:0] s_new_im_8;
+  reg        s_clip_8;
 
   always @(posedge clk) begin
-    if (write_zero_7) begin
-      s_new_re_8 <= 32'd0;
-      s_new_im_8 <= 32'd0;
-      s_clip_8   <= 1'b0;
-    end else if (write_first_7) begin
-      s_new_re_8 <= term_re_7;
-      s_new_im_8 <= term_im_7;
-      s_clip_8   <= term_clip_7;
-    end else if (is_pcnd) begin
-      s_new_re_8 <= s_re_unsigned_7[31:0];
-      s_new_im_8 <= s_im_7;
-      s_clip_8   <= term_clip_7 || s_re_unsigned_7[32];
-    end else begin
-      s_new_re_8 <= s_re_signed_7[31:0];
-      s_new_im_8 <= s_im_signed_7[31:0];
-      s_clip_8   <= term_clip_7 || s_re_signed_7[32] || s_im_signed_7[32];
-    end
+    s_new_re_8 <= s_new_re_7;
+    s_new_im_8 <= s_new_im_7;
+    s_clip_8   <= s_clip_7;
   end
 
   // R+8: write data
