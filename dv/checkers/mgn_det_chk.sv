@@ -127,14 +127,14 @@ bind mgn_det mgn_det_chk u_mgn_det_chk (
     .det_dump_data (det_dump_data),
     .det_dump_last (det_dump_last),
     .ctl_dump_ready(ctl_dump_ready),
-    .acc_sum_en    (acc_sum_en),
-    .acc_prev_en   (acc_prev_en),
+    .acc_sum_en    (u_grid.acc_sum_en),
+    .acc_prev_en   (u_grid.acc_prev_en),
     .scan_rd_en    (scan_rd_en),
-    .prev_read     (u_accum.op_access_r && u_accum.is_pcdd),
-    .sum_read      (u_accum.access_4),
-    .prev_write    (u_accum.access_3 && u_accum.is_pcdd),
-    .sum_write     (u_accum.access_7),
-    .seg_read      (u_seg.access_r),
-    .seg_write     (u_seg.access_p[9]),
-    .seg_store_en  (seg_sum_en || seg_prev_en)
+    .prev_read     (u_grid.u_accum.op_access_r && u_grid.u_accum.is_pcdd),
+    .sum_read      (u_grid.u_accum.access_4),
+    .prev_write    (u_grid.u_accum.access_3 && u_grid.u_accum.is_pcdd),
+    .sum_write     (u_grid.u_accum.access_7),
+    .seg_read      (u_grid.u_seg.access_r),
+    .seg_write     (u_grid.u_seg.access_p[9]),
+    .seg_store_en  (u_grid.seg_sum_en || u_grid.seg_prev_en)
 );

@@ -10,4 +10,6 @@ rtl/det/mgn_det_sqrt.v
 rtl/det/mgn_det_stat.v
 rtl/det/mgn_det_scan.v
 rtl/det/mgn_det_tap.v
+rtl/det/mgn_det_grid.v
+rtl/det/mgn_det_regs.v
 rtl/det/mgn_det.v

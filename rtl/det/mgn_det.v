@@ -13,9 +13,9 @@ module mgn_det (
     input  wire        ctl_rb_write,
     input  wire [11:0] ctl_rb_addr,
     input  wire [31:0] ctl_rb_wdata,
-    output reg         det_rb_ack,
-    output reg  [31:0] det_rb_rdata,
-    output reg         det_rb_err,
+    output wire        det_rb_ack,
+    output wire [31:0] det_rb_rdata,
+    output wire        det_rb_err,
 
     // job
     input  wire          ctl_job_start,
@@ -41,15 +41,15 @@ module mgn_det (
     output wire        det_frame_ready,
 
     // write-back to the peak search
-    output reg        det_wb_valid,
-    output reg [31:0] det_wb_value,
-    output reg [13:0] det_wb_point,
-    output reg [ 6:0] det_wb_bin,
-    output reg [ 6:0] det_wb_plane,
-    output reg        det_wb_final,
-    output reg        det_wb_eof,
-    output reg        det_acc_done,
-    output reg [15:0] det_passes_done,
+    output reg         det_wb_valid,
+    output reg  [31:0] det_wb_value,
+    output reg  [13:0] det_wb_point,
+    output reg  [ 6:0] det_wb_bin,
+    output reg  [ 6:0] det_wb_plane,
+    output reg         det_wb_final,
+    output reg         det_wb_eof,
+    output reg         det_acc_done,
+    output wire [15:0] det_passes_done,
 
     // peak zone read-back
     input  wire        pk_zone_req,
@@ -66,8 +66,8 @@ module mgn_det (
     output wire        det_dump_last,
     input  wire        ctl_dump_ready,
 
-    output reg        det_done,
-    output reg [31:0] det_sat_count,
+    output reg         det_done,
+    output wire [31:0] det_sat_count,
 
     // confirmation candidate tap
     input  wire [1727:0] gpc_cand_table,
@@ -90,7 +90,6 @@ module mgn_det (
 
   `include "mgn_defs.vh"
 
-  localparam integer CELL_DELAY = 7;
   localparam integer STAT_LATENCY = 38;
 
   localparam [1:0] MODE_COH = 2'd0;
@@ -106,15 +105,6 @@ module mgn_det (
   localparam [2:0] ST_ZONE_DRAIN = 3'd6;
   localparam [2:0] ST_FINISH = 3'd7;
 
-  localparam [11:0] ADDR_STATUS = 12'h000;
-  localparam [11:0] ADDR_LAST_FRAME = 12'h004;
-  localparam [11:0] ADDR_PASSES_DONE = 12'h008;
-  localparam [11:0] ADDR_SAT_COUNT = 12'h00C;
-  localparam [11:0] ADDR_FRAMES = 12'h010;
-  localparam [11:0] ADDR_CELL_ADDR = 12'h014;
-  localparam [11:0] ADDR_CELL_RE = 12'h018;
-  localparam [11:0] ADDR_CELL_IM = 12'h01C;
-  localparam [11:0] ADDR_CELL_PREV = 12'h020;
 
   wire        clk = clk_core;
   wire        rst_n = core_rst_n;
@@ -341,327 +331,101 @@ module mgn_det (
   wire zone_start = state == ST_ZONE_WAIT && zone_req_q && !zone_none_q && !scan_busy &&
       !ctl_job_abort;
 
-  // input register
-  reg cell_valid_0;
-  reg [15:0] cell_re_0;
-  reg [15:0] cell_im_0;
-  reg [12:0] cell_index_0;
-  reg cell_sof_0;
-  reg cell_eof_0;
-  reg [10:0] tag_pass_0;
-  reg [6:0] tag_plane_0;
-  reg [6:0] tag_bin_0;
-  reg [7:0] tag_seg_0;
-  reg [7:0] tag_row_0;
-  reg [5:0] tag_exp_0;
-  reg tag_last_pass_0;
-  reg tag_last_0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cell_valid_0 <= 1'b0;
-    end else begin
-      cell_valid_0 <= fft_out_valid && accepting && !ctl_job_abort;
-    end
-  end
-
-  always @(posedge clk) begin
-    cell_re_0       <= fft_out_re;
-    cell_im_0       <= fft_out_im;
-    cell_index_0    <= fft_out_idx;
-    cell_sof_0      <= fft_out_sof;
-    cell_eof_0      <= fft_out_eof;
-    tag_pass_0      <= fft_out_pass;
-    tag_plane_0     <= fft_out_plane;
-    tag_bin_0       <= fft_out_bin;
-    tag_seg_0       <= fft_out_seg;
-    tag_row_0       <= fft_out_row;
-    tag_exp_0       <= fft_out_exp;
-    tag_last_pass_0 <= fft_out_last_pass;
-    tag_last_0      <= fft_out_last;
-  end
-
   assign in_last_eof = fft_out_valid && fft_out_eof && fft_out_last;
 
-  // frame offset beside a cell delay of the same length
-  localparam integer TAG_W = 11 + 7 + 7 + 6 + 2 + 8 + 8;
-  wire             frame_valid;
-  wire [TAG_W-1:0] frame_tag;
-  wire [     12:0] frame_offset;
-  wire [     14:0] frame_base;
-  wire [      6:0] frame_row;
-  wire [      2:0] frame_sub;
-  wire [     23:0] frame_rot;
-
-  mgn_det_offset #(
-      .TAG_W(TAG_W)
-  ) u_offset (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cell_valid_0 && cell_sof_0),
-      .in_bin(tag_bin_0),
-      .in_pass(tag_pass_0),
-      .in_plane(tag_plane_0),
-      .in_tag({
-        tag_row_0,
-        tag_seg_0,
-        tag_last_0,
-        tag_last_pass_0,
-        tag_exp_0,
-        tag_bin_0,
-        tag_plane_0,
-        tag_pass_0
-      }),
-      .cfg_nsub(cfg_nsub),
-      .cfg_bins(cfg_bins),
-      .cfg_win_len(cfg_win_len),
-      .cfg_rot_first(cfg_rot_first),
-      .cfg_rot_step(cfg_rot_step),
-      .cfg_code_slip(cfg_code_slip),
-      .cfg_sub_slip(cfg_sub_slip),
-      .cfg_point_mask(cfg_point_mask),
-      .out_valid(frame_valid),
-      .out_tag(frame_tag),
-      .out_offset(frame_offset),
-      .out_row(frame_row),
-      .out_sub(frame_sub),
-      .out_rot(frame_rot),
-      .out_base(frame_base)
-  );
-
-  localparam integer DELAY_W = 16 + 16 + 13 + 1 + 1;
-  reg [DELAY_W-1:0] delay_q[0:CELL_DELAY-1];
-  reg [CELL_DELAY-1:0] delay_valid;
-  wire [DELAY_W-1:0] delayed = delay_q[CELL_DELAY-1];
-
-  integer stage;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      delay_valid <= {CELL_DELAY{1'b0}};
-    end else if (ctl_job_abort) begin
-      delay_valid <= {CELL_DELAY{1'b0}};
-    end else begin
-      delay_valid <= {delay_valid[CELL_DELAY-2:0], cell_valid_0};
-    end
-  end
-
-  always @(posedge clk) begin
-    delay_q[0] <= {cell_eof_0, cell_sof_0, cell_index_0, cell_im_0, cell_re_0};
-    for (stage = 1; stage < CELL_DELAY; stage = stage + 1) begin
-      delay_q[stage] <= delay_q[stage-1];
-    end
-  end
-
-  // stores
-  wire        seg_prev_en;
-  wire        seg_prev_we;
-  wire [13:0] seg_prev_addr;
-  wire [63:0] seg_prev_wdata;
-  wire        seg_sum_en;
-  wire        seg_sum_we;
-  wire [13:0] seg_sum_addr;
-  wire [63:0] seg_sum_re_wdata;
-  wire [63:0] seg_sum_im_wdata;
-  wire        acc_prev_en;
-  wire        acc_prev_we;
-  wire [13:0] acc_prev_addr;
-  wire [63:0] acc_prev_wdata;
-  wire        acc_sum_en;
-  wire        acc_sum_we;
-  wire [13:0] acc_sum_addr;
-  wire [63:0] acc_sum_re_wdata;
-  wire [63:0] acc_sum_im_wdata;
+  // grid stores and accumulation
+  wire        feed_valid;
+  wire [15:0] feed_re;
+  wire [15:0] feed_im;
+  wire [12:0] feed_index;
+  wire [12:0] feed_offset;
+  wire [ 5:0] feed_exp;
+  wire [10:0] feed_pass;
+  wire [ 6:0] feed_plane;
+  wire [ 6:0] feed_bin;
   wire        scan_rd_en;
   wire [13:0] scan_rd_addr;
-  wire [63:0] prev_rdata;
   wire [63:0] sum_re_rdata;
   wire [63:0] sum_im_rdata;
+  wire [63:0] prev_rdata;
+  wire        cell_valid;
+  wire        cell_eof;
+  wire        cell_last;
+  wire [31:0] cell_sum_re;
+  wire [31:0] cell_sum_im;
+  wire [13:0] cell_point;
+  wire [ 6:0] cell_bin;
+  wire [ 6:0] cell_plane;
+  wire [10:0] cell_pass;
+  wire        cell_final;
+  wire [ 1:0] cell_sat_count;
+  wire        cell_pass_end;
 
-  // the idle path never enables a store
-  wire        grid_sum_en = cfg_segment ? seg_sum_en : acc_sum_en;
-  wire        grid_sum_we = cfg_segment ? seg_sum_we : acc_sum_we;
-  wire [13:0] grid_sum_addr = cfg_segment ? seg_sum_addr : acc_sum_addr;
-  wire [63:0] grid_sum_re_wdata = cfg_segment ? seg_sum_re_wdata : acc_sum_re_wdata;
-  wire [63:0] grid_sum_im_wdata = cfg_segment ? seg_sum_im_wdata : acc_sum_im_wdata;
-  wire        grid_prev_en = cfg_segment ? seg_prev_en : acc_prev_en;
-  wire        grid_prev_we = cfg_segment ? seg_prev_we : acc_prev_we;
-  wire [13:0] grid_prev_addr = cfg_segment ? seg_prev_addr : acc_prev_addr;
-  wire [63:0] grid_prev_wdata = cfg_segment ? seg_prev_wdata : acc_prev_wdata;
-
-  mgn_det_store u_store_re (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (grid_sum_en || scan_rd_en),
-      .we   (grid_sum_en && grid_sum_we),
-      .addr (grid_sum_en ? grid_sum_addr : scan_rd_addr),
-      .wdata(grid_sum_re_wdata),
-      .rdata(sum_re_rdata)
-  );
-
-  mgn_det_store u_store_im (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (grid_sum_en || scan_rd_en),
-      .we   (grid_sum_en && grid_sum_we),
-      .addr (grid_sum_en ? grid_sum_addr : scan_rd_addr),
-      .wdata(grid_sum_im_wdata),
-      .rdata(sum_im_rdata)
-  );
-
-  mgn_det_store u_store_prev (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (grid_prev_en || scan_rd_en),
-      .we   (grid_prev_en && grid_prev_we),
-      .addr (grid_prev_en ? grid_prev_addr : scan_rd_addr),
-      .wdata(grid_prev_wdata),
-      .rdata(prev_rdata)
-  );
-
-  // accumulation
-  wire        acc_valid;
-  wire        acc_eof;
-  wire        acc_last;
-  wire [31:0] acc_sum_re;
-  wire [31:0] acc_sum_im;
-  wire [12:0] acc_point;
-  wire [ 6:0] acc_bin;
-  wire [ 6:0] acc_plane;
-  wire [10:0] acc_pass;
-  wire        acc_final;
-  wire [ 1:0] acc_sat_count;
-
-  mgn_det_accum u_accum (
+  mgn_det_grid u_grid (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (ctl_job_abort),
+      .in_accept      (accepting),
       .cfg_mode       (cfg_mode),
-      .cfg_ref_exp    (cfg_ref_exp),
-      .cfg_prev_exp   (cfg_prev_exp),
       .cfg_point_mask (cfg_point_mask),
+      .cfg_half_points(cfg_half_points),
+      .cfg_nsub       (cfg_nsub),
+      .cfg_bins       (cfg_bins),
+      .cfg_rot_first  (cfg_rot_first),
+      .cfg_rot_step   (cfg_rot_step),
       .cfg_win_start  (cfg_win_start),
       .cfg_win_len    (cfg_win_len),
-      .cfg_half_points(cfg_half_points),
-      .in_valid       (delay_valid[CELL_DELAY-1] && !cfg_segment),
-      .in_re          (delayed[0+:16]),
-      .in_im          (delayed[16+:16]),
-      .in_index       (delayed[32+:13]),
-      .in_sof         (delayed[45]),
-      .in_eof         (delayed[46]),
-      .in_offset      (frame_offset),
-      .in_base        (frame_base),
-      .in_exp         (frame_tag[25+:6]),
-      .in_pass        (frame_tag[0+:11]),
-      .in_plane       (frame_tag[11+:7]),
-      .in_bin         (frame_tag[18+:7]),
-      .in_last_pass   (frame_tag[31]),
-      .in_last        (frame_tag[32]),
-      .prev_en        (acc_prev_en),
-      .prev_we        (acc_prev_we),
-      .prev_addr      (acc_prev_addr),
-      .prev_wdata     (acc_prev_wdata),
-      .prev_rdata     (prev_rdata),
-      .sum_en         (acc_sum_en),
-      .sum_we         (acc_sum_we),
-      .sum_addr       (acc_sum_addr),
-      .sum_re_wdata   (acc_sum_re_wdata),
-      .sum_im_wdata   (acc_sum_im_wdata),
-      .sum_re_rdata   (sum_re_rdata),
-      .sum_im_rdata   (sum_im_rdata),
-      .out_valid      (acc_valid),
-      .out_eof        (acc_eof),
-      .out_last       (acc_last),
-      .out_sum_re     (acc_sum_re),
-      .out_sum_im     (acc_sum_im),
-      .out_point      (acc_point),
-      .out_bin        (acc_bin),
-      .out_plane      (acc_plane),
-      .out_pass       (acc_pass),
-      .out_final      (acc_final),
-      .out_sat_count  (acc_sat_count)
-  );
-
-  // segmented accumulation
-  wire        seg_valid;
-  wire        seg_eof;
-  wire        seg_last;
-  wire        seg_period;
-  wire [31:0] seg_sum_re;
-  wire [31:0] seg_sum_im;
-  wire [13:0] seg_point;
-  wire [ 6:0] seg_bin;
-  wire [ 6:0] seg_plane;
-  wire [10:0] seg_pass;
-  wire        seg_final;
-  wire        seg_sat;
-
-  mgn_det_seg u_seg (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (ctl_job_abort),
-      .cfg_mode       (cfg_mode),
+      .cfg_code_slip  (cfg_code_slip),
+      .cfg_sub_slip   (cfg_sub_slip),
       .cfg_ref_exp    (cfg_ref_exp),
       .cfg_prev_exp   (cfg_prev_exp),
-      .cfg_seg_exp    (cfg_seg_exp),
-      .cfg_half_points(cfg_half_points),
-      .cfg_log2h      (cfg_log2h),
-      .cfg_bins       (cfg_bins),
+      .cfg_segment    (cfg_segment),
       .cfg_segments   (cfg_segments),
+      .cfg_seg_exp    (cfg_seg_exp),
+      .cfg_log2h      (cfg_log2h),
       .cfg_rows       (cfg_rows),
       .cfg_row_first  (cfg_row_first),
-      .in_valid       (delay_valid[CELL_DELAY-1] && cfg_segment),
-      .in_re          (delayed[0+:16]),
-      .in_im          (delayed[16+:16]),
-      .in_index       (delayed[32+:13]),
-      .in_sof         (delayed[45]),
-      .in_eof         (delayed[46]),
-      .in_exp         (frame_tag[25+:6]),
-      .in_pass        (frame_tag[0+:11]),
-      .in_plane       (frame_tag[11+:7]),
-      .in_bin         (frame_tag[18+:7]),
-      .in_seg         (frame_tag[33+:8]),
-      .in_row         (frame_tag[41+:8]),
-      .in_last_pass   (frame_tag[31]),
-      .in_last        (frame_tag[32]),
-      .prev_en        (seg_prev_en),
-      .prev_we        (seg_prev_we),
-      .prev_addr      (seg_prev_addr),
-      .prev_wdata     (seg_prev_wdata),
-      .prev_rdata     (prev_rdata),
-      .sum_en         (seg_sum_en),
-      .sum_we         (seg_sum_we),
-      .sum_addr       (seg_sum_addr),
-      .sum_re_wdata   (seg_sum_re_wdata),
-      .sum_im_wdata   (seg_sum_im_wdata),
+      .in_valid       (fft_out_valid),
+      .in_re          (fft_out_re),
+      .in_im          (fft_out_im),
+      .in_idx         (fft_out_idx),
+      .in_sof         (fft_out_sof),
+      .in_eof         (fft_out_eof),
+      .in_pass        (fft_out_pass),
+      .in_plane       (fft_out_plane),
+      .in_bin         (fft_out_bin),
+      .in_seg         (fft_out_seg),
+      .in_row         (fft_out_row),
+      .in_exp         (fft_out_exp),
+      .in_last_pass   (fft_out_last_pass),
+      .in_last        (fft_out_last),
+      .feed_valid     (feed_valid),
+      .feed_re        (feed_re),
+      .feed_im        (feed_im),
+      .feed_index     (feed_index),
+      .feed_offset    (feed_offset),
+      .feed_exp       (feed_exp),
+      .feed_pass      (feed_pass),
+      .feed_plane     (feed_plane),
+      .feed_bin       (feed_bin),
+      .scan_rd_en     (scan_rd_en),
+      .scan_rd_addr   (scan_rd_addr),
       .sum_re_rdata   (sum_re_rdata),
       .sum_im_rdata   (sum_im_rdata),
-      .out_valid      (seg_valid),
-      .out_eof        (seg_eof),
-      .out_last       (seg_last),
-      .out_period     (seg_period),
-      .out_sum_re     (seg_sum_re),
-      .out_sum_im     (seg_sum_im),
-      .out_point      (seg_point),
-      .out_bin        (seg_bin),
-      .out_plane      (seg_plane),
-      .out_pass       (seg_pass),
-      .out_final      (seg_final),
-      .out_sat        (seg_sat)
+      .prev_rdata     (prev_rdata),
+      .cell_valid     (cell_valid),
+      .cell_eof       (cell_eof),
+      .cell_last      (cell_last),
+      .cell_sum_re    (cell_sum_re),
+      .cell_sum_im    (cell_sum_im),
+      .cell_point     (cell_point),
+      .cell_bin       (cell_bin),
+      .cell_plane     (cell_plane),
+      .cell_pass      (cell_pass),
+      .cell_final     (cell_final),
+      .cell_sat_count (cell_sat_count),
+      .cell_pass_end  (cell_pass_end)
   );
-
-  // updated cells of either path
-  wire        cell_valid = cfg_segment ? seg_valid : acc_valid;
-  wire        cell_eof = cfg_segment ? seg_eof : acc_eof;
-  wire        cell_last = cfg_segment ? seg_last : acc_last;
-  wire [31:0] cell_sum_re = cfg_segment ? seg_sum_re : acc_sum_re;
-  wire [31:0] cell_sum_im = cfg_segment ? seg_sum_im : acc_sum_im;
-  wire [13:0] cell_point = cfg_segment ? seg_point : {1'b0, acc_point};
-  wire [ 6:0] cell_bin = cfg_segment ? seg_bin : acc_bin;
-  wire [ 6:0] cell_plane = cfg_segment ? seg_plane : acc_plane;
-  wire [10:0] cell_pass = cfg_segment ? seg_pass : acc_pass;
-  wire        cell_final = cfg_segment ? seg_final : acc_final;
-  wire [ 1:0] cell_sat_count = cfg_segment ? {1'b0, seg_sat} : acc_sat_count;
-  wire        cell_pass_end = cfg_segment ? seg_period : acc_eof;
 
   // confirmation candidate tap
   mgn_det_tap u_tap (
@@ -676,15 +440,15 @@ module mgn_det (
       .cfg_win_start    (cfg_win_start),
       .cfg_win_len      (cfg_win_len),
       .cfg_prev_exp     (cfg_prev_exp),
-      .in_valid         (delay_valid[CELL_DELAY-1] && !cfg_segment),
-      .in_re            (delayed[0+:16]),
-      .in_im            (delayed[16+:16]),
-      .in_index         (delayed[32+:13]),
-      .in_offset        (frame_offset),
-      .in_exp           (frame_tag[25+:6]),
-      .in_pass          (frame_tag[0+:11]),
-      .in_plane         (frame_tag[11+:7]),
-      .in_bin           (frame_tag[18+:7]),
+      .in_valid         (feed_valid && !cfg_segment),
+      .in_re            (feed_re),
+      .in_im            (feed_im),
+      .in_index         (feed_index),
+      .in_offset        (feed_offset),
+      .in_exp           (feed_exp),
+      .in_pass          (feed_pass),
+      .in_plane         (feed_plane),
+      .in_bin           (feed_bin),
       .wb_valid         (det_wb_valid),
       .wb_value         (det_wb_value),
       .wb_point         (det_wb_point[12:0]),
@@ -715,7 +479,6 @@ module mgn_det (
   wire [31:0] debug_sum_re;
   wire [31:0] debug_sum_im;
   wire [31:0] debug_prev;
-  reg  [14:0] cell_addr_q;
 
   mgn_det_scan u_scan (
       .clk            (clk),
@@ -780,14 +543,7 @@ module mgn_det (
       .in_sum_re(stat_in_zone ? zone_sum_re : cell_sum_re),
       .in_sum_im(stat_in_zone ? zone_sum_im : cell_sum_im),
       .in_tag({
-        stat_in_zone,
-        cell_last,
-        cell_eof,
-        cell_final,
-        cell_valid,
-        cell_plane,
-        cell_bin,
-        cell_point
+        stat_in_zone, cell_last, cell_eof, cell_final, cell_valid, cell_plane, cell_bin, cell_point
       }),
       .out_valid(stat_valid),
       .out_value(stat_value),
@@ -819,121 +575,40 @@ module mgn_det (
     det_zone_value <= stat_value;
   end
 
-  // job counters
-  reg [31:0] frames_q;
-  reg [31:0] last_frame_q;
+  // register window and job counters
+  mgn_det_regs u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_rb_req     (ctl_rb_req),
+      .ctl_rb_write   (ctl_rb_write),
+      .ctl_rb_addr    (ctl_rb_addr),
+      .ctl_rb_wdata   (ctl_rb_wdata),
+      .det_rb_ack     (det_rb_ack),
+      .det_rb_rdata   (det_rb_rdata),
+      .det_rb_err     (det_rb_err),
+      .ctl_job_start  (ctl_job_start),
+      .det_idle       (det_idle),
+      .status_accum   (state == ST_ACCUM || state == ST_DRAIN),
+      .status_dump    (state == ST_DUMP),
+      .status_zone    (state == ST_ZONE_WAIT || state == ST_ZONE || state == ST_ZONE_DRAIN),
+      .cell_eof       (cell_eof),
+      .cell_bin       (cell_bin),
+      .cell_plane     (cell_plane),
+      .cell_pass      (cell_pass),
+      .cell_pass_end  (cell_pass_end),
+      .cell_sat_count (cell_sat_count),
+      .cfg_planes     (cfg_planes),
+      .cfg_bins       (cfg_bins),
+      .det_passes_done(det_passes_done),
+      .det_sat_count  (det_sat_count),
+      .debug_start    (debug_start),
+      .debug_done     (debug_done),
+      .debug_sum_re   (debug_sum_re),
+      .debug_sum_im   (debug_sum_im),
+      .debug_prev     (debug_prev)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frames_q        <= 32'd0;
-      last_frame_q    <= 32'd0;
-      det_passes_done <= 16'd0;
-      det_sat_count   <= 32'd0;
-    end else if (ctl_job_start) begin
-      frames_q        <= 32'd0;
-      last_frame_q    <= 32'd0;
-      det_passes_done <= 16'd0;
-      det_sat_count   <= 32'd0;
-    end else begin
-      if (cell_eof) begin
-        frames_q     <= frames_q + 32'd1;
-        last_frame_q <= {1'b0, cell_bin, 1'b0, cell_plane, 5'd0, cell_pass};
-        if (cell_pass_end && cell_plane == cfg_planes - 7'd1 &&
-            {1'b0, cell_bin} == cfg_bins - 8'd1) begin
-          det_passes_done <= det_passes_done + 16'd1;
-        end
-      end
-      if (cell_sat_count != 2'd0) begin
-        if (det_sat_count > 32'hFFFF_FFFD) begin
-          det_sat_count <= 32'hFFFF_FFFF;
-        end else begin
-          det_sat_count <= det_sat_count + {30'd0, cell_sat_count};
-        end
-      end
-    end
-  end
 
-  // register window
-  reg         cell_valid_q;
-  reg         debug_wait;
-  reg  [31:0] cell_re_q;
-  reg  [31:0] cell_im_q;
-  reg  [31:0] cell_prev_q;
-
-  wire        cell_write = ctl_rb_req && ctl_rb_write && ctl_rb_addr == ADDR_CELL_ADDR;
-  assign debug_start = cell_write && det_idle && !ctl_job_start;
-
-  wire [31:0] status_word = {
-    26'd0,
-    cell_valid_q,
-    det_sat_count != 32'd0,
-    state == ST_ZONE_WAIT || state == ST_ZONE || state == ST_ZONE_DRAIN,
-    state == ST_DUMP,
-    state == ST_ACCUM || state == ST_DRAIN,
-    det_idle
-  };
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_rb_ack   <= 1'b0;
-      det_rb_rdata <= 32'd0;
-      det_rb_err   <= 1'b0;
-      debug_wait   <= 1'b0;
-      cell_addr_q  <= 15'd0;
-      cell_valid_q <= 1'b0;
-      cell_re_q    <= 32'd0;
-      cell_im_q    <= 32'd0;
-      cell_prev_q  <= 32'd0;
-    end else begin
-      det_rb_ack   <= 1'b0;
-      det_rb_rdata <= 32'd0;
-      det_rb_err   <= 1'b0;
-      if (ctl_job_start) begin
-        cell_valid_q <= 1'b0;
-      end
-      if (debug_done && debug_wait) begin
-        debug_wait   <= 1'b0;
-        cell_re_q    <= debug_sum_re;
-        cell_im_q    <= debug_sum_im;
-        cell_prev_q  <= debug_prev;
-        cell_valid_q <= 1'b1;
-        det_rb_ack   <= 1'b1;
-      end
-      if (ctl_rb_req) begin
-        if (ctl_rb_write) begin
-          if (ctl_rb_addr == ADDR_CELL_ADDR) begin
-            cell_addr_q  <= ctl_rb_wdata[14:0];
-            cell_valid_q <= 1'b0;
-            if (debug_start) begin
-              debug_wait <= 1'b1;
-            end else begin
-              det_rb_ack <= 1'b1;
-            end
-          end else begin
-            det_rb_ack <= 1'b1;
-            det_rb_err <= 1'b1;
-          end
-        end else begin
-          det_rb_ack <= 1'b1;
-          case (ctl_rb_addr)
-            ADDR_STATUS:      det_rb_rdata <= status_word;
-            ADDR_LAST_FRAME:  det_rb_rdata <= last_frame_q;
-            ADDR_PASSES_DONE: det_rb_rdata <= {16'd0, det_passes_done};
-            ADDR_SAT_COUNT:   det_rb_rdata <= det_sat_count;
-            ADDR_FRAMES:      det_rb_rdata <= frames_q;
-            ADDR_CELL_ADDR:   det_rb_rdata <= {17'd0, cell_addr_q};
-            ADDR_CELL_RE:     det_rb_rdata <= cell_re_q;
-            ADDR_CELL_IM:     det_rb_rdata <= cell_im_q;
-            ADDR_CELL_PREV:   det_rb_rdata <= cell_prev_q;
-            default:          det_rb_err <= 1'b1;
-          endcase
-        end
-      end
-    end
-  end
-
-  // geometry outputs used only by the peak search
-  wire unused_geometry = ^{frame_valid, frame_row, frame_sub, frame_rot};
   wire unused_fields = ^{
     desc_rows[15:8],
     desc_row_first[15:8],
@@ -941,7 +616,6 @@ module mgn_det (
     ctl_job_desc[863:512],
     ctl_job_desc[479:160],
     ctl_job_desc[127:96],
-    ctl_rb_wdata[31:15],
     desc_grid[31:21],
     desc_grid[15:12],
     desc_window[15:13],
