@@ -12,9 +12,9 @@ module mgn_pk (
     input  wire        ctl_rb_write,
     input  wire [11:0] ctl_rb_addr,
     input  wire [31:0] ctl_rb_wdata,
-    output reg         pk_rb_ack,
-    output reg  [31:0] pk_rb_rdata,
-    output reg         pk_rb_err,
+    output wire        pk_rb_ack,
+    output wire [31:0] pk_rb_rdata,
+    output wire        pk_rb_err,
 
     // job
     input  wire          ctl_job_start,
@@ -44,9 +44,9 @@ module mgn_pk (
     output reg  [12:0] pk_zone_point,
 
     // report
-    output reg         pk_done,
+    output wire        pk_done,
     input  wire [ 4:0] ctl_rpt_idx,
-    output reg  [63:0] pk_rpt_word,
+    output wire [63:0] pk_rpt_word,
 
     // peak list for confirmation candidates
     output wire [479:0] pk_peak_list
@@ -68,12 +68,6 @@ module mgn_pk (
   localparam [2:0] ST_FINISH = 3'd6;
   localparam [2:0] ST_COMBINE = 3'd7;
 
-  localparam [11:0] ADDR_STATUS = 12'h000;
-  localparam [11:0] ADDR_PSNR = 12'h004;
-  localparam [11:0] ADDR_PEAKS = 12'h008;
-  localparam [11:0] ADDR_RPT_IDX = 12'h00C;
-  localparam [11:0] ADDR_RPT_LO = 12'h010;
-  localparam [11:0] ADDR_RPT_HI = 12'h014;
 
   wire clk = clk_core;
   wire rst_n = core_rst_n;
@@ -165,7 +159,6 @@ module mgn_pk (
   reg  [              2:0] settle_count;
   reg  [              4:0] geometry_count;
   reg                      det_done_seen;
-  reg                      result_valid;
   wire                     running = state == ST_RUN;
 
   // peak list over the final passes
@@ -192,212 +185,41 @@ module mgn_pk (
       .entries        (peak_entries)
   );
 
-  // noise sums: final-pass cells add, zone cells subtract
   wire noise_in = (running && det_wb_valid && det_wb_final) || (state != ST_IDLE && det_zone_valid);
   wire [31:0] noise_value = det_zone_valid ? det_zone_value : det_wb_value;
+  wire [15:0] noise_cells;
+  wire [47:0] noise_sum;
+  wire [79:0] noise_sumsq;
 
-  reg noise_valid_1;
-  reg noise_sub_1;
-  reg [31:0] noise_value_1;
-  reg [31:0] square_hh_1;
-  reg [31:0] square_hl_1;
-  reg [31:0] square_ll_1;
-  reg noise_valid_2;
-  reg noise_sub_2;
-  reg [31:0] noise_value_2;
-  reg [63:0] square_2;
-  reg [15:0] noise_cells;
-  reg [47:0] noise_sum;
-  reg [79:0] noise_sumsq;
-  reg sumsq_high_valid;
-  reg sumsq_carry;
-  reg [39:0] sumsq_high_addend;
-  reg sum_carry;
-  reg [23:0] sum_high_addend;
-  wire [47:0] sum_addend = noise_sub_2 ? ~{16'd0, noise_value_2} : {16'd0, noise_value_2};
-  wire [24:0] sum_low = {1'b0, noise_sum[23:0]} + {1'b0, sum_addend[23:0]} + {24'd0, noise_sub_2};
-  wire [79:0] sumsq_addend = noise_sub_2 ? ~{16'd0, square_2} : {16'd0, square_2};
-  wire [40:0] sumsq_low = {1'b0, noise_sumsq[39:0]} + {1'b0, sumsq_addend[39:0]} +
-      {40'd0, noise_sub_2};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_valid_1 <= 1'b0;
-      noise_valid_2 <= 1'b0;
-    end else begin
-      noise_valid_1 <= noise_in && !ctl_job_abort;
-      noise_valid_2 <= noise_valid_1 && !ctl_job_abort;
-    end
-  end
-
-  always @(posedge clk) begin
-    noise_sub_1   <= det_zone_valid;
-    noise_value_1 <= noise_value;
-    square_hh_1   <= noise_value[31:16] * noise_value[31:16];
-    square_hl_1   <= noise_value[31:16] * noise_value[15:0];
-    square_ll_1   <= noise_value[15:0] * noise_value[15:0];
-    noise_sub_2   <= noise_sub_1;
-    noise_value_2 <= noise_value_1;
-    square_2      <= {square_hh_1, 32'd0} + {15'd0, square_hl_1, 17'd0} + {32'd0, square_ll_1};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_cells <= 16'd0;
-      noise_sum   <= 48'd0;
-      noise_sumsq <= 80'd0;
-    end else if (ctl_job_start) begin
-      noise_cells <= 16'd0;
-      noise_sum   <= 48'd0;
-      noise_sumsq <= 80'd0;
-    end else begin
-      // S2 adds its low half with the cell and its high half a cycle later
-      if (noise_valid_2) begin
-        noise_sumsq[39:0] <= sumsq_low[39:0];
-        noise_sum[23:0]   <= sum_low[23:0];
-        if (noise_sub_2) begin
-          noise_cells <= noise_cells - 16'd1;
-        end else begin
-          noise_cells <= noise_cells + 16'd1;
-        end
-      end
-      if (sumsq_high_valid) begin
-        noise_sumsq[79:40] <= noise_sumsq[79:40] + sumsq_high_addend + {39'd0, sumsq_carry};
-        noise_sum[47:24]   <= noise_sum[47:24] + sum_high_addend + {23'd0, sum_carry};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sumsq_high_valid  <= 1'b0;
-      sumsq_carry       <= 1'b0;
-      sumsq_high_addend <= 40'd0;
-      sum_carry         <= 1'b0;
-      sum_high_addend   <= 24'd0;
-    end else begin
-      sumsq_high_valid  <= noise_valid_2 && !ctl_job_start;
-      sumsq_carry       <= sumsq_low[40];
-      sumsq_high_addend <= sumsq_addend[79:40];
-      sum_carry         <= sum_low[24];
-      sum_high_addend   <= sum_addend[47:24];
-    end
-  end
-
-  // reference tick: T0 + R * ceil(p_mid * P * SPP), started with the job
-  reg  [ 3:0] tick_rate;
-  reg  [ 5:0] tick_step;
-  reg  [ 3:0] tick_rem;
-  reg  [47:0] tick_bits;
-  reg         tick_rem_busy;
-  reg         tick_mul_start;
-  reg  [47:0] ref_tick;
-  reg         tick_pending;
-  wire        tick_mul_busy;
-  wire [66:0] tick_product;
-  wire [ 4:0] tick_rem_next = {tick_rem, tick_bits[47]};
-  wire [ 4:0] tick_rem_less = tick_rem_next - {1'b0, tick_rate};
-
-  always @(*) begin
-    case (cfg_rate)
-      MGN_RATE_2M: tick_rate = 4'd10;
-      MGN_RATE_4M: tick_rate = 4'd5;
-      default:     tick_rate = 4'd1;
-    endcase
-  end
-
-  mgn_pk_mul #(
-      .A_W(19),
-      .B_W(48)
-  ) u_tick_mul (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .start  (tick_mul_start),
-      .a      (cfg_mid_pass * cfg_block_units),
-      .b      (cfg_spp),
-      .busy   (tick_mul_busy),
-      .product(tick_product)
+  mgn_pk_noise u_noise (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ctl_job_start(ctl_job_start),
+      .ctl_job_abort(ctl_job_abort),
+      .in_valid     (noise_in),
+      .in_sub       (det_zone_valid),
+      .in_value     (noise_value),
+      .noise_cells  (noise_cells),
+      .noise_sum    (noise_sum),
+      .noise_sumsq  (noise_sumsq)
   );
 
-  // The closing additions run in 24-bit slices over five cycles, once per
-  // job, to keep every carry chain short.
-  reg [2:0] tick_finish;
-  reg [39:0] tick_periods;
-  reg [43:0] tick_span;
-  reg [47:0] tick_first;
-  reg tick_carry;
-  wire [43:0] span_one = (cfg_rate == MGN_RATE_2M) ? {1'b0, tick_periods, 3'd0} :
-      (cfg_rate == MGN_RATE_4M) ? {2'd0, tick_periods, 2'd0} : {4'd0, tick_periods};
-  wire [43:0] span_two = (cfg_rate == MGN_RATE_2M) ? {3'd0, tick_periods, 1'b0} :
-      (cfg_rate == MGN_RATE_4M) ? {4'd0, tick_periods} : 44'd0;
-  wire [24:0] first_low = {1'b0, cfg_start_tick[23:0]} + {21'd0, tick_rate - 4'd1 - tick_rem};
-  wire [24:0] span_low = {1'b0, span_one[23:0]} + {1'b0, span_two[23:0]};
-  wire [24:0] ref_low = {1'b0, tick_first[23:0]} + {1'b0, tick_span[23:0]};
+  // reference tick: T0 + R * ceil(p_mid * P * SPP), started with the job
+  wire [47:0] ref_tick;
+  wire        tick_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tick_step      <= 6'd0;
-      tick_rem       <= 4'd0;
-      tick_bits      <= 48'd0;
-      tick_rem_busy  <= 1'b0;
-      tick_mul_start <= 1'b0;
-      tick_pending   <= 1'b0;
-      ref_tick       <= 48'd0;
-      tick_finish    <= 3'd0;
-      tick_carry     <= 1'b0;
-      tick_periods   <= 40'd0;
-      tick_span      <= 44'd0;
-      tick_first     <= 48'd0;
-    end else begin
-      tick_mul_start <= 1'b0;
-      if (ctl_job_start) begin
-        tick_pending  <= 1'b1;
-        tick_rem_busy <= 1'b0;
-        tick_finish   <= 3'd0;
-      end else if (tick_pending) begin
-        tick_pending   <= 1'b0;
-        tick_rem_busy  <= 1'b1;
-        tick_mul_start <= 1'b1;
-        tick_step      <= 6'd48;
-        tick_rem       <= 4'd0;
-        tick_bits      <= cfg_start_tick;
-      end else if (tick_rem_busy) begin
-        // START_TICK mod R, one bit per clock
-        if (tick_step != 6'd0) begin
-          tick_rem  <= (tick_rem_next >= {1'b0, tick_rate}) ? tick_rem_less[3:0] :
-              tick_rem_next[3:0];
-          tick_bits <= tick_bits << 1;
-          tick_step <= tick_step - 6'd1;
-        end else if (!tick_mul_busy) begin
-          tick_finish <= tick_finish + 3'd1;
-          case (tick_finish)
-            3'd0: begin
-              tick_periods     <= tick_product[63:24] + {39'd0, tick_product[23:0] != 24'd0};
-              tick_first[23:0] <= first_low[23:0];
-              tick_carry       <= first_low[24];
-            end
-            3'd1: begin
-              tick_first[47:24] <= cfg_start_tick[47:24] + {23'd0, tick_carry};
-              tick_span[23:0]   <= span_low[23:0];
-              tick_carry        <= span_low[24];
-            end
-            3'd2: begin
-              tick_span[43:24] <= span_one[43:24] + span_two[43:24] + {19'd0, tick_carry};
-            end
-            3'd3: begin
-              ref_tick[23:0] <= ref_low[23:0];
-              tick_carry     <= ref_low[24];
-            end
-            default: begin
-              ref_tick[47:24] <= tick_first[47:24] + {4'd0, tick_span[43:24]} + {23'd0, tick_carry};
-              tick_rem_busy <= 1'b0;
-              tick_finish <= 3'd0;
-            end
-          endcase
-        end
-      end
-    end
-  end
+  mgn_pk_tick u_tick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_job_start  (ctl_job_start),
+      .cfg_rate       (cfg_rate),
+      .cfg_mid_pass   (cfg_mid_pass),
+      .cfg_block_units(cfg_block_units),
+      .cfg_spp        (cfg_spp),
+      .cfg_start_tick (cfg_start_tick),
+      .ref_tick       (ref_tick),
+      .tick_busy      (tick_busy)
+  );
 
   // peak geometry at the middle pass
   reg  [        2:0] feed_index;
@@ -648,8 +470,7 @@ module mgn_pk (
             end
           end
           ST_WAIT_DONE: begin
-            if ((det_done || det_done_seen) && geometry_count == 5'd0 && !tick_rem_busy &&
-                !tick_pending) begin
+            if ((det_done || det_done_seen) && geometry_count == 5'd0 && !tick_busy) begin
               settle_count <= SETTLE_CYCLES[2:0];
               state        <= ST_MULTIPLY;
             end
@@ -699,180 +520,58 @@ module mgn_pk (
 
   assign pk_idle = state == ST_IDLE;
 
-  // report words
-  reg rpt_decision;
-  reg rpt_fft_sat;
-  reg rpt_grid_sat;
-  reg [47:0] rpt_ref_tick;
-  reg [15:0] rpt_passes_done;
-  reg [15:0] rpt_psnr;
-  reg [3:0] rpt_peaks;
-  reg [15:0] rpt_noise_cells;
-  reg [47:0] rpt_noise_sum;
-  reg [79:0] rpt_noise_sumsq;
-  reg [31:0] rpt_fft_sat_count;
-  reg [31:0] rpt_grid_sat_count;
-  reg [ENTRY_W-1:0] rpt_entry[0:PEAKS-1];
-  reg [31:0] rpt_carrier[0:PEAKS-1];
-
+  // decision
   wire decision = peak_count != 4'd0 && $signed(
       {psnr_value[15], psnr_value}
   ) >= $signed(
       {1'b0, cfg_thresh}
   );
 
-  integer index;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_done            <= 1'b0;
-      result_valid       <= 1'b0;
-      rpt_decision       <= 1'b0;
-      rpt_fft_sat        <= 1'b0;
-      rpt_grid_sat       <= 1'b0;
-      rpt_ref_tick       <= 48'd0;
-      rpt_passes_done    <= 16'd0;
-      rpt_psnr           <= 16'd0;
-      rpt_peaks          <= 4'd0;
-      rpt_noise_cells    <= 16'd0;
-      rpt_noise_sum      <= 48'd0;
-      rpt_noise_sumsq    <= 80'd0;
-      rpt_fft_sat_count  <= 32'd0;
-      rpt_grid_sat_count <= 32'd0;
-      for (index = 0; index < PEAKS; index = index + 1) begin
-        rpt_entry[index]   <= {ENTRY_W{1'b0}};
-        rpt_carrier[index] <= 32'd0;
-      end
-    end else begin
-      pk_done <= 1'b0;
-      if (ctl_job_start) begin
-        result_valid       <= 1'b0;
-        rpt_decision       <= 1'b0;
-        rpt_fft_sat        <= 1'b0;
-        rpt_grid_sat       <= 1'b0;
-        rpt_ref_tick       <= 48'd0;
-        rpt_passes_done    <= 16'd0;
-        rpt_psnr           <= 16'd0;
-        rpt_peaks          <= 4'd0;
-        rpt_noise_cells    <= 16'd0;
-        rpt_noise_sum      <= 48'd0;
-        rpt_noise_sumsq    <= 80'd0;
-        rpt_fft_sat_count  <= 32'd0;
-        rpt_grid_sat_count <= 32'd0;
-        for (index = 0; index < PEAKS; index = index + 1) begin
-          rpt_entry[index]   <= {ENTRY_W{1'b0}};
-          rpt_carrier[index] <= 32'd0;
-        end
-      end else if (state == ST_PSNR && psnr_done && !ctl_job_abort) begin
-        pk_done            <= 1'b1;
-        result_valid       <= 1'b1;
-        rpt_decision       <= decision;
-        rpt_fft_sat        <= fft_sat_count != 32'd0;
-        rpt_grid_sat       <= det_sat_count != 32'd0;
-        rpt_ref_tick       <= ref_tick;
-        rpt_passes_done    <= det_passes_done;
-        rpt_psnr           <= psnr_value;
-        rpt_peaks          <= peak_count;
-        rpt_noise_cells    <= noise_cells;
-        rpt_noise_sum      <= noise_sum;
-        rpt_noise_sumsq    <= noise_sumsq;
-        rpt_fft_sat_count  <= fft_sat_count;
-        rpt_grid_sat_count <= det_sat_count;
-        for (index = 0; index < PEAKS; index = index + 1) begin
-          if (peak_entries[ENTRY_W*index+59]) begin
-            rpt_entry[index] <= {
-              peak_entries[ENTRY_W*index+45+:15],
-              peak_ref_point[index],
-              peak_entries[ENTRY_W*index+:32]
-            };
-            rpt_carrier[index] <= peak_carrier[index];
-          end else begin
-            rpt_entry[index]   <= {ENTRY_W{1'b0}};
-            rpt_carrier[index] <= 32'd0;
-          end
-        end
-      end
+  wire [PEAKS*13-1:0] peak_ref_points;
+  wire [PEAKS*32-1:0] peak_carriers;
+
+  genvar peak;
+  generate
+    for (peak = 0; peak < PEAKS; peak = peak + 1) begin : g_peaks
+      assign peak_ref_points[13*peak+:13] = peak_ref_point[peak];
+      assign peak_carriers[32*peak+:32]   = peak_carrier[peak];
     end
-  end
+  endgenerate
 
-  function [63:0] entry_word(input [ENTRY_W-1:0] entry);
-    begin
-      entry_word = {entry[59], entry[52+:7], 1'b0, entry[45+:7], 3'd0, entry[32+:13], entry[0+:32]};
-    end
-  endfunction
+  // report words and register window
+  mgn_pk_report u_report (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctl_rb_req     (ctl_rb_req),
+      .ctl_rb_write   (ctl_rb_write),
+      .ctl_rb_addr    (ctl_rb_addr),
+      .ctl_rb_wdata   (ctl_rb_wdata),
+      .pk_rb_ack      (pk_rb_ack),
+      .pk_rb_rdata    (pk_rb_rdata),
+      .pk_rb_err      (pk_rb_err),
+      .ctl_job_start  (ctl_job_start),
+      .ctl_job_abort  (ctl_job_abort),
+      .pk_idle        (pk_idle),
+      .capture        (state == ST_PSNR && psnr_done),
+      .decision       (decision),
+      .fft_sat_count  (fft_sat_count),
+      .det_sat_count  (det_sat_count),
+      .ref_tick       (ref_tick),
+      .det_passes_done(det_passes_done),
+      .psnr_value     (psnr_value),
+      .peak_count     (peak_count),
+      .noise_cells    (noise_cells),
+      .noise_sum      (noise_sum),
+      .noise_sumsq    (noise_sumsq),
+      .peak_entries   (peak_entries),
+      .peak_ref_points(peak_ref_points),
+      .peak_carriers  (peak_carriers),
+      .pk_done        (pk_done),
+      .ctl_rpt_idx    (ctl_rpt_idx),
+      .pk_rpt_word    (pk_rpt_word)
+  );
 
-  always @(*) begin
-    pk_rpt_word = 64'd0;
-    case (ctl_rpt_idx)
-      5'd0: pk_rpt_word = {13'd0, rpt_grid_sat, rpt_fft_sat, rpt_decision, 48'd0};
-      5'd1: pk_rpt_word = {rpt_passes_done, rpt_ref_tick};
-      5'd2: pk_rpt_word = {16'd0, rpt_noise_cells, 12'd0, rpt_peaks, rpt_psnr};
-      5'd3: pk_rpt_word = {16'd0, rpt_noise_sum};
-      5'd4: pk_rpt_word = rpt_noise_sumsq[63:0];
-      5'd5: pk_rpt_word = {48'd0, rpt_noise_sumsq[79:64]};
-      5'd6: pk_rpt_word = {rpt_grid_sat_count, rpt_fft_sat_count};
-      5'd8, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15:
-      pk_rpt_word = entry_word(rpt_entry[ctl_rpt_idx[2:0]]);
-      5'd16, 5'd17, 5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23:
-      pk_rpt_word = {32'd0, rpt_carrier[ctl_rpt_idx[2:0]]};
-      default: pk_rpt_word = 64'd0;
-    endcase
-  end
-
-  // register window
-  reg [ 4:0] rpt_idx_q;
-  reg [63:0] rb_word;
-
-  always @(*) begin
-    rb_word = 64'd0;
-    case (rpt_idx_q)
-      5'd0: rb_word = {13'd0, rpt_grid_sat, rpt_fft_sat, rpt_decision, 48'd0};
-      5'd1: rb_word = {rpt_passes_done, rpt_ref_tick};
-      5'd2: rb_word = {16'd0, rpt_noise_cells, 12'd0, rpt_peaks, rpt_psnr};
-      5'd3: rb_word = {16'd0, rpt_noise_sum};
-      5'd4: rb_word = rpt_noise_sumsq[63:0];
-      5'd5: rb_word = {48'd0, rpt_noise_sumsq[79:64]};
-      5'd6: rb_word = {rpt_grid_sat_count, rpt_fft_sat_count};
-      5'd8, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15:
-      rb_word = entry_word(rpt_entry[rpt_idx_q[2:0]]);
-      5'd16, 5'd17, 5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23:
-      rb_word = {32'd0, rpt_carrier[rpt_idx_q[2:0]]};
-      default: rb_word = 64'd0;
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_rb_ack   <= 1'b0;
-      pk_rb_rdata <= 32'd0;
-      pk_rb_err   <= 1'b0;
-      rpt_idx_q   <= 5'd0;
-    end else begin
-      pk_rb_ack   <= ctl_rb_req;
-      pk_rb_rdata <= 32'd0;
-      pk_rb_err   <= 1'b0;
-      if (ctl_rb_req) begin
-        if (ctl_rb_write) begin
-          if (ctl_rb_addr == ADDR_RPT_IDX) begin
-            rpt_idx_q <= ctl_rb_wdata[4:0];
-          end else begin
-            pk_rb_err <= 1'b1;
-          end
-        end else begin
-          case (ctl_rb_addr)
-            ADDR_STATUS:  pk_rb_rdata <= {29'd0, rpt_decision, result_valid, pk_idle};
-            ADDR_PSNR:    pk_rb_rdata <= {16'd0, rpt_psnr};
-            ADDR_PEAKS:   pk_rb_rdata <= {28'd0, result_valid ? rpt_peaks : peak_count};
-            ADDR_RPT_IDX: pk_rb_rdata <= {27'd0, rpt_idx_q};
-            ADDR_RPT_LO:  pk_rb_rdata <= rb_word[31:0];
-            ADDR_RPT_HI:  pk_rb_rdata <= rb_word[63:32];
-            default:      pk_rb_err <= 1'b1;
-          endcase
-        end
-      end
-    end
-  end
-
-  wire unused_inputs = ^{det_wb_eof, ctl_rb_wdata[31:5], geometry_row, geometry_base, tick_product[66:64]};
+  wire unused_inputs = ^{det_wb_eof, geometry_row, geometry_base};
   wire unused_fields = ^{
     ctl_job_desc[959:912],
     ctl_job_desc[895:512],
@@ -891,7 +590,6 @@ module mgn_pk (
     desc_excl[31:24],
     desc_excl[15:13],
     desc_points[13],
-    tick_rem_less[4],
     feed_entry[59:52],
     feed_entry[44:0],
     rot_lo_product[40:32],
