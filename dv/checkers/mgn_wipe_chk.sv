@@ -223,14 +223,14 @@ bind mgn_wipe mgn_wipe_chk u_wipe_chk (
     .cfg_log2n       (cfg_log2n),
     .read_short      (read_short),
     .window_open     (fill_window_open),
-    .merge_push      (u_fill.merge_push),
+    .merge_push      (u_fill.u_update.merge_push),
     .queue_in_ready  (u_fill.queue_in_ready),
     .fill_ram_en     (fill_ram_en),
     .fill_half       (fill_half_q),
     .read_busy       (u_store.read_busy),
     .read_owner      (u_store.read_owner),
-    .head_read       (u_fill.head_read),
-    .head_bank       (u_fill.head_bank),
-    .write_valid     (u_fill.upd_valid_s3),
-    .write_bank      (u_fill.upd_word_s3[0])
+    .head_read       (u_fill.u_update.head_read),
+    .head_bank       (u_fill.u_update.head_bank),
+    .write_valid     (u_fill.u_update.upd_valid_s3),
+    .write_bank      (u_fill.u_update.upd_word_s3[0])
 );
