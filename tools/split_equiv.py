@@ -35,6 +35,7 @@ def main():
     parser.add_argument("--commit", default="HEAD", help="the restructuring commit")
     parser.add_argument("--parent", help="the reference commit, by default the parent of --commit")
     parser.add_argument("--sources", nargs="*", default=[], help="other RTL files the module instantiates")
+    parser.add_argument("--boxes", nargs="*", default=[], help="unchanged modules read as black boxes on both sides")
     parser.add_argument("--work", required=True)
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
@@ -57,7 +58,8 @@ def main():
     shared = sorted((candidate / "rtl" / "lib").glob("*.v")) + [candidate / s for s in args.sources]
     print(f"{args.module}: {commit[:12]} against {parent[:12]}")
     start = time.monotonic()
-    code = mutant_equiv.prove(args.module, gold, gate, shared, candidate / "rtl" / "include", work, args.timeout)
+    code = mutant_equiv.prove(args.module, gold, gate, shared, candidate / "rtl" / "include", work, args.timeout,
+                              args.boxes)
     print(f"{args.module}: exit {code} after {time.monotonic() - start:.0f} s")
     return code
 
