@@ -518,6 +518,40 @@ the engine must send one cell per clock, as the interface requires.
    * - Zone scan
      - one window index per clock over the zone's bins
 
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mgn_det``
+     - Job settings, job sequence, statistic and write-back stream
+   * - ``mgn_det_grid``
+     - Input register, frame offset beside the cell delay, the three
+       stores and the choice between the two accumulation paths
+   * - ``mgn_det_offset``
+     - Per-bin code-phase offset, rotation and row base
+   * - ``mgn_det_accum``
+     - Read-modify-write path of plain jobs
+   * - ``mgn_det_seg``
+     - Accumulation path of segmented jobs
+   * - ``mgn_det_term``
+     - Detector term, scaling and saturating sum, shared by both paths
+   * - ``mgn_det_shift``, ``mgn_det_slot``, ``mgn_det_sqrt``
+     - Rounding shifter with clip, store slot of a kept cell, square root
+   * - ``mgn_det_stat``
+     - Statistic of updated and zone cells
+   * - ``mgn_det_scan``
+     - Dump, zone and debug scans of the stores
+   * - ``mgn_det_tap``
+     - Candidate tap of GPCDD and MCDD jobs (see :doc:`gpc`)
+   * - ``mgn_det_regs``
+     - Register window and job counters
+   * - ``mgn_det_store``
+     - One store of 16,384 × 64 bits in eight macros
+
 Verification
 ------------
 
@@ -552,4 +586,10 @@ words, an abort inside a last-segment frame, and a full grid of 16,384
 cells with 8192-point frames (about 85 seconds of the bench's run). Segmented jobs have not run behind the real engine and
 wipe, and the timing of the unit has only been estimated by a trial
 synthesis. The candidate tap of GPCDD and MCDD jobs
-(``mgn_det_tap``) is specified in :doc:`gpc` and tested with that unit.
+(``mgn_det_tap``) is specified in :doc:`gpc`. Besides the top-level tests
+of that unit, ``high_planes_and_peak_candidate`` in ``test_detpk.py`` runs
+a plain job of 40 planes, more than push allows, so the plane needs all
+seven bits through the grid and the peak search. A GPCDD job with
+``CAND_SRC`` = 1 then takes candidate 0 from the peak in plane 37, and
+the test checks the latched candidate and the tap's outputs, one per pass,
+against the frames it sent.

@@ -598,7 +598,8 @@ runs a GPCDD job with four candidates (one without data, ambiguous
 neighbours, M of 2, 5 or 16, lag sums that saturate at G = 0), MCDD jobs
 on NH20 and NH10 with a residual carrier and noise, where the reported
 phase must also be the phase that was sent, an abort in mid-job, a PCND
-job and the register access rules. The bench reference agrees with the
+job and the register access rules. The MCDD jobs report a candidate in
+plane 66, and the table registers read back all seven ``PLANE`` bits. The bench reference agrees with the
 bit-accurate model of the verification environment on 40 random jobs.
 
 The top-level tests in ``dv/tests/top/test_top_gpc.py`` (``make
@@ -612,6 +613,7 @@ test-top-gpc-perf`` runs eight 2048-point, 16-bin passes with M = 16 on 64
 candidates. Its worst pass interval was 34,845 cycles, against 36,000,
 with ``gpc_tap_ready`` never low.
 
-The grid bench runs with no candidates, so the tap has no unit test of its
-own. There is no formal proof and no coverage run for this unit yet, and
+The grid bench runs one job with a candidate taken from a peak in plane 37
+(see :doc:`det`). Table candidates, the neighbour roles and the FIFO limit
+of the tap are tested only through the top level. There is no formal proof and no coverage run for this unit yet, and
 its timing has not been checked by synthesis.
