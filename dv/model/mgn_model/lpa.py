@@ -5,7 +5,8 @@ MASK32 = 0xFFFFFFFF
 MOD56 = 1 << 56
 ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 LOW15, HIGH15 = -16384, 16383
-RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE = range(7)
+RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE, MODE = range(8)
+QUEUE_DEPTH = 32
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 
 
@@ -87,7 +88,6 @@ class ChannelState:
     w_code: int = 0
     prev: tuple = None
     prev_sign: int = 0
-    epoch: int = 1
     lock_avg: int = 16384
     plock: bool = False
     clock: bool = False
@@ -140,25 +140,26 @@ class LoopAssist:
     def handle(self, dump, trk_gen):
         """One dump from the queue; trk_gen is the channel's generation as it leaves the queue.
 
-        ``dump`` has ch, gen, ms, flags, e_i, e_q, p_i, p_q, l_i, l_q, carr_freq, code_freq.
+        ``dump`` has ch, gen, ms, flags, epoch (the epoch its first sample was taken at),
+        lost (it follows a dump of its channel dropped at a full queue), e_i, e_q, p_i,
+        p_q, l_i, l_q, carr_freq and code_freq.
         """
+        if getattr(dump, "epoch", None) is None:
+            raise ValueError("a dump must carry the epoch of its first sample")
         out = Outcome()
         self.counts["dumps"] += 1
         st = self.state[dump.ch]
         if dump.gen != trk_gen:
             self.counts["stale"] += 1
             out.stale = True
-            # its epochs did pass in the channel, so a stale dump of the last generation still counts
-            if st.gen is not None and dump.gen == st.gen:
-                st.epoch = (st.epoch + dump.ms) % 20
             return out
         settings = self.settings
         if st.gen is None or st.gen != dump.gen:
             fresh = ChannelState(gen=dump.gen, w_carr=(dump.carr_freq << 24) % MOD56,
                                  w_code=(dump.code_freq << 24) % MOD56)
             if st.gen is not None and self.noted[dump.ch] == dump.gen:
-                # a generation that an OVERRIDE change began keeps the epoch count and bit sync
-                fresh.epoch, fresh.bins, fresh.total, fresh.bitsync = st.epoch, st.bins, st.total, st.bitsync
+                # a generation that an OVERRIDE change began keeps bit sync
+                fresh.bins, fresh.total, fresh.bitsync = st.bins, st.total, st.bitsync
             self.noted[dump.ch] = None
             st = self.state[dump.ch] = fresh
         ms = dump.ms
@@ -166,8 +167,10 @@ class LoopAssist:
             self.counts["gap"] += 1
             out.gap = True
             st.prev = None
-            st.epoch = (st.epoch + ms) % 20
             return out
+        if getattr(dump, "lost", False):
+            # the dump before it was dropped, so it has no previous prompt
+            st.prev = None
 
         # discriminators
         s_p = norm_shift((dump.p_i, dump.p_q))
@@ -229,7 +232,7 @@ class LoopAssist:
         counts = (ms == 1 and not dump.flags & 3 and st.prev is not None and st.prev[2] == 1
                   and st.bitsync is None)
         if counts and sign != st.prev_sign:
-            edge = st.epoch
+            edge = dump.epoch % 20
             st.bins[edge] += 1
             st.total += 1
             if st.bins[edge] >= settings.bitsync_min and 2 * st.bins[edge] > st.total:
@@ -242,8 +245,33 @@ class LoopAssist:
         # history
         st.prev = (i_n, q_n, ms)
         st.prev_sign = sign
-        st.epoch = (st.epoch + ms) % 20
         return out
+
+
+class DumpQueue:
+    """The 32-entry dump queue with its per-channel lost flags and the HOLD bit."""
+
+    def __init__(self):
+        self.entries = []
+        self.lost = [False] * 24
+        self.hold = False
+        self.dropped = 0
+
+    def push(self, dump):
+        """A dump enters; returns False when it is dropped at a full queue."""
+        if len(self.entries) >= QUEUE_DEPTH:
+            self.dropped += 1
+            self.lost[dump.ch] = True
+            return False
+        dump.lost = self.lost[dump.ch]
+        self.lost[dump.ch] = False
+        self.entries.append(dump)
+        return True
+
+    def take(self):
+        if self.hold or not self.entries:
+            return None
+        return self.entries.pop(0)
 
 
 # time base

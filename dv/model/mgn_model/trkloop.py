@@ -22,14 +22,26 @@ class BusDump:
     l_q: int
     carr_freq: int
     code_freq: int
+    epoch: int = None
+    lost: bool = False
     tick: int = 0
 
     @classmethod
-    def from_model(cls, channel, dump):
+    def from_sums(cls, channel, dump, carr_freq=0, code_freq=0):
+        """From a dump with sums, ms, flags, gen and its closing epoch (the model's or the design's)."""
         s = dump.sums
         return cls(ch=channel, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=s[2], e_q=s[3], p_i=s[4],
-                   p_q=s[5], l_i=s[6], l_q=s[7], carr_freq=dump.carr_freq, code_freq=dump.code_freq,
-                   tick=dump.tick)
+                   p_q=s[5], l_i=s[6], l_q=s[7], carr_freq=carr_freq, code_freq=code_freq,
+                   epoch=start_epoch(dump), tick=dump.tick)
+
+    @classmethod
+    def from_model(cls, channel, dump):
+        return cls.from_sums(channel, dump, dump.carr_freq, dump.code_freq)
+
+
+def start_epoch(dump):
+    """The epoch at which the dump's first sample was taken (trk_dump_epoch), from its closing epoch."""
+    return (dump.epoch - dump.ms) % 20
 
 
 def carrier_coefficients(rate_hz, dump_s, pll_bn=15.0, fll_bn=0.0, shift=None):

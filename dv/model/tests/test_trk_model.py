@@ -154,7 +154,7 @@ def test_reseed_and_release_without_step():
     assist = lpa.LoopAssist()
     assist.coefficients[2] = lpa.Coefficients(ck1=21000, ck2=420, ckf=100, cg=10, dk1=800, dk2=3, dg=8)
     dump = trkloop.BusDump(ch=2, gen=5, ms=1, flags=0, e_i=1000, e_q=0, p_i=3000, p_q=0, l_i=1000, l_q=0,
-                           carr_freq=0x12345678, code_freq=0x0800_0000)
+                           carr_freq=0x12345678, code_freq=0x0800_0000, epoch=1)
     assist.handle(dump, 5)
     assist.override = 1 << 2
     frozen = (assist.state[2].w_carr, assist.state[2].w_code)
@@ -261,3 +261,59 @@ def test_bit_sync_lands_on_data_edges():
     assert aligned
     starts = {math.floor(signal.code_chips([d.first_tick])[0] / 1023) % 20 for d in aligned}
     assert starts == {0}, f"aligned dumps begin at code periods {starts} modulo 20"
+
+
+def bus_dump(ch, epoch, p_i, p_q=0, gen=1, flags=0, lost=False):
+    return trkloop.BusDump(ch=ch, gen=gen, ms=1, flags=flags, e_i=2000, e_q=0, p_i=p_i, p_q=p_q, l_i=2000, l_q=0,
+                           carr_freq=0, code_freq=0, epoch=epoch, lost=lost)
+
+
+def test_bit_sync_takes_the_epoch_from_the_dump():
+    """Sign changes count in the bin of the dump's own epoch, whatever dumps went missing before it."""
+    assist = lpa.LoopAssist(lpa.Settings(bs_min=3))
+    sign = 1
+    # dumps start on epochs 1 to 60, with gaps in the numbering where dumps never arrived
+    epochs = [e for e in range(1, 61) if e not in (9, 10, 11, 30)]
+    decisions = []
+    for epoch in epochs:
+        if epoch % 20 == 7:
+            sign = -sign
+        out = assist.handle(bus_dump(0, epoch % 20, sign * 5000), 1)
+        decisions += [out.bitsync] if out.bitsync is not None else []
+    assert decisions == [7]
+    assert assist.state[0].bins[7] == 3 and assist.state[0].total == 3
+
+
+def test_lost_mark_clears_the_previous_prompt():
+    """A dump marked lost has no FLL error and does not count for bit sync, but updates the loops."""
+    assist = lpa.LoopAssist()
+    assist.coefficients[4] = lpa.Coefficients(ck1=21000, ck2=420, ckf=20000, cg=10, dk1=800, dg=8)
+    assist.handle(bus_dump(4, 1, 5000, 800), 1)
+    lost = assist.handle(bus_dump(4, 5, -5000, 1500, lost=True), 1)
+    assert lost.e_f == 0 and lost.update is not None and lost.bitsync is None
+    assert assist.state[4].total == 0
+    after = assist.handle(bus_dump(4, 6, 5000, -300), 1)
+    assert after.e_f != 0 and assist.state[4].total == 1 and assist.state[4].bins[6] == 1
+
+
+def test_queue_drop_marks_the_next_dump_of_the_channel():
+    queue = lpa.DumpQueue()
+    queue.hold = True
+    kept = [queue.push(bus_dump(k % 3, 1, 1000)) for k in range(lpa.QUEUE_DEPTH)]
+    assert all(kept) and queue.take() is None
+    assert not queue.push(bus_dump(1, 2, 1000)) and not queue.push(bus_dump(1, 3, 1000))
+    assert queue.dropped == 2 and queue.lost == [False, True] + [False] * 22
+    queue.hold = False
+    taken = [queue.take() for _ in range(lpa.QUEUE_DEPTH)]
+    assert not any(d.lost for d in taken)
+    later = [bus_dump(ch, 4, 1000) for ch in (0, 1, 1)]
+    assert all(queue.push(d) for d in later)
+    assert [d.lost for d in later] == [False, True, False] and queue.lost[1] is False
+
+
+def test_stale_dump_changes_nothing():
+    assist = lpa.LoopAssist(lpa.Settings(bs_min=1))
+    assist.handle(bus_dump(2, 1, 4000), 1)
+    before = dataclass_replace(assist.state[2])
+    out = assist.handle(bus_dump(2, 2, -4000, gen=1), 2)
+    assert out.stale and assist.state[2] == before and assist.counts["stale"] == 1
