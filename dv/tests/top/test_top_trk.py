@@ -265,9 +265,7 @@ async def override_and_release(tb):
             assist.bump_override(5, watched.dumps[k - 1].gen)
         assist.override = (1 << 5) if dump.gen == 2 else 0
         queue_gen = 1 if dump.tick < override_tick else 2 if dump.tick < release_tick else 3
-        bus = trkloop.BusDump(ch=5, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
-                              e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6],
-                              l_q=dump.sums[7], carr_freq=e.carr_freq, code_freq=e.code_freq)
+        bus = trkloop.BusDump.from_sums(5, dump, e.carr_freq, e.code_freq)
         out = assist.handle(bus, queue_gen)
         if out.update is not None:
             updates.append((k, out))
@@ -475,9 +473,7 @@ async def lock_loss_and_bit_sync(tb):
     assist = loop_assist(3, coefficients)
     decision = None
     for k, dump in enumerate(sync.dumps):
-        bus = trkloop.BusDump(ch=3, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2], e_q=dump.sums[3],
-                              p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6], l_q=dump.sums[7],
-                              carr_freq=0, code_freq=0)
+        bus = trkloop.BusDump.from_sums(3, dump)
         out = assist.handle(bus, dump.gen)
         if out.bitsync is not None and decision is None:
             decision = (k, out.bitsync)

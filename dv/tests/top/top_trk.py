@@ -2,9 +2,10 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from cocotb.triggers import Lock
+from cocotb.triggers import First, Lock, RisingEdge, Timer
 
 import top_jobs
+from top_env import CORE_PERIOD_PS
 from mgn_model import fe as model_fe
 from mgn_model import gen as model_gen
 from mgn_model import lpa, trk, trkloop, trksig
@@ -15,6 +16,7 @@ TRK, LPA = 0xA000, 0xB000
 PAGE = 128
 TRK_REG = dict(CTRL=0x00, STATUS=0x04, CARR_FREQ=0x08, CODE_FREQ=0x0C, FREQ_TICK=0x3C, DUMP_SEQ=0x40,
                DUMP_TICK_LO=0x44, DUMP_TICK_HI=0x48, VE_I=0x4C)
+TRK_IRQ_STATUS, TRK_IRQ_ENABLE = 0xC00, 0xC04
 TRK_CMD, TRK_CMD_TICK_LO, TRK_CMD_TICK_HI, TRK_CMD_CHIP = 0xC08, 0xC0C, 0xC10, 0xC14
 TRK_CMD_CODE_PHASE, TRK_CMD_CARR_PHASE, TRK_RUNNING, TRK_DUMP_READY = 0xC18, 0xC1C, 0xC20, 0xC24
 TRK_LATCH_VALID, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_CARR = 0xC30, 0xC80, 0xD00, 0xD80, 0xE00
@@ -31,6 +33,8 @@ LPA_REG = dict(IRQ_STATUS=0x000, IRQ_ENABLE=0x004, OVERRIDE=0x008, PL_CFG=0x00C,
                HO_TICK_HI=0x098, HO_CHIP=0x09C, HO_CODE_PHASE=0x0A0, HO_CODE_FREQ=0x0A4, HO_CARR_FREQ=0x0A8,
                RPT_KEPT=0x0AC)
 SUM_COUNT = 10
+IRQ_DUMP = 1 << 0
+CTL_IRQ_TRK = 1 << 11
 RATE_HZ = {trksig.RATE_20M: trksig.TICK_HZ, trksig.RATE_4M: trksig.TICK_HZ / 5, trksig.RATE_2M: trksig.TICK_HZ / 10}
 
 
@@ -70,6 +74,7 @@ class TrackingTop:
         self.watched = {}
         self.lock = Lock()
         self.waiting = {}
+        self.irq_armed = False
 
     # registers
     async def trk_read(self, offset):
@@ -189,15 +194,41 @@ class TrackingTop:
             low = await self.trk_read(base + TRK_REG["FREQ_TICK"])
         return self.full_tick(stream, low, self.now_tick()), carr, code
 
+    async def enable_dump_irq(self):
+        """Raise irq on every closed dump: the tracking unit's DUMP enable and its summary bit in the control unit."""
+        await self.trk_write(TRK_IRQ_ENABLE, await self.trk_read(TRK_IRQ_ENABLE) | IRQ_DUMP)
+        await self.env.write("ctl", "IRQ_ENABLE", await self.env.read("ctl", "IRQ_ENABLE") | CTL_IRQ_TRK)
+        self.irq_armed = True
+
+    async def sleep_until(self, cycle):
+        """Wait until irq is high or the given core cycle, whichever comes first."""
+        delay = cycle - self.env.now_cycles()
+        if int(self.tb.irq.value) or delay <= 0:
+            return
+        await First(RisingEdge(self.tb.irq), Timer(delay * CORE_PERIOD_PS, "ps"))
+
     async def follow(self, channels, until_tick, update_delay=350, loops=True):
         """Read every dump of the channels, and after each one the words the loop assist wrote.
 
-        The words are read once the update of the dump has had time to arrive and
-        before the next dump closes. A FREQ_TICK that is not past the dump's last
-        tick means the update is still on its way, so the read is repeated.
+        The bench sleeps until irq rises for a closed dump or a word read falls due,
+        so the simulation does not stop for polls between dumps. The words are read
+        once the update of the dump has had time to arrive and before the next dump
+        closes. A FREQ_TICK that is not past the dump's last tick means the update
+        is still on its way, so the read is repeated.
         """
+        if not self.irq_armed:
+            await self.enable_dump_irq()
         waiting = self.waiting
+        idle_wakes = 0
         while self.now_tick() < until_tick:
+            wake = self.cycle_of(until_tick)
+            if loops and waiting:
+                wake = min(wake, min(due for due, _ in waiting.values()))
+            if idle_wakes:
+                # irq held high by another enabled source, so fall back to a slow poll
+                await self.env.cycles(max(1, min(wake - self.env.now_cycles(), 200)))
+            else:
+                await self.sleep_until(wake)
             for channel, (due, after) in list(waiting.items()):
                 if loops and self.env.now_cycles() >= due:
                     w = self.watched[channel]
@@ -207,12 +238,20 @@ class TrackingTop:
                         del waiting[channel]
                     else:
                         waiting[channel] = (self.env.now_cycles() + 40, after)
+            if not int(self.tb.irq.value):
+                idle_wakes = 0
+                continue
+
+            # clear the status before reading DUMP_READY, so a dump closing meanwhile raises irq again
+            await self.trk_write(TRK_IRQ_STATUS, IRQ_DUMP)
             ready = await self.trk_read(TRK_DUMP_READY)
             now = self.env.now_cycles()
+            taken = 0
             for channel in channels:
                 if ready >> channel & 1:
                     dump = await self.read_dump(channel)
                     if dump is not None:
+                        taken += 1
                         w = self.watched[channel]
                         if channel in waiting:
                             # a stale or overridden dump sends no update, so the wait ends here
@@ -223,7 +262,7 @@ class TrackingTop:
                         w.dumps.append(dump)
                         if loops:
                             waiting[channel] = (now + update_delay, dump.tick)
-            await self.env.cycles(40)
+            idle_wakes = 0 if taken or not int(self.tb.irq.value) else idle_wakes + 1
 
     # expectations
     def model_run(self, watched, epoch_ticks=(), gens=None):
@@ -253,9 +292,7 @@ class TrackingTop:
         updates = []
         for k, dump in enumerate(watched.dumps):
             e = expected[k]
-            bus = trkloop.BusDump(ch=watched.channel, gen=dump.gen, ms=dump.ms, flags=dump.flags,
-                                  e_i=dump.sums[2], e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5],
-                                  l_i=dump.sums[6], l_q=dump.sums[7], carr_freq=e.carr_freq, code_freq=e.code_freq)
+            bus = trkloop.BusDump.from_sums(watched.channel, dump, e.carr_freq, e.code_freq)
             out = assist.handle(bus, watched.gen)
             if out.update is not None:
                 updates.append(out.update)
