@@ -20,10 +20,11 @@ SAMPLES_PER_MS = 20_460
 
 @cocotb.test()
 async def acceptance_handoff_to_lock(tb):
-    """A PCND job over MGN_ACCEPT6_PASSES passes finds an L1 C/A signal in rotation bin +6; the hand-off
-    starts channel MGN_ACCEPT6_CH (0 unless set) on it and the loops run for MGN_ACCEPT6_MS milliseconds
-    of 1 ms dumps."""
-    passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "100"))
+    """A PCND job over MGN_ACCEPT6_PASSES passes with MGN_ACCEPT6_NSUB carrier sub-offsets finds an L1 C/A
+    signal in the bin nearest its carrier; the hand-off starts channel MGN_ACCEPT6_CH (0 unless set) on it
+    and the loops run for MGN_ACCEPT6_MS milliseconds of 1 ms dumps."""
+    passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "20"))
+    nsub = int(os.environ.get("MGN_ACCEPT6_NSUB", "3"))
     track_ms = int(os.environ.get("MGN_ACCEPT6_MS", "600"))
     ch = int(os.environ.get("MGN_ACCEPT6_CH", "0"))
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -35,12 +36,21 @@ async def acceptance_handoff_to_lock(tb):
     data = rng.integers(0, 2, 64)
     signal = trksig.l1ca(PRN, data=data, cn0_dbhz=CN0_DBHZ, doppler=DOPPLER_HZ, drift=DRIFT_HZ_S,
                          code_phase=rng.uniform(0, 1023), carrier_phase=rng.random())
-    samples = (passes + track_ms + 40) * SAMPLES_PER_MS
+    # 16 bins of 2048 points take about 0.57 ms of engine time, so three sub-offsets make a pass 1.7 ms long
+    job_ms = math.ceil(passes * max(1.0, 0.6 * nsub))
+    samples = (job_ms + track_ms + 40) * SAMPLES_PER_MS
     await top.play([signal], [], samples, rng, bits=2)
-    tb._log.info(f"playing {samples} samples, {passes} passes, {track_ms} ms of tracking")
+    tb._log.info(f"playing {samples} samples, {passes} passes of {nsub} sub-offsets, {track_ms} ms of tracking")
 
     job = model_fw.Job(code_length=1023, rate=rate, log2n=11, nrot=16, rot_first=-8, passes=passes,
-                       detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0)
+                       detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0,
+                       nsub=nsub)
+    rotation_hz = rate_hz / job.spp_exact()
+    job.sub_step = rotation_hz / nsub
+    # the bin whose carrier is nearest the signal's halfway through the job
+    middle = top.capture_tick - top.t0 + job_ms * SAMPLES_PER_MS // 2
+    carriers = [(job.rot_first + b // nsub) * rotation_hz + (b % nsub) * job.sub_step for b in range(16 * nsub)]
+    signal_bin = int(np.argmin([abs(c - signal.doppler_at(middle)) for c in carriers]))
     job.start_tick = top.capture_tick + 100
     desc = job.descriptor()
     result = await top.fw.push(desc)
@@ -49,7 +59,7 @@ async def acceptance_handoff_to_lock(tb):
     await top.fw.consume(1)
     peak = report.peaks[0]
     tb._log.info(f"report: status {report.status}, PSNR {report.psnr_db:.1f} dB, peak point {peak.point} bin {peak.bin}")
-    assert report.status == 0 and peak.valid and peak.bin == 14, f"peak in bin {peak.bin}, signal in bin 14"
+    assert report.status == 0 and peak.valid and peak.bin == signal_bin, f"peak in bin {peak.bin}, signal in bin {signal_bin}"
 
     # channel 0 on the report's peak, loops of 15 Hz (PLL), 10 Hz (FLL) and 1 Hz (DLL) at 1 ms
     config = trk.ChannelConfig(fields=model_cgen.ca_fields(PRN), dump_ms=1, epoch_steps=1023, spacing_el=128,
@@ -104,10 +114,13 @@ async def acceptance_handoff_to_lock(tb):
                                       carr_phase=0, carr_freq=got["carr_freq"], code_freq=got["code_freq"]))
     watched.words = [(watched.start.tick, watched.start.carr_freq, watched.start.code_freq)]
     top.watched[ch] = watched
+    await top.enable_dump_irq()
+    # the lock and bit-sync flags are read every 10 ms, which is all the resolution the report needs
     lock_tick = None
     decided_tick = None
-    while top.now_tick() < top.t0 + samples - 3 * SAMPLES_PER_MS:
-        await top.follow([ch], top.now_tick() + 2_000)
+    end_tick = top.t0 + samples - 3 * SAMPLES_PER_MS
+    while top.now_tick() < end_tick:
+        await top.follow([ch], min(top.now_tick() + 10 * SAMPLES_PER_MS, end_tick))
         status = await top.lpa_read(0x280 + 4 * ch)
         if lock_tick is None and status & 1:
             lock_tick = top.now_tick()
@@ -118,14 +131,18 @@ async def acceptance_handoff_to_lock(tb):
     assist = lpa.LoopAssist()
     assist.coefficients[ch] = coefficients
     decision = None
+    lock_dump = None
+    windows = []
     first = min(range(len(watched.dumps)), key=lambda k: watched.dumps[k].seq)
     dumps = watched.dumps[first:]
     channel = trk.Channel(config, watched.start, freq_changes=watched.words[1:], gens=[(0, 1)])
     for k, dump in enumerate(dumps):
-        bus = trkloop.BusDump(ch=ch, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=dump.sums[2],
-                              e_q=dump.sums[3], p_i=dump.sums[4], p_q=dump.sums[5], l_i=dump.sums[6],
-                              l_q=dump.sums[7], carr_freq=0, code_freq=0)
+        bus = trkloop.BusDump.from_sums(ch, dump)
         out = assist.handle(bus, 1)
+        if "lock" in out.events and lock_dump is None:
+            lock_dump = k
+        if assist.state[ch].cn_count == 0:
+            windows.append((k, assist.state[ch].cn0))
         if out.bitsync is not None and decision is None:
             decision = (k, out.bitsync)
     if decision is not None:
@@ -144,8 +161,17 @@ async def acceptance_handoff_to_lock(tb):
     cn0 = 10 * math.log10(max(status >> 16, 1) / 256 / 1e-3)
     first_period = math.floor(signal.code_chips([expected[0].first_tick - top.t0])[0] / 1023)
     edge = (1 - first_period) % 20
-    tb._log.info(f"phase lock {((lock_tick or 0) - got['tick']) / 20460:.0f} ms after the start, C/N0 {cn0:.1f} dB-Hz, "
-                 f"bit sync {((decided_tick or 0) - got['tick']) / 20460:.0f} ms after the start on epoch "
+    to_db = [round(10 * math.log10(max(value, 1) / 256 / 1e-3), 1) for _, value in windows]
+    settled = [db for (k, _), db in zip(windows, to_db) if lock_dump is not None and k >= lock_dump + 32]
+    final = dumps[-1]
+    carrier_error = trk.signed32(expected[-1].carr_freq) * rate_hz / 2**32 - signal.doppler_at(final.tick - top.t0)
+    lock_ms = None if lock_dump is None else round((dumps[lock_dump].tick - got["tick"]) / 20460)
+    tb._log.info(f"phase lock at dump {lock_dump} ({lock_ms} ms after the start), seen by the 10 ms poll {((lock_tick or 0) - got['tick']) / 20460:.0f} ms after it; "
+                 f"carrier {carrier_error:+.2f} Hz off at the end")
+    tb._log.info(f"C/N0 windows (dB-Hz): {to_db}")
+    tb._log.info(f"C/N0 {cn0:.1f} dB-Hz at the end, windows after lock {settled} for {CN0_DBHZ} dB-Hz")
+    tb._log.info(f"bit sync at dump {None if decision is None else decision[0]}, seen "
+                 f"{((decided_tick or 0) - got['tick']) / 20460:.0f} ms after the start on epoch "
                  f"{status >> 4 & 0x1F} (data edge at {edge})")
     assert status & 1, "no phase lock at the end"
     assert abs(cn0 - CN0_DBHZ) < 2.0, f"C/N0 estimate {cn0:.1f} dB-Hz for a {CN0_DBHZ} dB-Hz signal"
