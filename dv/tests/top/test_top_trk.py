@@ -11,7 +11,8 @@ from mgn_model import cgen as model_cgen
 from mgn_model import codes
 from mgn_model import firmware as model_fw
 from mgn_model import lpa, trk, trkloop, trksig
-from top_trk import (PAGE, TRK_PAGE_OFFSETS, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
+from top_trk import (LPA_CH_STATUS, LPA_IRQ_DROP, LPA_IRQ_HO_DONE, LPA_IRQ_HO_ERR, TRK_IRQ_REFUSED, PAGE,
+                     TRK_PAGE_OFFSETS, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
                      TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick,
                      short_signal_and_start)
 
@@ -577,3 +578,335 @@ async def handoff_on_decimated_stream(tb):
     assert len(new.dumps) >= 2, f"{len(new.dumps)} dumps"
     problems = top.compare_dumps(new, top.model_run(new).dumps)
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+
+
+async def read_latch(top, channel):
+    """The four latch words in the order firmware reads them, LATCH_CARR last."""
+    chip = await top.trk_read(TRK_LATCH_CHIP + 4 * channel)
+    return trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
+                     code=await top.trk_read(TRK_LATCH_CODE + 4 * channel),
+                     cycles=await top.trk_read(TRK_LATCH_CYCLES + 4 * channel),
+                     carr=await top.trk_read(TRK_LATCH_CARR + 4 * channel))
+
+
+async def next_epoch(top, count, limit_ticks):
+    """Wait for EPOCH_COUNT to pass count; returns the new count and EPOCH_LAST."""
+    deadline = top.now_tick() + limit_ticks
+    while (now := await top.lpa_read("EPOCH_COUNT")) == count:
+        assert top.now_tick() < deadline, f"no epoch after {count} within {limit_ticks} ticks"
+        await top.env.cycles(60)
+    assert now == count + 1, f"EPOCH_COUNT moved from {count} to {now}"
+    last = await top.lpa_read("EPOCH_LAST_LO") | (await top.lpa_read("EPOCH_LAST_HI")) << 32
+    return now, last
+
+
+@cocotb.test()
+@watchdog(300_000)
+async def latches_stay_valid_until_read(tb):
+    """Firmware reads the latches long after each epoch. A channel's LATCH_VALID bit stays set until its
+    LATCH_CARR is read, is set again by the next latch, survives a stop, and is cleared at the end of the
+    first epoch the channel does not latch; the words read equal the integral of the words in force."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_4M)
+    rng = np.random.default_rng(seed() * 7 + 13)
+    samples = 27_000
+    plans = ((4, 0, 0.4), (11, 0, 0.6), (19, 1, 0.35))
+    chosen = []
+    signals = {0: [], 1: []}
+    await top.lpa_write("OVERRIDE", sum(1 << channel for channel, _, _ in plans))
+    for channel, stream, steps in plans:
+        watched, signal = make_channel(top, rng, channel, stream, steps)
+        chosen.append(watched)
+        signals[stream].append(signal)
+    await top.play(signals[0], signals[1], samples, rng)
+    for watched, signal in zip(chosen, signals[0] + signals[1]):
+        await start_on(top, watched, signal, 1_200)
+    period = 300
+    first = lpa.first_epoch(top.t0 + 2_000)
+    await top.lpa_write("EPOCH_PERIOD", period)
+    await top.lpa_write("EPOCH_START_LO", top.t0 + 2_000)
+    await top.lpa_write("EPOCH_START_HI", 0)
+    await top.lpa_write("EPOCH_CTRL", 1)
+    mask = sum(1 << w.channel for w in chosen)
+    seen = {}
+    valid = {w.channel: False for w in chosen}
+    running = {w.channel for w in chosen}
+    count = await top.lpa_read("EPOCH_COUNT")
+    problems = []
+    for k in range(8):
+        count, last = await next_epoch(top, count, 10 * period + 2_000)
+        assert last == first + 10 * period * k, f"epoch {k} at tick {last}, expected {first + 10 * period * k}"
+        # every running channel latched; the others lost their bit at the epoch's end
+        for channel in valid:
+            valid[channel] = channel in running
+
+        # read a third of a period after the epoch; channel 19 only every other epoch, channel 11 not at epoch 4
+        await top.wait_tick(last + 1_000)
+        seen_valid = await top.trk_read(TRK_LATCH_VALID) & mask
+        want = sum(1 << c for c, v in valid.items() if v)
+        if seen_valid != want:
+            problems.append(f"epoch {k}: LATCH_VALID {seen_valid:#x} a third of a period later, expected {want:#x}")
+        for w in chosen:
+            if w.channel not in running or (w.channel == 19 and k % 2) or (w.channel == 11 and k == 4):
+                continue
+            seen[(w.channel, last)] = await read_latch(top, w.channel)
+            valid[w.channel] = False
+        seen_valid = await top.trk_read(TRK_LATCH_VALID) & mask
+        want = sum(1 << c for c, v in valid.items() if v)
+        if seen_valid != want:
+            problems.append(f"epoch {k}: LATCH_VALID {seen_valid:#x} after the LATCH_CARR reads, expected {want:#x}")
+
+        # stop channel 11 before epoch 5 with its latch unread; the stop leaves the bit alone
+        if k == 4:
+            stop_tick = top.now_tick() + 200
+            await top.command(11, 2, trk.Start(tick=stop_tick, chip=0, code_phase=0, carr_phase=0, carr_freq=0,
+                                               code_freq=0))
+            await top.wait_tick(stop_tick + 100)
+            running.discard(11)
+            if await top.trk_read(TRK_RUNNING) >> 11 & 1:
+                problems.append("channel 11 still running after its stop tick")
+            if not (await top.trk_read(TRK_LATCH_VALID)) >> 11 & 1:
+                problems.append("the stop cleared LATCH_VALID of channel 11")
+
+    # the latches against the model's integral of the words, for every epoch read
+    for w in chosen:
+        ticks = sorted(t for c, t in seen if c == w.channel)
+        model = top.model_run(w, epoch_ticks=ticks).latches
+        for tick in ticks:
+            if model.get(tick) != seen[(w.channel, tick)]:
+                problems.append(f"channel {w.channel} tick {tick}: design {seen[(w.channel, tick)]}, "
+                                f"model {model.get(tick)}")
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.env.log.info(f"{len(seen)} latches read a third of a period after their epochs, all valid and exact")
+
+
+async def drain_words(top, watched, quiet_cycles=600):
+    """Poll the channel's words while the loop assist drains its queue, so that every update is seen.
+
+    The engine sends an update at most every 128 cycles, and one poll takes about
+    15 cycles. Dumps that close meanwhile are read too.
+    """
+    last_tick = watched.words[-1][0]
+    quiet_since = None
+    while True:
+        words = await top.read_words(watched.channel, watched.stream)
+        if words[0] != last_tick:
+            watched.words.append(words)
+            last_tick = words[0]
+            quiet_since = None
+        if int(top.tb.irq.value):
+            await top.trk_write(0xC00, 1)
+            if (await top.trk_read(0xC24)) >> watched.channel & 1:
+                dump = await top.read_dump(watched.channel)
+                if dump is not None:
+                    watched.dumps.append(dump)
+        level = await top.lpa_read("QUEUE") & 0x3F
+        if level == 0:
+            quiet_since = quiet_since or top.env.now_cycles()
+            if top.env.now_cycles() - quiet_since >= quiet_cycles:
+                return
+        else:
+            quiet_since = None
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def queue_overflow_under_hold(tb):
+    """HOLD stops the loop assist while 40 dumps arrive, so the last 8 are dropped at the full queue and
+    counted. The dump after them carries the lost mark. Bit sync then decides on the epoch that the dumps
+    themselves carry, with a sign change before the burst, one inside the kept part, one in the dropped
+    part and the deciding one after it, and every loop word through the drain equals the model's."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 17)
+    samples = 40_000
+    steps = 0.45
+    await top.lpa_write("LOCK_CFG", 3 | 2 << 8 | 3 << 16)
+    coefficients = loop_coefficients(trksig.RATE_20M, steps)
+    start_local = 1_000
+    sync, signal = make_channel(top, rng, 3, 0, steps)
+    # sign changes at the starts of dumps 25, 45, 65 (dropped) and 85, all on epoch 6, and at dump 70,
+    # the lost-marked dump on epoch 11, which must not count
+    first_period = int(np.floor(signal.code_chips([start_local])[0] / 127)) + 1
+    changes = (25, 45, 65, 70, 85)
+    data = np.zeros(first_period + 200, dtype=np.int64)
+    bit = 0
+    for period in range(first_period, len(data)):
+        if period - first_period in changes:
+            bit ^= 1
+        data[period] = bit
+    signal.components[0].data = data
+    signal.components[0].data_chips = 127
+    await top.set_coefficients(3, coefficients)
+    await top.play([signal], [], samples, rng)
+    await start_on(top, sync, signal, start_local)
+
+    async def follow_dumps(count, loops):
+        target = len(sync.dumps) + count
+        limit = top.now_tick() + (count + 5) * 300
+        while len(sync.dumps) < target:
+            assert top.now_tick() < limit, f"{len(sync.dumps)} of {target} dumps"
+            await top.follow([3], top.now_tick() + 100, loops=loops)
+
+    await follow_dumps(30, True)
+    while top.waiting:
+        await top.follow([3], top.now_tick() + 100)
+    assert await top.lpa_read("QUEUE") & 0x3F == 0, "queue not empty before HOLD"
+    await top.lpa_write("CTRL", 1)
+    await follow_dumps(40, False)
+    await top.lpa_write("CTRL", 0)
+    held = len(sync.dumps)
+    await drain_words(top, sync)
+    await follow_dumps(max(0, 100 - len(sync.dumps)), True)
+    while top.waiting:
+        await top.follow([3], top.now_tick() + 100)
+
+    seqs = [d.seq for d in sync.dumps]
+    assert seqs == list(range(seqs[0], seqs[0] + len(seqs))), f"the bench missed a dump: {seqs}"
+
+    # the queue model: dumps 30 to 69 arrive under HOLD, the first 32 are kept
+    queue = lpa.DumpQueue()
+    assist = lpa.LoopAssist(lpa.Settings(cn_log2w=2, bs_min=3))
+    assist.coefficients[3] = coefficients
+    updates, decision = [], None
+    index = {d.tick: k for k, d in enumerate(sync.dumps)}
+
+    def engine():
+        nonlocal decision
+        while (taken := queue.take()) is not None:
+            out = assist.handle(taken, 1)
+            if out.update is not None:
+                updates.append(out.update)
+            if out.bitsync is not None and decision is None:
+                decision = (index[taken.tick], out.bitsync)
+
+    # the engine drains four or more dumps per dump period, so a dump after the burst finds room
+    for k, dump in enumerate(sync.dumps):
+        queue.hold = 30 <= k < held
+        engine()
+        queue.push(trkloop.BusDump.from_sums(3, dump))
+        engine()
+    assert queue.dropped == held - 30 - lpa.QUEUE_DEPTH == 8, f"model dropped {queue.dropped}"
+    assert decision is not None and decision[1] == 6 and decision[0] == 85, f"model decision {decision}"
+
+    problems = []
+    drops = await top.lpa_read("DROP_COUNT")
+    if drops != queue.dropped:
+        problems.append(f"DROP_COUNT {drops}, model {queue.dropped}")
+    if not (await top.lpa_read("IRQ_STATUS")) & LPA_IRQ_DROP:
+        problems.append("DROP interrupt status not set")
+    seen = [(c, k) for _, c, k in sync.words[1:]]
+    if seen != updates[:len(seen)] or len(updates) - len(seen) > 1:
+        first = next((k for k, (a, b) in enumerate(zip(seen, updates)) if a != b), min(len(seen), len(updates)))
+        problems.append(f"{len(seen)} loop words read, model sent {len(updates)}; first difference at {first}")
+    channel = trk.Channel(sync.config, sync.start, freq_changes=sync.words[1:])
+    channel.bitsync = [(sync.dumps[85].tick + int(127 / steps / 2), 6)]
+    problems += top.compare_dumps(sync, channel.run(top.outputs[0]).dumps)
+    status = await top.lpa_read(LPA_CH_STATUS + 4 * 3)
+    if not (status >> 2 & 1 and status >> 4 & 0x1F == 6):
+        problems.append(f"CH_STATUS {status:#x}: no bit-sync decision on epoch 6")
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.env.log.info(f"{drops} dumps dropped under HOLD, {len(seen)} loop words and {len(sync.dumps)} dumps equal "
+                     "the model, bit sync on epoch 6")
+
+
+@cocotb.test()
+@watchdog(400_000)
+async def handoff_into_each_mode(tb):
+    """A hand-off into a channel of every generator mode: all start, except mode 2 with both codes, which is
+    refused with RESULT MODE and HO_ERR, leaves the channel idle with its words and generation, and sets
+    its REFUSED status. The hand-offs after it are taken as before."""
+    top = TrackingTop(tb)
+    rate = trksig.RATE_2M
+    await top.start(rate_a=rate, rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 19)
+    samples = 30_000
+    job = top_jobs.short_job_model(code=127, log2n=8, passes=2, detector=model_fw.DET_PCND, nrot=16,
+                                   rot_first=-8, tag=0x53, thresh_db=6.0, rate=rate)
+    bin_hz = job.rate_hz / job.spp_exact()
+    fields = model_cgen.test127_fields()
+    code = model_cgen.Generator(fields).chips(0, 127)
+    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=2 * bin_hz,
+                               code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
+    await top.play([target], [], samples, rng)
+    job.start_tick = top.capture_tick + 200
+    desc = job.descriptor()
+    result = await top.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await top.fw.wait_reports(1, timeout_cycles=200_000, poll_cycles=1000)
+    await top.fw.consume(1)
+    assert report.status == 0 and report.peaks_valid > 0, f"job status {report.status}"
+    unpack = model_fw.unpack
+    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
+                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
+                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
+                               gen_len=unpack(desc, "gen_len"))
+    ratio = await top.lpa_read("HO_RATIO")
+    peak = report.peaks[0]
+
+    # (GEN_MODE, L2C_SEL, result): modes 0, 1 and 3, then mode 2 with CM only, CL only and both
+    plans = ((0, 0, lpa.TAKEN), (1, 0, lpa.TAKEN), (3, 2, lpa.TAKEN), (2, 1, lpa.TAKEN), (2, 0, lpa.MODE),
+             (2, 2, lpa.TAKEN), (2, 3, lpa.TAKEN))
+    problems = []
+    for channel, (mode, l2c, want) in enumerate(plans):
+        channel_fields = dict(fields, gen_mode=mode, g2_len=fields.get("g1_len", 7), g2_taps=fields["g1_taps"],
+                              g2_init=1)
+        config = trk.ChannelConfig(fields=channel_fields, l2c_sel=l2c, dump_ms=1, epoch_steps=0, spacing_el=128,
+                                   spacing_v=256)
+        base = PAGE * channel
+        for name, value in config.register_writes(0):
+            await top.trk_write(base + TRK_PAGE_OFFSETS[name], value)
+        await top.trk_write(base + TRK_REG["CARR_FREQ"], 0x01234567)
+        await top.trk_write(base + TRK_REG["CODE_FREQ"], 0x08000000)
+        status_before = await top.trk_read(base + TRK_REG["STATUS"])
+        await top.lpa_write("IRQ_STATUS", LPA_IRQ_HO_DONE | LPA_IRQ_HO_ERR)
+        await top.trk_write(0xC00, TRK_IRQ_REFUSED)
+        await top.lpa_write("HO_SEQ", report.seq)
+        await top.lpa_write("HO_CTRL", channel | 0 << 8 | 1 << 31)
+        waited = 0
+        while (status := await top.lpa_read("HO_STATUS")) & 1:
+            assert waited < 20_000, "hand-off still busy after 20,000 cycles"
+            await top.env.cycles(50)
+            waited += 50
+        got = status >> 4 & 7
+        events = await top.lpa_read("IRQ_STATUS")
+        label = f"channel {channel}, GEN_MODE {mode}, L2C_SEL {l2c}"
+        if got != want:
+            problems.append(f"{label}: RESULT {got}, expected {want}")
+            continue
+        if want == lpa.TAKEN:
+            tick = await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32
+            model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, tick, ratio)
+            words = (await top.lpa_read("HO_CHIP"), await top.lpa_read("HO_CODE_PHASE"),
+                     await top.lpa_read("HO_CODE_FREQ"), await top.lpa_read("HO_CARR_FREQ"))
+            if words != (model.chip, model.code_phase, model.code_freq, model.carr_freq):
+                problems.append(f"{label}: hand-off words {words}, model {model}")
+            if not events & LPA_IRQ_HO_DONE or events & LPA_IRQ_HO_ERR:
+                problems.append(f"{label}: IRQ_STATUS {events:#x} after a taken hand-off")
+            await top.wait_tick(tick + 200)
+            if not (await top.trk_read(TRK_RUNNING)) >> channel & 1:
+                problems.append(f"{label}: channel not running after its start tick")
+        else:
+            await top.env.cycles(3_000)
+            status_after = await top.trk_read(base + TRK_REG["STATUS"])
+            if not events & LPA_IRQ_HO_ERR or events & LPA_IRQ_HO_DONE:
+                problems.append(f"{label}: IRQ_STATUS {events:#x} after a refused hand-off")
+            if status_after & 3 != 0 or (await top.trk_read(TRK_RUNNING)) >> channel & 1:
+                problems.append(f"{label}: channel left IDLE (STATUS {status_after:#x})")
+            if not status_after >> 10 & 1 or not (await top.trk_read(0xC00)) & TRK_IRQ_REFUSED:
+                problems.append(f"{label}: REFUSED not set (STATUS {status_after:#x})")
+            if status_after >> 12 & 0xF != status_before >> 12 & 0xF:
+                problems.append(f"{label}: generation moved from {status_before >> 12 & 0xF} to "
+                                f"{status_after >> 12 & 0xF}")
+            words = (await top.trk_read(base + TRK_REG["CARR_FREQ"]), await top.trk_read(base + TRK_REG["CODE_FREQ"]))
+            if words != (0x01234567, 0x08000000):
+                problems.append(f"{label}: frequency words changed to {words}")
+    for text in problems[:12]:
+        top.env.log.error(text)
+    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.env.log.info(f"{len(plans)} hand-offs: {sum(p[2] == lpa.TAKEN for p in plans)} taken, mode 2 with both "
+                     "codes refused with MODE")
