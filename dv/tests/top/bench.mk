@@ -56,14 +56,15 @@ acceptance-l2c-rtl:
 	  --env MGN_L2C_CM_PASSES=$(or $(MGN_L2C_CM_PASSES),2) --env MGN_L2C_CL_PASSES=$(or $(MGN_L2C_CL_PASSES),1) \
 	  $(ACCEPT_L2C_RTL_ARGS) 2>&1 | tee $(BUILD)/long/l2c.log; exit $${PIPESTATUS[0]}
 
-# By hand: acceptance case 6 under Verilator, about 700 ms of simulated time.
-#   make acceptance-trk [MGN_ACCEPT6_PASSES=20 MGN_ACCEPT6_NSUB=3 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
+# By hand: acceptance case 6 under Verilator. Tracking ends once the channel is locked and has bit sync,
+# at most MGN_ACCEPT6_MS milliseconds after the hand-off.
+#   make acceptance-trk [MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_REFINE=10 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
 .PHONY: acceptance-trk
 acceptance-trk:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk --files dv/tests/top/long.f \
-	  --modules test_top_trk_long --build-jobs 2 --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),20) \
-	  --env MGN_ACCEPT6_NSUB=$(or $(MGN_ACCEPT6_NSUB),3) --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) \
+	  --modules test_top_trk_long --build-jobs 2 --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),4) \
+	  --env MGN_ACCEPT6_REFINE=$(or $(MGN_ACCEPT6_REFINE),10) --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) \
 	  --env MGN_ACCEPT6_CH=$(or $(MGN_ACCEPT6_CH),0) $(ACCEPT6_ARGS) 2>&1 | tee $(BUILD)/long/trk.log; \
 	  exit $${PIPESTATUS[0]}
 

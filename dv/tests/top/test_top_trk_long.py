@@ -20,11 +20,12 @@ SAMPLES_PER_MS = 20_460
 
 @cocotb.test()
 async def acceptance_handoff_to_lock(tb):
-    """A PCND job over MGN_ACCEPT6_PASSES passes with MGN_ACCEPT6_NSUB carrier sub-offsets finds an L1 C/A
-    signal in the bin nearest its carrier; the hand-off starts channel MGN_ACCEPT6_CH (0 unless set) on it
-    and the loops run for MGN_ACCEPT6_MS milliseconds of 1 ms dumps."""
-    passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "20"))
-    nsub = int(os.environ.get("MGN_ACCEPT6_NSUB", "3"))
+    """A PCND job over MGN_ACCEPT6_PASSES passes finds an L1 C/A signal in rotation +6. A refine job of
+    MGN_ACCEPT6_REFINE passes with three carrier sub-offsets around that rotation narrows the carrier to a
+    third of a bin (0 skips it). The hand-off starts channel MGN_ACCEPT6_CH (0 unless set) on the last
+    report's peak and the loops run for MGN_ACCEPT6_MS milliseconds of 1 ms dumps."""
+    passes = int(os.environ.get("MGN_ACCEPT6_PASSES", "4"))
+    refine_passes = int(os.environ.get("MGN_ACCEPT6_REFINE", "10"))
     track_ms = int(os.environ.get("MGN_ACCEPT6_MS", "600"))
     ch = int(os.environ.get("MGN_ACCEPT6_CH", "0"))
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -36,30 +37,28 @@ async def acceptance_handoff_to_lock(tb):
     data = rng.integers(0, 2, 64)
     signal = trksig.l1ca(PRN, data=data, cn0_dbhz=CN0_DBHZ, doppler=DOPPLER_HZ, drift=DRIFT_HZ_S,
                          code_phase=rng.uniform(0, 1023), carrier_phase=rng.random())
-    # 16 bins of 2048 points take about 0.57 ms of engine time, so three sub-offsets make a pass 1.7 ms long
-    job_ms = math.ceil(passes * max(1.0, 0.6 * nsub))
-    samples = (job_ms + track_ms + 40) * SAMPLES_PER_MS
+    samples = (passes + refine_passes + track_ms + 45) * SAMPLES_PER_MS
     await top.play([signal], [], samples, rng, bits=2)
-    tb._log.info(f"playing {samples} samples, {passes} passes of {nsub} sub-offsets, {track_ms} ms of tracking")
+    tb._log.info(f"playing {samples} samples, {passes} + {refine_passes} passes, {track_ms} ms of tracking")
 
+    # cold search over 16 rotations
     job = model_fw.Job(code_length=1023, rate=rate, log2n=11, nrot=16, rot_first=-8, passes=passes,
-                       detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0,
-                       nsub=nsub)
-    rotation_hz = rate_hz / job.spp_exact()
-    job.sub_step = rotation_hz / nsub
-    # the bin whose carrier is nearest the signal's halfway through the job
-    middle = top.capture_tick - top.t0 + job_ms * SAMPLES_PER_MS // 2
-    carriers = [(job.rot_first + b // nsub) * rotation_hz + (b % nsub) * job.sub_step for b in range(16 * nsub)]
-    signal_bin = int(np.argmin([abs(c - signal.doppler_at(middle)) for c in carriers]))
+                       detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x66, thresh_db=6.0)
     job.start_tick = top.capture_tick + 100
-    desc = job.descriptor()
-    result = await top.fw.push(desc)
-    assert result.accepted, f"push refused with reason {result.reason}"
-    (report,) = await top.fw.wait_reports(1, timeout_cycles=(passes + 10) * 200_000, poll_cycles=20_000)
-    await top.fw.consume(1)
-    peak = report.peaks[0]
-    tb._log.info(f"report: status {report.status}, PSNR {report.psnr_db:.1f} dB, peak point {peak.point} bin {peak.bin}")
-    assert report.status == 0 and peak.valid and peak.bin == signal_bin, f"peak in bin {peak.bin}, signal in bin {signal_bin}"
+    rotation_hz = rate_hz / job.spp_exact()
+    report, peak, desc = await run_job(top, job, [(job.rot_first + b) * rotation_hz for b in range(16)], signal)
+
+    # refine: one rotation, sub-offsets a third of a bin either side, starting a whole number of code periods
+    # after the cold job so that the code phase stays in the same point
+    if refine_passes:
+        centre = (job.rot_first + peak.bin) * rotation_hz
+        periods = math.ceil((top.now_tick() - job.start_tick) / SAMPLES_PER_MS) + 2
+        refine = model_fw.Job(code_length=1023, rate=rate, log2n=11, nrot=1, nsub=3, passes=refine_passes,
+                              carrier=centre - rotation_hz / 3, sub_step=rotation_hz / 3,
+                              detector=model_fw.DET_PCND, generator=model_cgen.ca_fields(PRN), tag=0x67,
+                              thresh_db=6.0)
+        refine.start_tick = job.start_tick + periods * SAMPLES_PER_MS
+        report, peak, desc = await run_job(top, refine, [centre + (s - 1) * rotation_hz / 3 for s in range(3)], signal)
 
     # channel 0 on the report's peak, loops of 15 Hz (PLL), 10 Hz (FLL) and 1 Hz (DLL) at 1 ms
     config = trk.ChannelConfig(fields=model_cgen.ca_fields(PRN), dump_ms=1, epoch_steps=1023, spacing_el=128,
@@ -115,7 +114,8 @@ async def acceptance_handoff_to_lock(tb):
     watched.words = [(watched.start.tick, watched.start.carr_freq, watched.start.code_freq)]
     top.watched[ch] = watched
     await top.enable_dump_irq()
-    # the lock and bit-sync flags are read every 10 ms, which is all the resolution the report needs
+    # the lock and bit-sync flags are read every 10 ms, which is all the resolution the report needs; the run
+    # ends early once the channel is locked, has bit sync and two C/N0 windows have closed since the lock
     lock_tick = None
     decided_tick = None
     end_tick = top.t0 + samples - 3 * SAMPLES_PER_MS
@@ -126,6 +126,14 @@ async def acceptance_handoff_to_lock(tb):
             lock_tick = top.now_tick()
         if decided_tick is None and status >> 2 & 1:
             decided_tick = top.now_tick()
+        words = watched.words[-1]
+        offset = trk.signed32(words[1]) * rate_hz / 2**32 - signal.doppler_at(words[0] - top.t0)
+        tb._log.info(f"{(top.now_tick() - got['tick']) / SAMPLES_PER_MS:.0f} ms: {len(watched.dumps)} dumps, carrier "
+                     f"{offset:+.1f} Hz off, CH_STATUS {status:#010x}, C/N0 "
+                     f"{10 * math.log10(max(status >> 16, 1) / 256 / 1e-3):.1f} dB-Hz")
+        if lock_tick and decided_tick and status & 1 and top.now_tick() - lock_tick > 70 * SAMPLES_PER_MS:
+            break
+    tb._log.info(f"tracking followed for {(top.now_tick() - got['tick']) / SAMPLES_PER_MS:.0f} ms")
 
     # bit-exact chain through the loops, with the bit-sync pulse after the deciding dump
     assist = lpa.LoopAssist()
@@ -179,6 +187,25 @@ async def acceptance_handoff_to_lock(tb):
     aligned = [d for d in expected if d.flags & 2]
     starts = {math.floor(signal.code_chips([d.first_tick - top.t0])[0] / 1023) % 20 for d in aligned}
     assert starts == {0}, f"aligned dumps begin at code periods {starts} modulo 20, the data bits at 0"
+
+
+async def run_job(top, job, carriers, signal):
+    """Push a job and take its report; the strongest peak must be in the bin nearest the signal's carrier
+    halfway through the job."""
+    middle = job.start_tick - top.t0 + job.passes * SAMPLES_PER_MS // 2
+    signal_bin = int(np.argmin([abs(c - signal.doppler_at(middle)) for c in carriers]))
+    desc = job.descriptor()
+    result = await top.fw.push(desc)
+    assert result.accepted, f"push of job {job.tag:#x} refused with reason {result.reason}"
+    (report,) = await top.fw.wait_reports(1, timeout_cycles=(job.passes + 10) * 200_000, poll_cycles=20_000)
+    await top.fw.consume(1)
+    peak = report.peaks[0]
+    top.env.log.info(f"job {job.tag:#x}: status {report.status}, PSNR {report.psnr_db:.1f} dB, peak point "
+                     f"{peak.point} bin {peak.bin} ({carriers[peak.bin] - signal.doppler_at(middle):+.0f} Hz from "
+                     f"the signal)")
+    assert report.status == 0 and peak.valid and peak.bin == signal_bin, \
+        f"job {job.tag:#x}: peak in bin {peak.bin}, signal in bin {signal_bin}"
+    return report, peak, desc
 
 
 def trk_loop_assist(channel, coefficients):
