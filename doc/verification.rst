@@ -770,7 +770,13 @@ These tests play test-code signals from the tracking generator of the model
 (``trksig``) on both streams, run the front-end model on the played port
 samples, and start channels through the tracking window. The bench reads
 every dump page over APB and, once the loop assist has answered a dump, the
-channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. From these the
+channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. It sleeps on
+``irq`` in between, with the tracking unit's ``DUMP`` enable and its
+summary bit in the control unit's ``IRQ_ENABLE`` set. After each wake it
+clears ``DUMP`` before it reads ``DUMP_READY``, so a dump that closes
+meanwhile raises ``irq`` again, and it reads the words 350 cycles after
+the dump. Python therefore runs a few times per dump rather than every 40
+cycles. From these the
 model chain is rebuilt: the tracking model runs the stream with the words
 in force from each ``FREQ_TICK``, and the loop-assist model, fed the
 design's dumps in order, must send exactly the words that were read back.
@@ -829,14 +835,59 @@ dump of C/A.
        channel's bit edge follow the model, and both channels are
        bit-exact.
      - loss of lock, bit sync
+   * - ``latches_stay_valid_until_read``
+     - Three channels on both streams (20.46 and 4.092 Msps) latch at eight
+       epochs 3,000 ticks apart, and firmware reads the latches a third of a
+       period after each epoch. ``LATCH_VALID`` shows every running channel
+       then, and a channel's bit clears exactly when its ``LATCH_CARR`` is
+       read. Channel 19 is read only at every other epoch, so the next latch
+       sets its bit again. Channel 11 is stopped with its latch unread. Its
+       bit survives the stop and is cleared at the end of the next epoch,
+       which it does not latch. Every latch read equals the model's
+       integral of the words.
+     - ``LATCH_VALID``
+   * - ``queue_overflow_under_hold``
+     - One channel with closed loops. ``HOLD`` is set with the queue empty,
+       40 dumps arrive, and ``HOLD`` is cleared, so the last 8 are dropped.
+       While the engine drains the queue the bench polls the words every
+       15 cycles or so, so it sees every update. ``DROP_COUNT`` and the
+       ``DROP`` status equal the queue model. The data change sign at the
+       starts of dumps 25, 45, 65 (dropped) and 85, all on epoch 6, and at
+       dump 70, the lost-marked dump on epoch 11, which must not count.
+       With ``BS_MIN`` = 3 the model decides on epoch 6 at dump 85 and the
+       design must agree. Every dump and loop word equals the model chain.
+     - lost dumps, ``HOLD``, bit-sync epoch from the dump
+   * - ``handoff_into_each_mode``
+     - A short PCND job on a 127-chip code at 2.046 Msps, then hand-offs of
+       its peak into seven channels: ``GEN_MODE`` 0, 1 and 3, and mode 2
+       with ``L2C_SEL`` 1, 0, 2 and 3. Every one is taken with the model's
+       words and starts, except mode 2 with both codes (``L2C_SEL`` 0). That
+       one ends with ``RESULT`` = ``MODE`` and ``HO_ERR``, and the channel
+       stays ``IDLE`` with its words and generation and its ``REFUSED``
+       status set. The hand-offs after it are taken as before.
+     - hand-off modes
 
 Acceptance case 6 runs at full C/A length under Verilator by hand
-(``make acceptance-trk``): a 100-pass PCND job at 2.046 Msps finds an L1
-C/A signal at 45 dB-Hz in rotation +6, the hand-off starts channel 0 on
-it, and 600 ms of 1 ms dumps follow. It checks the hand-off words and the
-R1 limits, the model chain through the loops, phase lock, the C/N0
-estimate within 2 dB, the bit-sync decision against the data and that the
-aligned dumps begin on data bit edges.
+(``make acceptance-trk``). An L1 C/A signal at 45 dB-Hz with a 20 Hz/s
+drift is played at 2.046 Msps. A 4-pass PCND job over 16 rotations finds
+it in rotation +6, and a 10-pass refine job on that rotation with three
+sub-offsets a third of a bin apart narrows the carrier. The hand-off
+starts channel 0 on the refine job's peak, and 1 ms dumps follow until
+the channel has phase lock and bit sync and 70 ms more have passed, or for
+at most 600 ms. The test checks the hand-off words and the R1 limits, the
+model chain through the loops, phase lock, the C/N0 estimate within 2 dB,
+the bit-sync decision against the data and that the aligned dumps begin on
+data bit edges. It reports the time of each decision.
+
+The refine job is there because the FLL cannot pull in a cold-search bin.
+Its angle is folded into a half turn, so at 1 ms it sees at most ±250 Hz,
+while a bin of the cold search is 1 kHz wide. From the cold job's peak
+alone (370 Hz off in the run before the refine job was added) the loops
+settle 500 Hz off the signal. That is half a cycle per dump, which the
+Costas discriminator and the folded FLL cannot tell from data bits. The
+lock detector then declares phase lock on the wrong frequency, the prompt
+loses 3.9 dB to the frequency error, and the data signs alternate every
+dump, so bit sync never decides. The refine job leaves at most 167 Hz.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
