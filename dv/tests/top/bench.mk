@@ -57,15 +57,18 @@ acceptance-l2c-rtl:
 	  $(ACCEPT_L2C_RTL_ARGS) 2>&1 | tee $(BUILD)/long/l2c.log; exit $${PIPESTATUS[0]}
 
 # By hand: acceptance case 6 under Verilator. Tracking ends once the channel is locked and has bit sync,
-# at most MGN_ACCEPT6_MS milliseconds after the hand-off.
-#   make acceptance-trk [MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_REFINE=10 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0 ACCEPT6_ARGS=--skip-build]
+# at most MGN_ACCEPT6_MS milliseconds after the hand-off. MGN_ACCEPT6_BS_MIN sets BS_MIN (8 after reset).
+#   make acceptance-trk [MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_REFINE=10 MGN_ACCEPT6_MS=600 MGN_ACCEPT6_CH=0
+#                        MGN_ACCEPT6_BS_MIN=8 ACCEPT6_DIR=$(BUILD)/long/trk ACCEPT6_ARGS=--skip-build]
+ACCEPT6_DIR ?= $(BUILD)/long/trk
 .PHONY: acceptance-trk
 acceptance-trk:
 	@mkdir -p $(BUILD)/long
-	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/trk --files dv/tests/top/long.f \
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(ACCEPT6_DIR) --files dv/tests/top/long.f \
 	  --modules test_top_trk_long --build-jobs 2 --env MGN_ACCEPT6_PASSES=$(or $(MGN_ACCEPT6_PASSES),4) \
 	  --env MGN_ACCEPT6_REFINE=$(or $(MGN_ACCEPT6_REFINE),10) --env MGN_ACCEPT6_MS=$(or $(MGN_ACCEPT6_MS),600) \
-	  --env MGN_ACCEPT6_CH=$(or $(MGN_ACCEPT6_CH),0) $(ACCEPT6_ARGS) 2>&1 | tee $(BUILD)/long/trk.log; \
+	  --env MGN_ACCEPT6_CH=$(or $(MGN_ACCEPT6_CH),0) --env MGN_ACCEPT6_BS_MIN=$(or $(MGN_ACCEPT6_BS_MIN),8) \
+	  $(ACCEPT6_ARGS) 2>&1 | tee $(ACCEPT6_DIR).log; \
 	  exit $${PIPESTATUS[0]}
 
 # By hand, under Verilator: the detection time at K = 8192 with the pass times beside a sweep (about

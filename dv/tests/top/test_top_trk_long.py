@@ -28,6 +28,7 @@ async def acceptance_handoff_to_lock(tb):
     refine_passes = int(os.environ.get("MGN_ACCEPT6_REFINE", "10"))
     track_ms = int(os.environ.get("MGN_ACCEPT6_MS", "600"))
     ch = int(os.environ.get("MGN_ACCEPT6_CH", "0"))
+    settings = lpa.Settings(bs_min=int(os.environ.get("MGN_ACCEPT6_BS_MIN", "8")))
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
     rng = np.random.default_rng(seed + 60)
     top = TrackingTop(tb)
@@ -67,6 +68,7 @@ async def acceptance_handoff_to_lock(tb):
     dk1, dk2, dg = trkloop.code_coefficients(rate_hz, 1e-3, dll_bn=1.0)
     coefficients = lpa.Coefficients(ck1=ck1, ck2=ck2, ckf=ckf, cg=cg, dk1=dk1, dk2=dk2, dg=dg)
     await top.set_coefficients(ch, coefficients)
+    await top.lpa_write("LOCK_CFG", settings.pl_shift | settings.cn_log2w << 8 | settings.bs_min << 16)
     for name, value in config.register_writes(0):
         await top.trk_write(PAGE * ch + TRK_PAGE_OFFSETS[name], value)
     await top.lpa_write("HO_SEQ", report.seq)
@@ -136,7 +138,7 @@ async def acceptance_handoff_to_lock(tb):
     tb._log.info(f"tracking followed for {(top.now_tick() - got['tick']) / SAMPLES_PER_MS:.0f} ms")
 
     # bit-exact chain through the loops, with the bit-sync pulse after the deciding dump
-    assist = lpa.LoopAssist()
+    assist = lpa.LoopAssist(settings)
     assist.coefficients[ch] = coefficients
     decision = None
     lock_dump = None
@@ -157,7 +159,7 @@ async def acceptance_handoff_to_lock(tb):
         channel.bitsync = [(dumps[decision[0]].tick + 1000, decision[1])]
     expected = channel.run(top.outputs[0]).dumps
     problems = top.compare_dumps(watched, expected)
-    found, _ = top.check_loop_words(watched, expected, trk_loop_assist(ch, coefficients))
+    found, _ = top.check_loop_words(watched, expected, trk_loop_assist(ch, coefficients, settings))
     problems += found
     for text in problems[:12]:
         top.env.log.error(text)
@@ -208,7 +210,7 @@ async def run_job(top, job, carriers, signal):
     return report, peak, desc
 
 
-def trk_loop_assist(channel, coefficients):
-    assist = lpa.LoopAssist()
+def trk_loop_assist(channel, coefficients, settings):
+    assist = lpa.LoopAssist(settings)
     assist.coefficients[channel] = coefficients
     return assist
