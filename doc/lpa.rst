@@ -236,21 +236,39 @@ window adds::
   Iw = sat(p_i >> sW),   Qw = sat(p_q >> sW)      (sat to [-16,384, 16,383])
   S1 = S1 + |Iw|
   S2 = S2 + Iw² + Qw²
+  S3 = S3 + Qw     if Iw >= 0
+  S3 = S3 - Qw     otherwise
 
-and after the dump that brings the window to W dumps or more (W as
-``CN_LOG2W`` gives it at that dump) the unit computes, with the sequential
+S3 is the quadrature sum taken with the sign of the in-phase sum, so that
+data bits cancel. Its square removes the mean of Q from the noise, so a
+static phase error does not count as noise. After the dump that brings the
+window to W dumps or more (W as ``CN_LOG2W`` gives it at that dump) the
+unit computes, with two sequential multipliers and the sequential
 divider::
 
   num = S1²
-  den = S2 × W - S1²
+  den = S2 × W - S1² - S3²
   CN0 = 65,535                               if den <= 0
   CN0 = min(floor(num × 2^8 / den), 65,535)  otherwise
+
+S3 is cleared with S1 and S2 when a window restarts and at a reseed. It
+is held exactly as a 24-bit signed value (|S3| is at most 256 × 16,384 =
+2^22).
 
 CN0 is the ratio of signal power to noise power in one dump as unsigned
 Q8.8, so C/N0 in dB-Hz is 10·log10(CN0 / 256 / T) for dump length T. The
 window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON``, and otherwise
 cleared when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
 channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status.
+
+With the channel in phase lock and its loops settled, the mean of the CN0
+estimates over successive windows of 32 dumps or more is within ±1 dB of the
+C/N0 at the correlators from 30 to 50 dB-Hz with 1 ms dumps and from 25 to
+40 dB-Hz with 20 ms dumps, including a carrier drift that the PLL follows
+with a static phase error of up to 10 degrees. A single window of 32 dumps
+scatters by about 1 dB (one standard deviation) around that mean. Below
+30 dB-Hz at 1 ms the estimate reads high (+2.3 dB at 25 dB-Hz), and CN0
+saturates at 65,535, which is 54.1 dB-Hz at 1 ms and 41.1 dB-Hz at 20 ms.
 
 Bit sync
 --------
@@ -506,7 +524,7 @@ Per-channel state
 -----------------
 
 The integrators, the FLL history and the C/N0 sums of the 24 channels
-(224 bits each, 5,376 bits in all) are held in a single-port RAM. They are
+(248 bits each, 5,952 bits in all) are held in a single-port RAM. They are
 read when a dump leaves the queue and written back when it is done. The
 lock flags, lock average, CN0 value, bit-sync histogram, the generation last
 seen and the noted ``OVERRIDE`` generations sit in flops, which the
@@ -540,14 +558,16 @@ in one module.
 Synthesis
 ---------
 
-Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), the
-unit meets the 16.29 ns clock with 8.6 ns of slack by the synthesis
-estimate, which includes no layout. It came to 88,000 cells, 15,300 of them
-registers, with four single-port 64x64 macros for the state words and nine
-two-port 64x32 macros for the queue. The longest path runs from the
-engine's channel register through the bit-sync bin select and increment.
-No layout was run. Synthesis was not run again after the engine was split
-into three modules.
+Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), after
+the epoch field, lost-dump and ``HOLD`` changes, the unit meets the
+16.29 ns clock with 7.15 ns of slack by the synthesis estimate, which
+includes no layout. That path runs from the ``fe_tick`` port, which carries
+a quarter-period input delay, into the hand-off's start tick, and the
+estimate puts the period of the unit at 6.04 ns. It came to 86,060 cells,
+15,249 of them registers, with four single-port 64x64 macros for the state
+words and nine two-port 64x32 macros for the queue (280 bits a dump). The
+run used the synthesis script of ``make synth`` on the unit bench's file
+list (``dv/tests/lpa/lpa.f``), by hand. No layout was run.
 
 Verification
 ------------
@@ -583,9 +603,9 @@ results arrive only while the sequence waits for them.
 Results
 ~~~~~~~
 
-The unit bench was run with seed 1 after the epoch field, lost-dump, ``HOLD``
-and hand-off mode changes, with every bound checker in. The top-level
-tracking tests and both acceptance case 6 runs predate those changes (they
+The unit bench and the top-level tracking tests were run with seed 1 after
+the epoch field, lost-dump, ``HOLD`` and hand-off mode changes, with every
+bound checker in. Both acceptance case 6 runs predate those changes (they
 ran after the engine split) and were not run again. Acceptance case 6 was
 run under Verilator, where the long runs have no assertions, on a machine
 shared with other simulations.
@@ -599,7 +619,9 @@ shared with other simulations.
    * - ``make test-lpa``
      - All nine tests pass.
    * - ``make test-top-trk``
-     - All six tests pass.
+     - All six tests pass (288 seconds of simulation), with the same 369
+       dumps and 368 loop words, 52 epochs and hand-off figures as before
+       the changes.
    * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, channel 0,
        45 dB-Hz)
      - Stopped unfinished. The report was right (status 0, PSNR 19.5 dB,
