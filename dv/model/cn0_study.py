@@ -41,11 +41,11 @@ def window_cn0(num, den, scale=256):
 
 
 def window_estimates(dumps):
-    """Each full window's CN0 as the specification computes it, and in two other forms.
+    """Each full window's CN0 in the first form of the specification, as it is now, and in two other forms.
 
-    The quadrature-mean form keeps the specification's sums and also removes the
-    mean of Q, folded by the sign of I so that data bits cancel: S3 sums Qw with
-    the sign of Iw, and den = S2 × W - S1² - S3². The headroom form does the same
+    The first form had no S3 (den = S2 × W - S1²). The quadrature-mean form, which
+    the specification and the model now use, also removes the mean of Q, folded by
+    the sign of I so that data bits cancel. The headroom form does the same
     with the window's shift one above the first dump's, so that no later dump of
     the window saturates at 15 bits. The envelope form sums the prompt magnitude m
     that the CORDIC already gives for the phase discriminator, brought to the
@@ -58,7 +58,7 @@ def window_estimates(dumps):
         window = dumps[first:first + WINDOW]
         shift = lpa.norm_shift((window[0].sums[4], window[0].sums[5]))
         values = [window[-1].tick]
-        for form, extra in (("specified", 0), ("quadrature mean", 0), ("headroom", 1)):
+        for form, extra in (("without S3", 0), ("with S3", 0), ("headroom", 1)):
             s1 = s2 = s3 = 0
             for dump in window:
                 i_w = min(max(dump.sums[4] >> (shift + extra), lpa.LOW15), lpa.HIGH15)
@@ -67,7 +67,7 @@ def window_estimates(dumps):
                 s2 += i_w * i_w + q_w * q_w
                 s3 += q_w if i_w >= 0 else -q_w
             den = s2 * WINDOW - s1 * s1
-            values.append(window_cn0(s1 * s1, den if form == "specified" else den - s3 * s3))
+            values.append(window_cn0(s1 * s1, den if form == "without S3" else den - s3 * s3))
         s1 = s2 = 0
         for dump in window:
             s_p = lpa.norm_shift((dump.sums[4], dump.sums[5]))
@@ -117,7 +117,7 @@ def trial(task):
     dumps, outcomes = trkloop.close_loop(trk.Channel(config, start), stream, assist)
     settle_tick = START_TICK + SETTLE_MS[dump_ms] * trksig.TICK_HZ // 1000
     estimates = window_estimates(dumps)
-    assert [(t, c) for t, c, *_ in estimates] == windows, "window arithmetic differs from the model's"
+    assert [(t, c) for t, _, c, *_ in estimates] == windows, "window arithmetic differs from the model's"
     values = [values for tick, *values in estimates if tick >= settle_tick]
     steady = [d for d in dumps if d.tick >= settle_tick]
     # the C/N0 at the estimator's input: Q's spread is the noise of one component, and I's power less that
@@ -216,7 +216,7 @@ def main():
     print(f"{len(tasks)} runs of {args.seeds} seeds, windows of {WINDOW} dumps, {time.time() - started:.0f} s")
     print("Errors in dB against the true C/N0: mean and standard deviation over the windows after settling, "
           "[lowest, highest] window")
-    forms = ("as specified", "quadrature mean", "with headroom", "envelope")
+    forms = ("without S3 (first form)", "with S3 (specified)", "S3 and headroom", "envelope")
     print("dump  drift    C/N0 windows input  " + "".join(f"{name:28s}" for name in forms) + "capped losses")
     for dump_ms in args.dump_ms:
         for drift in DRIFTS[dump_ms]:

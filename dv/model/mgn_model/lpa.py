@@ -95,6 +95,7 @@ class ChannelState:
     cn_shift: int = 0
     s1: int = 0
     s2: int = 0
+    s3: int = 0
     cn0: int = 0
     bins: list = field(default_factory=lambda: [0] * 20)
     total: int = 0
@@ -214,13 +215,15 @@ class LoopAssist:
         q_w = min(max(dump.p_q >> st.cn_shift, LOW15), HIGH15)
         st.s1 += abs(i_w)
         st.s2 += i_w * i_w + q_w * q_w
+        # Q with the sign of I, so that its mean, a static phase error, is not counted as noise
+        st.s3 += q_w if i_w >= 0 else -q_w
         st.cn_count += 1
         window = settings.window
         if st.cn_count >= window:
             num = st.s1 * st.s1
-            den = st.s2 * window - num
+            den = st.s2 * window - num - st.s3 * st.s3
             st.cn0 = 65535 if den <= 0 else min(num * 256 // den, 65535)
-            st.cn_count, st.s1, st.s2 = 0, 0, 0
+            st.cn_count, st.s1, st.s2, st.s3 = 0, 0, 0, 0
             if st.cn0 >= settings.cn_on:
                 st.clock = True
             elif st.cn0 < settings.cn_off and st.clock:
