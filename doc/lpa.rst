@@ -664,80 +664,89 @@ carrier and code, so the loops are locked throughout. 1 ms dumps use a
 with the FLL. Windows are 32 dumps (the reset ``CN_LOG2W``), and those that
 end in the first 300 ms (1 ms dumps) or 1 s (20 ms dumps) are left out,
 which leaves 120 and 24 windows per point. The table gives the mean error
-against the true C/N0 and its standard deviation over the windows.
+of the estimate against the true C/N0 and its standard deviation over the
+windows, for the estimator as specified above. The last column is the
+first form of the estimator, which had no S3, under the drift.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 34 34
+   :widths: 14 16 24 24 22
 
    * - Dumps
      - C/N0
      - No drift
      - 20 Hz/s drift
+     - Without S3, 20 Hz/s
    * - 1 ms
      - 25 dB-Hz
-     - +2.3 ± 1.6 dB
-     - +1.7 ± 1.4 dB
+     - +2.4 ± 1.6 dB
+     - +1.8 ± 1.4 dB
+     - +1.7 dB
    * - 1 ms
      - 30 dB-Hz
-     - +0.7 ± 1.2 dB
-     - +0.1 ± 1.2 dB
+     - +0.8 ± 1.2 dB
+     - +0.4 ± 1.2 dB
+     - +0.1 dB
    * - 1 ms
      - 35 dB-Hz
      - 0.0 ± 1.1 dB
-     - −0.6 ± 1.1 dB
+     - −0.2 ± 1.1 dB
+     - −0.6 dB
    * - 1 ms
      - 40 dB-Hz
      - 0.0 ± 0.9 dB
-     - −1.1 ± 1.0 dB
+     - −0.1 ± 1.1 dB
+     - −1.1 dB
    * - 1 ms
      - 45 dB-Hz
-     - −0.1 ± 1.0 dB
-     - −2.7 ± 0.8 dB
+     - 0.0 ± 1.1 dB
+     - −0.2 ± 1.1 dB
+     - −2.7 dB
    * - 1 ms
      - 50 dB-Hz
-     - 0.0 ± 1.1 dB
-     - −5.6 ± 0.7 dB
+     - +0.1 ± 1.2 dB
+     - −0.1 ± 1.3 dB
+     - −5.6 dB
    * - 20 ms
      - 25 dB-Hz
      - −1.0 ± 1.0 dB
      - not run
+     - not run
    * - 20 ms
      - 30 dB-Hz
-     - −1.1 ± 0.8 dB
+     - −1.0 ± 0.8 dB
+     - not run
      - not run
    * - 20 ms
      - 35 dB-Hz
      - −0.2 ± 1.2 dB
      - not run
+     - not run
    * - 20 ms
      - 40 dB-Hz
      - −1.3 ± 1.5 dB
      - not run
+     - not run
    * - 20 ms
      - 45 and 50 dB-Hz
-     - capped at 41.1 dB-Hz
+     - every window at 65,535 (41.1 dB-Hz)
+     - not run
      - not run
 
-Three effects shape it. At low C/N0 the noise lifts the mean of |Iw|, so
-the estimate reads high at 1 ms below 30 dB-Hz. CN0 stops at 65,535, an
-SNR of 256 per dump, which is 54.1 dB-Hz with 1 ms dumps and 41.1 dB-Hz
-with 20 ms dumps. The 20 ms rows follow the C/N0 at the correlators within
-0.8 dB, and that C/N0 is itself about 1 dB below the truth because of the
-5 Hz PLL's phase noise over 20 ms.
+At 1 ms below 30 dB-Hz the noise lifts the mean of |Iw|, so the estimate
+reads high. The 20 ms rows follow the C/N0 at the correlators within
+0.8 dB, and that C/N0 is itself about 1 dB below the truth, which is the
+5 Hz PLL's phase noise over 20 ms. The drift runs need 1 ms dumps, because
+a 5 Hz second-order PLL does not follow 20 Hz/s.
 
-The drift column shows a bias. A 20 Hz/s drift leaves the 15 Hz PLL with a
-static phase error of about 9°, and the estimator counts the prompt's Q as
-noise, so an SNR ρ reads as ρ cos²φ / (1 + ρ sin²φ). The loss grows with
-the C/N0 and reaches 2.7 dB at 45 dB-Hz, which is the whole margin of
-acceptance case 6. Summing Qw with the sign of Iw into a third sum S3 and
-taking den = S2 × W − S1² − S3² removes the static part of Q. On the same
-runs that form reads within 0.4 dB of the no-drift figures from 30 to
-50 dB-Hz (−0.2 ± 1.1 dB at 45 dB-Hz, −0.1 ± 1.3 dB at 50 dB-Hz) and
-changes nothing without drift. With that change the proposed limit is that
-the mean of the window estimates is within ±1 dB of the C/N0 at the
-correlators from 30 to 50 dB-Hz with 1 ms dumps and from 25 to 40 dB-Hz with
-20 ms dumps, with a single window of 32 dumps scattering by about 1 dB.
+A 20 Hz/s drift leaves the 15 Hz PLL with a static phase error of about 9°.
+Without S3 the estimator counted the whole of the prompt's Q as noise, so an
+SNR ρ read as ρ cos²φ / (1 + ρ sin²φ), which costs 2.7 dB at 45 dB-Hz and
+5.6 dB at 50 dB-Hz. That was the whole margin of acceptance case 6, so S3
+was added. The study computes every form from the same dumps and checks
+that the model's own windows equal its form with S3. The figures come from
+a run made before the model had S3, when the same check held for the form
+without it, so the arithmetic is the same.
 
 Reset
 -----
