@@ -11,7 +11,7 @@ from mgn_model import cgen as model_cgen
 from mgn_model import codes
 from mgn_model import firmware as model_fw
 from mgn_model import lpa, trk, trkloop, trksig
-from top_trk import (LPA_CH_STATUS, LPA_IRQ_DROP, LPA_IRQ_HO_DONE, LPA_IRQ_HO_ERR, TRK_IRQ_REFUSED, PAGE,
+from top_trk import (LPA_CH_STATUS, dump_from_page, LPA_IRQ_DROP, LPA_IRQ_HO_DONE, LPA_IRQ_HO_ERR, TRK_IRQ_REFUSED, PAGE,
                      TRK_PAGE_OFFSETS, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
                      TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick,
                      short_signal_and_start)
@@ -685,25 +685,34 @@ async def latches_stay_valid_until_read(tb):
 async def drain_words(top, watched, quiet_cycles=600):
     """Poll the channel's words while the loop assist drains its queue, so that every update is seen.
 
-    The engine sends an update at most every 128 cycles, and one poll takes about
-    15 cycles. Dumps that close meanwhile are read too.
+    The engine sends an update every 128 cycles at most, so each pass of the loop
+    stays near 30 cycles: the words, then at most three registers of a dump page
+    that closed meanwhile, read across passes well before the next dump closes.
     """
+    base = PAGE * watched.channel
+    page = [base + TRK_REG["DUMP_SEQ"], base + TRK_REG["DUMP_TICK_LO"], base + TRK_REG["DUMP_TICK_HI"]]
+    page += [base + TRK_REG["VE_I"] + 4 * k for k in range(10)] + [base + TRK_REG["DUMP_SEQ"]]
     last_tick = watched.words[-1][0]
     quiet_since = None
+    reading = None
     while True:
         words = await top.read_words(watched.channel, watched.stream)
         if words[0] != last_tick:
             watched.words.append(words)
             last_tick = words[0]
             quiet_since = None
-        if int(top.tb.irq.value):
+        if reading is None and int(top.tb.irq.value):
             await top.trk_write(0xC00, 1)
             if (await top.trk_read(0xC24)) >> watched.channel & 1:
-                dump = await top.read_dump(watched.channel)
-                if dump is not None:
-                    watched.dumps.append(dump)
-        level = await top.lpa_read("QUEUE") & 0x3F
-        if level == 0:
+                reading = []
+        elif reading is not None:
+            for address in page[len(reading):len(reading) + 3]:
+                reading.append(await top.trk_read(address))
+            if len(reading) == len(page):
+                assert reading[-1] == reading[0], "a dump closed while the bench read the one before it"
+                watched.dumps.append(dump_from_page(reading[0], reading[1], reading[2], reading[3:13]))
+                reading = None
+        if reading is None and await top.lpa_read("QUEUE") & 0x3F == 0:
             quiet_since = quiet_since or top.env.now_cycles()
             if top.env.now_cycles() - quiet_since >= quiet_cycles:
                 return
@@ -767,6 +776,9 @@ async def queue_overflow_under_hold(tb):
     assert seqs == list(range(seqs[0], seqs[0] + len(seqs))), f"the bench missed a dump: {seqs}"
 
     # the queue model: dumps 30 to 69 arrive under HOLD, the first 32 are kept
+    channel = trk.Channel(sync.config, sync.start, freq_changes=sync.words[1:])
+    channel.bitsync = [(sync.dumps[85].tick + int(127 / steps / 2), 6)]
+    expected = channel.run(top.outputs[0]).dumps
     queue = lpa.DumpQueue()
     assist = lpa.LoopAssist(lpa.Settings(cn_log2w=2, bs_min=3))
     assist.coefficients[3] = coefficients
@@ -786,7 +798,8 @@ async def queue_overflow_under_hold(tb):
     for k, dump in enumerate(sync.dumps):
         queue.hold = 30 <= k < held
         engine()
-        queue.push(trkloop.BusDump.from_sums(3, dump))
+        e = expected[k] if k < len(expected) else expected[-1]
+        queue.push(trkloop.BusDump.from_sums(3, dump, e.carr_freq, e.code_freq))
         engine()
     assert queue.dropped == held - 30 - lpa.QUEUE_DEPTH == 8, f"model dropped {queue.dropped}"
     assert decision is not None and decision[1] == 6 and decision[0] == 85, f"model decision {decision}"
@@ -801,9 +814,7 @@ async def queue_overflow_under_hold(tb):
     if seen != updates[:len(seen)] or len(updates) - len(seen) > 1:
         first = next((k for k, (a, b) in enumerate(zip(seen, updates)) if a != b), min(len(seen), len(updates)))
         problems.append(f"{len(seen)} loop words read, model sent {len(updates)}; first difference at {first}")
-    channel = trk.Channel(sync.config, sync.start, freq_changes=sync.words[1:])
-    channel.bitsync = [(sync.dumps[85].tick + int(127 / steps / 2), 6)]
-    problems += top.compare_dumps(sync, channel.run(top.outputs[0]).dumps)
+    problems += top.compare_dumps(sync, expected)
     status = await top.lpa_read(LPA_CH_STATUS + 4 * 3)
     if not (status >> 2 & 1 and status >> 4 & 0x1F == 6):
         problems.append(f"CH_STATUS {status:#x}: no bit-sync decision on epoch 6")

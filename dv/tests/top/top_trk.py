@@ -186,15 +186,19 @@ class TrackingTop:
             again = await self.trk_read(base + TRK_REG["DUMP_SEQ"])
         if again != seq:
             return None
-        return RtlDump(seq=seq & 0xFFFF, gen=seq >> 16 & 0xF, flags=seq >> 20 & 0xF, ms=seq >> 24 & 0x1F,
-                       tick=low | (high & 0xFFFF) << 32, epoch=high >> 16 & 0x1F, sums=tuple(sums))
+        return dump_from_page(seq, low, high, sums)
 
     async def read_words(self, channel, stream):
+        """Both words and the tick they took effect from. FREQ_TICK is read before and after the words,
+        so that an update landing between the reads is not paired with the other word's old value."""
         base = PAGE * channel
         async with self.lock:
-            carr = await self.trk_read(base + TRK_REG["CARR_FREQ"])
-            code = await self.trk_read(base + TRK_REG["CODE_FREQ"])
-            low = await self.trk_read(base + TRK_REG["FREQ_TICK"])
+            while True:
+                low = await self.trk_read(base + TRK_REG["FREQ_TICK"])
+                carr = await self.trk_read(base + TRK_REG["CARR_FREQ"])
+                code = await self.trk_read(base + TRK_REG["CODE_FREQ"])
+                if await self.trk_read(base + TRK_REG["FREQ_TICK"]) == low:
+                    break
         return self.full_tick(stream, low, self.now_tick()), carr, code
 
     async def enable_dump_irq(self):
@@ -308,6 +312,13 @@ class TrackingTop:
         if len(updates) - len(seen) > 1:
             problems.append(f"channel {watched.channel}: {len(seen)} words read back, model sent {len(updates)}")
         return problems, updates
+
+
+def dump_from_page(seq, low, high, sums):
+    """A dump from its DUMP_SEQ, DUMP_TICK_LO, DUMP_TICK_HI and the ten sums."""
+    return RtlDump(seq=seq & 0xFFFF, gen=seq >> 16 & 0xF, flags=seq >> 20 & 0xF, ms=seq >> 24 & 0x1F,
+                   tick=low | (high & 0xFFFF) << 32, epoch=high >> 16 & 0x1F,
+                   sums=tuple(trk.signed32(v) for v in sums))
 
 
 def short_signal_and_start(rng, rate, start_tick, steps, cn0=62.0, length=127, overlay=None, data=None,
