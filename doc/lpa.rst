@@ -656,9 +656,8 @@ shared with other simulations.
 C/N0 accuracy
 -------------
 
-We measured the estimator on the bit-accurate model with
-``dv/model/cn0_study.py`` (``python3 dv/model/cn0_study.py --seeds 3``, 54
-runs). An L1 C/A signal at 2.046 Msps without data bits starts on the true
+We measured the estimator on the bit-accurate model with ``make stats-cn0
+MODEL_JOBS=1`` (``dv/model/cn0_study.py``, 54 runs of three seeds). An L1 C/A signal at 2.046 Msps without data bits starts on the true
 carrier and code, so the loops are locked throughout. 1 ms dumps use a
 15 Hz PLL and a 1 Hz DLL, 20 ms dumps a 5 Hz PLL and a 0.5 Hz DLL, neither
 with the FLL. Windows are 32 dumps (the reset ``CN_LOG2W``), and those that

@@ -1279,27 +1279,73 @@ alone, fires it under Verilator.
    * - ``make test-lpa``
      - All nine unit tests pass, in 101 seconds of simulation (run after the
        epoch field, lost-dump, ``HOLD`` and hand-off mode changes).
-   * - ``make acceptance-trk``
+   * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, before the
+       refine job and the interrupt wait)
      - Stopped unfinished after 42 minutes, at 112 ms of the 740 ms of
-       simulated time the full case needs (100 passes, 600 ms of tracking),
-       so it would have taken over four hours on this machine. The report
-       (PSNR 19.5 dB, bin 14) and the hand-off (loaded phase 0.012 chips
-       from the reported one, carrier 368 Hz off) were right. The details
-       are in the loop-assist document.
+       simulated time the case then needed. The report (PSNR 19.5 dB, bin
+       14) and the hand-off (loaded phase 0.012 chips from the reported one,
+       carrier 368 Hz off) were right.
    * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=260``
+       (before the refine job)
      - Fails on the C/N0 estimate. All 295 dumps and loop words equal the
        model chain, and the channel, started 370 Hz and about 0.31 chips
        off, showed phase lock 294 ms after the start. The C/N0 estimate was
        38.5 dB-Hz for a 45 dB-Hz signal, and no bit-sync decision was made
        in 295 dumps. It ran for 86 minutes after a 195-second build.
 
-Pull-in and lock at full C/A length were seen on the design only in the
-shortened run above. The C/N0 estimate within 2 dB, loss of lock and the
-bit-sync decision at full C/A length were run on the model only
-(``dv/model/tests/test_trk_model.py``, 45 and 48 dB-Hz at 2.046 Msps),
-where the channel locks within 250 dumps from a 60 Hz error, the C/N0
-estimate is within 2 dB, and the aligned dumps begin on the data bit
-edges.
+The next runs were made with the bench that sleeps on ``irq`` and with the
+loop-assist checker added to ``dv/tests/top/long.f``, so every long run now
+has all the bound checkers of ``dv/tb/tb.f``. The machine was shared with
+other simulations and syntheses throughout (load average 18 to 33 on 8
+cores), so the Verilator process got about half a core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-trk`` on the RTL before the ``LATCH_VALID``, epoch
+       field, lost-dump and hand-off mode changes, with the three new tests
+     - The six earlier tests pass with the interrupt wait. The three new
+       ones fail as they must: ``latches_stay_valid_until_read`` reads
+       ``LATCH_VALID`` = 0 a third of a period after every epoch,
+       ``queue_overflow_under_hold`` gets ``pslverr`` on the ``CTRL``
+       write, and ``handoff_into_each_mode`` sees mode 2 with both codes
+       taken (``RESULT`` 1). 696 seconds of wall time. The overflow test was
+       changed after this run (words in force fed to the queue model, dump
+       pages read in pieces during the drain), after its failing write.
+   * - ``make test-top-trk`` on the RTL with those changes and the S3 term
+       of the C/N0 estimator
+     - RESULT_DESIGN
+   * - ``make acceptance-trk ACCEPT6_ARGS=--skip-build`` with 20 passes and
+       three sub-offsets in the cold job
+     - Refused at push with reason 3 (cells): 16 rotations × 3 sub-offsets
+       × 2,048 points is over 32,768. This is why the sub-offsets moved to
+       a refine job on one rotation.
+   * - ``make acceptance-trk MGN_ACCEPT6_MS=450 ACCEPT6_ARGS=--skip-build``
+       (4 + 10 passes), on the RTL before the changes
+     - Stopped 10 ms into tracking to free the machine for the changed RTL.
+       The cold job put the peak in rotation +6 (bin 14, PSNR 11.1 dB,
+       370 Hz from the signal) and the refine job in its first sub-offset
+       (PSNR 16.5 dB, 36 Hz from the signal). The hand-off started 1,009
+       ticks after the command (a code period is 20,460), with the loaded
+       phase 0.0001 chips from the reported one and 1.77 chips behind the
+       signal at the antenna, which is 0.22 chips from the code the channel
+       sees after the 1.55-chip filter delay. The simulation ran at 3.0 to
+       3.5 ms of simulated time per minute in both the job and the tracking
+       phase, so the interrupt wait leaves the design's own evaluation as
+       the cost.
+   * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
+       MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (final)
+     - RESULT_FINAL
+
+The acceptance runs use ``BS_MIN`` = 4 and 4 refine passes only to fit the
+time left on the shared machine. On the model chain with the same signal
+and start errors, ``BS_MIN`` = 8 decides on the true edge at dumps 339 and
+359 for two seeds and ``BS_MIN`` = 4 at dumps 159 and 239. The loss of lock
+at full C/A length is still run on the model only
+(``dv/model/tests/test_trk_model.py``).
 
 One coverage run was made with the register, reset, queue, job and corner
 modules. The grid unit's checker stopped it at the first abort (Verilator

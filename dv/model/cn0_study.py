@@ -188,7 +188,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cn0", type=float, nargs="+", default=[25.0, 30.0, 35.0, 40.0, 45.0, 50.0])
     parser.add_argument("--dump-ms", type=int, nargs="+", default=[1, 20])
-    parser.add_argument("--seeds", type=int, default=4)
+    parser.add_argument("--seeds", type=int, default=3)
     parser.add_argument("--length-ms", type=int, default=0, help="run length, 0 for settling plus 40 windows of 1 ms or 10 of 20 ms dumps")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--handoff", type=float, nargs="*", default=None,

@@ -20,3 +20,9 @@ stats-confirm:
 # the drift-free layer trials alone, for the PCND-to-PCDD gain (about 15 minutes of CPU)
 stats-gain:
 	python3 $(MODEL_DIR)/stats.py gain --jobs $(MODEL_JOBS) $(STATS_ARGS)
+
+# C/N0 estimator against the true C/N0 with locked loops (by hand, about 8 minutes on one process);
+# STATS_ARGS="--handoff 370 31 --seeds 1 --length-ms 700" runs acceptance case 6's tracking instead
+.PHONY: stats-cn0
+stats-cn0:
+	python3 $(MODEL_DIR)/cn0_study.py --jobs $(MODEL_JOBS) $(STATS_ARGS)
