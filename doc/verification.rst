@@ -1317,7 +1317,22 @@ cores), so the Verilator process got about half a core.
        pages read in pieces during the drain), after its failing write.
    * - ``make test-top-trk`` on the RTL with those changes and the S3 term
        of the C/N0 estimator
-     - RESULT_DESIGN
+     - All nine tests pass, in 551 seconds of wall time (15.6 ms of
+       simulated time). ``closed_loops_bit_exact`` compared 369 dumps and
+       368 loop words, ``epochs_on_both_streams`` 52 epochs through 462
+       word changes, ``override_and_release`` 271 dumps (release step
+       959.8 Hz against a bound of 960.8 Hz), and ``handoff_from_outer_bin``
+       started 1,005 ticks after the command with the phase 0.00005 chips
+       from the reported one. ``latches_stay_valid_until_read`` read 16
+       latches, all valid and exact. ``queue_overflow_under_hold`` dropped 8
+       dumps, and 129 loop words and 138 dumps equal the model, with bit
+       sync on epoch 6. ``handoff_into_each_mode`` took six hand-offs and
+       refused mode 2 with both codes with ``MODE``. The overflow test alone
+       had failed once before on this RTL, on bench faults: the queue model
+       got NCO words of zero, a word read could straddle an update (the
+       bench now reads ``FREQ_TICK`` before and after the words), and reading
+       a whole dump page during the drain took long enough to miss two
+       updates.
    * - ``make acceptance-trk ACCEPT6_ARGS=--skip-build`` with 20 passes and
        three sub-offsets in the cold job
      - Refused at push with reason 3 (cells): 16 rotations × 3 sub-offsets
@@ -1339,6 +1354,9 @@ cores), so the Verilator process got about half a core.
    * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
        MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (final)
      - RESULT_FINAL
+
+The cost of the bound checkers in the long runs was not measured, because a
+second build without them did not fit in the machine's share.
 
 The acceptance runs use ``BS_MIN`` = 4 and 4 refine passes only to fit the
 time left on the shared machine. On the model chain with the same signal
