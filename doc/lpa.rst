@@ -604,11 +604,9 @@ Results
 ~~~~~~~
 
 The unit bench and the top-level tracking tests were run with seed 1 after
-the epoch field, lost-dump, ``HOLD`` and hand-off mode changes, with every
-bound checker in. Both acceptance case 6 runs predate those changes (they
-ran after the engine split) and were not run again. Acceptance case 6 was
-run under Verilator, where the long runs have no assertions, on a machine
-shared with other simulations.
+the epoch field, lost-dump, ``HOLD``, hand-off mode and S3 changes, with
+every bound checker in. Acceptance case 6 ran under Verilator with every
+bound checker in, on a machine shared with other simulations.
 
 .. list-table::
    :header-rows: 1
@@ -619,39 +617,28 @@ shared with other simulations.
    * - ``make test-lpa``
      - All nine tests pass.
    * - ``make test-top-trk``
-     - All six tests pass (288 seconds of simulation), with the same 369
+     - All nine tests pass (544 seconds of simulation), with the same 369
        dumps and 368 loop words, 52 epochs and hand-off figures as before
-       the changes.
-   * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, channel 0,
-       45 dB-Hz)
-     - Stopped unfinished. The report was right (status 0, PSNR 19.5 dB,
-       peak at point 1535 in bin 14, the signal's bin). The hand-off started
-       channel 0 1,005 ticks after the command and 51.1 ms after the
-       reference tick, with the loaded code phase 0.012 chips from the
-       reported one (the limit is 0.25 chips) and the carrier 368 Hz off.
-       The loaded phase is 1.90 chips behind the signal at the antenna. The
-       model's decimation filters delay the 2.046 Msps stream by 31 ticks
-       (1.55 chips), so the channel starts about 0.35 chips from the code it
-       sees. After 42 minutes the simulation had reached 112 ms of the
-       740 ms it needs, 11 ms into tracking, so the full case would have
-       taken over four hours on this machine. No lock, C/N0 or bit-sync
-       result came from this run.
+       the changes, and the latch, lost-dump and hand-off mode tests.
    * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=260``
-       (4 passes, 260 ms of tracking, channel 0, 45 dB-Hz)
-     - Fails on the C/N0 estimate. The report was right (PSNR 10.9 dB, peak
-       at point 1534 in bin 14). The hand-off started channel 0 1,005 ticks
-       after the command, 2.9 ms after the reference tick, with the loaded
-       phase 0.0007 chips from the reported one, 1.24 chips behind the
-       signal at the antenna (about 0.31 chips from the code the channel
-       sees) and the carrier 370 Hz off. All 295 dumps and 295 loop words
-       equal the model chain. The channel showed phase lock 294 ms after
-       the start, at the end of the run. The C/N0 estimate was 38.5 dB-Hz
-       against 45 dB-Hz, outside the 2 dB limit. No bit-sync decision was
-       made in 295 dumps. The build took 195 seconds and the simulation
-       86 minutes. A 370 Hz error is outside the FLL range, and Loops after
-       a hand-off predicts exactly this outcome (a false lock 500 Hz off the
-       signal with a 3.9 dB loss and no decision), which this run did not
-       measure directly.
+       (before the refine job and the changes)
+     - Fails on the C/N0 estimate. The hand-off left the carrier 370 Hz
+       off, outside the FLL range. All 295 dumps and loop words equal the
+       model chain, phase lock showed 294 ms after the start, the C/N0
+       estimate read 38.5 dB-Hz for 45 dB-Hz, and no bit-sync decision came.
+   * - The same tracking on the model chain (2-bit ports and the front-end
+       model, 370 Hz and 0.31 chips off, ``make stats-cn0`` with
+       ``STATS_ARGS="--handoff 370 31 --seeds 1 --length-ms 700"``)
+     - The carrier error reads 370, 477, 504 and 498 Hz at 50-dump steps
+       and stays near 500 Hz, phase lock is declared at dump 320, and the
+       windows ending between 256 and 288 ms read 37.8 and 38.8 dB-Hz, so
+       the false lock that Loops after a hand-off predicts is what the
+       shortened run measured. From 31 Hz the same chain locks at dump 137
+       (the estimate above gives 159 ms from 31 Hz) and decides bit sync on
+       the true edge at dump 339.
+   * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
+       MGN_ACCEPT6_BS_MIN=4`` (4 + 4 passes, after the changes)
+     - RESULT_FINAL_LPA
 
 C/N0 accuracy
 -------------
@@ -743,9 +730,8 @@ Without S3 the estimator counted the whole of the prompt's Q as noise, so an
 SNR ρ read as ρ cos²φ / (1 + ρ sin²φ), which costs 2.7 dB at 45 dB-Hz and
 5.6 dB at 50 dB-Hz. That was the whole margin of acceptance case 6, so S3
 was added. The study computes every form from the same dumps and checks
-that the model's own windows equal its form with S3. The figures come from
-a run made before the model had S3, when the same check held for the form
-without it, so the arithmetic is the same.
+that the model's own windows equal its form with S3. The run took 398
+seconds.
 
 Reset
 -----
