@@ -638,7 +638,14 @@ bound checker in, on a machine shared with other simulations.
        the true edge at dump 339.
    * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
        MGN_ACCEPT6_BS_MIN=4`` (4 + 4 passes, after the changes)
-     - RESULT_FINAL_LPA
+     - Passes, with all 199 dumps and loop words equal to the model chain.
+       From a hand-off 36.4 Hz off, phase lock came at dump 123 (124 ms after
+       the start), inside Loops after a hand-off's estimate of 163 ms for
+       that error and its factor of 1.5. The carrier was within 4 Hz of the
+       signal from 50 ms on. The C/N0 windows after the lock read 45.0 and
+       43.3 dB-Hz for 45 dB-Hz, and bit sync decided at dump 148 on the data
+       edge (``BS_MIN`` 4). The run details are in the verification
+       document.
 
 C/N0 accuracy
 -------------

@@ -1353,7 +1353,20 @@ cores), so the Verilator process got about half a core.
        the cost.
    * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
        MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (final)
-     - RESULT_FINAL
+     - Passes. The cold job put the peak in rotation +6 (bin 14, PSNR
+       13.5 dB, 370 Hz from the signal) and the refine job in its first
+       sub-offset (PSNR 13.9 dB, 36 Hz from the signal). The hand-off started
+       1,009 ticks after the command (a code period is 20,460 ticks), with
+       the loaded phase 0.0001 chips from the reported one, 1.76 chips behind
+       the signal at the antenna and so about 0.21 chips from the code the
+       channel sees, and the carrier 36.4 Hz off. All 199 dumps and 199 loop
+       words equal the model chain. Phase lock came at dump 123, 124 ms after
+       the start. The C/N0 windows read 26.2, 40.3, 40.9, 41.0, 45.0 and
+       43.3 dB-Hz, the last two after the lock, against 45 dB-Hz. Bit sync
+       decided at dump 148 on epoch 9, the data edge, and the aligned dumps
+       begin on data bit edges. Tracking ended 200 ms after the start. The
+       build took 470 seconds and the run 4,542 seconds for 211 ms of
+       simulated time (2.8 ms a minute).
 
 The cost of the bound checkers in the long runs was not measured, because a
 second build without them did not fit in the machine's share.
