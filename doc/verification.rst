@@ -770,7 +770,13 @@ These tests play test-code signals from the tracking generator of the model
 (``trksig``) on both streams, run the front-end model on the played port
 samples, and start channels through the tracking window. The bench reads
 every dump page over APB and, once the loop assist has answered a dump, the
-channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. From these the
+channel's ``CARR_FREQ``, ``CODE_FREQ`` and ``FREQ_TICK``. It sleeps on
+``irq`` in between, with the tracking unit's ``DUMP`` enable and its
+summary bit in the control unit's ``IRQ_ENABLE`` set. After each wake it
+clears ``DUMP`` before it reads ``DUMP_READY``, so a dump that closes
+meanwhile raises ``irq`` again, and it reads the words 350 cycles after
+the dump. Python therefore runs a few times per dump rather than every 40
+cycles. From these the
 model chain is rebuilt: the tracking model runs the stream with the words
 in force from each ``FREQ_TICK``, and the loop-assist model, fed the
 design's dumps in order, must send exactly the words that were read back.
@@ -829,14 +835,59 @@ dump of C/A.
        channel's bit edge follow the model, and both channels are
        bit-exact.
      - loss of lock, bit sync
+   * - ``latches_stay_valid_until_read``
+     - Three channels on both streams (20.46 and 4.092 Msps) latch at eight
+       epochs 3,000 ticks apart, and firmware reads the latches a third of a
+       period after each epoch. ``LATCH_VALID`` shows every running channel
+       then, and a channel's bit clears exactly when its ``LATCH_CARR`` is
+       read. Channel 19 is read only at every other epoch, so the next latch
+       sets its bit again. Channel 11 is stopped with its latch unread. Its
+       bit survives the stop and is cleared at the end of the next epoch,
+       which it does not latch. Every latch read equals the model's
+       integral of the words.
+     - ``LATCH_VALID``
+   * - ``queue_overflow_under_hold``
+     - One channel with closed loops. ``HOLD`` is set with the queue empty,
+       40 dumps arrive, and ``HOLD`` is cleared, so the last 8 are dropped.
+       While the engine drains the queue the bench polls the words every
+       15 cycles or so, so it sees every update. ``DROP_COUNT`` and the
+       ``DROP`` status equal the queue model. The data change sign at the
+       starts of dumps 25, 45, 65 (dropped) and 85, all on epoch 6, and at
+       dump 70, the lost-marked dump on epoch 11, which must not count.
+       With ``BS_MIN`` = 3 the model decides on epoch 6 at dump 85 and the
+       design must agree. Every dump and loop word equals the model chain.
+     - lost dumps, ``HOLD``, bit-sync epoch from the dump
+   * - ``handoff_into_each_mode``
+     - A short PCND job on a 127-chip code at 2.046 Msps, then hand-offs of
+       its peak into seven channels: ``GEN_MODE`` 0, 1 and 3, and mode 2
+       with ``L2C_SEL`` 1, 0, 2 and 3. Every one is taken with the model's
+       words and starts, except mode 2 with both codes (``L2C_SEL`` 0). That
+       one ends with ``RESULT`` = ``MODE`` and ``HO_ERR``, and the channel
+       stays ``IDLE`` with its words and generation and its ``REFUSED``
+       status set. The hand-offs after it are taken as before.
+     - hand-off modes
 
 Acceptance case 6 runs at full C/A length under Verilator by hand
-(``make acceptance-trk``): a 100-pass PCND job at 2.046 Msps finds an L1
-C/A signal at 45 dB-Hz in rotation +6, the hand-off starts channel 0 on
-it, and 600 ms of 1 ms dumps follow. It checks the hand-off words and the
-R1 limits, the model chain through the loops, phase lock, the C/N0
-estimate within 2 dB, the bit-sync decision against the data and that the
-aligned dumps begin on data bit edges.
+(``make acceptance-trk``). An L1 C/A signal at 45 dB-Hz with a 20 Hz/s
+drift is played at 2.046 Msps. A 4-pass PCND job over 16 rotations finds
+it in rotation +6, and a 10-pass refine job on that rotation with three
+sub-offsets a third of a bin apart narrows the carrier. The hand-off
+starts channel 0 on the refine job's peak, and 1 ms dumps follow until
+the channel has phase lock and bit sync and 70 ms more have passed, or for
+at most 600 ms. The test checks the hand-off words and the R1 limits, the
+model chain through the loops, phase lock, the C/N0 estimate within 2 dB,
+the bit-sync decision against the data and that the aligned dumps begin on
+data bit edges. It reports the time of each decision.
+
+The refine job is there because the FLL cannot pull in a cold-search bin.
+Its angle is folded into a half turn, so at 1 ms it sees at most ±250 Hz,
+while a bin of the cold search is 1 kHz wide. From the cold job's peak
+alone (370 Hz off in the run before the refine job was added) the loops
+settle 500 Hz off the signal. That is half a cycle per dump, which the
+Costas discriminator and the folded FLL cannot tell from data bits. The
+lock detector then declares phase lock on the wrong frequency, the prompt
+loses 3.9 dB to the frequency error, and the data signs alternate every
+dump, so bit sync never decides. The refine job leaves at most 167 Hz.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1229,27 +1280,104 @@ alone, fires it under Verilator.
    * - ``make test-lpa``
      - All nine unit tests pass, in 44 seconds of simulation (run after the
        epoch field, lost-dump, ``HOLD``, hand-off mode and C/N0 changes).
-   * - ``make acceptance-trk``
+   * - ``make acceptance-trk`` (100 passes, 600 ms of tracking, before the
+       refine job and the interrupt wait)
      - Stopped unfinished after 42 minutes, at 112 ms of the 740 ms of
-       simulated time the full case needs (100 passes, 600 ms of tracking),
-       so it would have taken over four hours on this machine. The report
-       (PSNR 19.5 dB, bin 14) and the hand-off (loaded phase 0.012 chips
-       from the reported one, carrier 368 Hz off) were right. The details
-       are in the loop-assist document.
+       simulated time the case then needed. The report (PSNR 19.5 dB, bin
+       14) and the hand-off (loaded phase 0.012 chips from the reported one,
+       carrier 368 Hz off) were right.
    * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=260``
+       (before the refine job)
      - Fails on the C/N0 estimate. All 295 dumps and loop words equal the
        model chain, and the channel, started 370 Hz and about 0.31 chips
        off, showed phase lock 294 ms after the start. The C/N0 estimate was
        38.5 dB-Hz for a 45 dB-Hz signal, and no bit-sync decision was made
        in 295 dumps. It ran for 86 minutes after a 195-second build.
 
-Pull-in and lock at full C/A length were seen on the design only in the
-shortened run above. The C/N0 estimate within 2 dB, loss of lock and the
-bit-sync decision at full C/A length were run on the model only
-(``dv/model/tests/test_trk_model.py``, 45 and 48 dB-Hz at 2.046 Msps),
-where the channel locks within 250 dumps from a 60 Hz error, the C/N0
-estimate is within 2 dB, and the aligned dumps begin on the data bit
-edges.
+The next runs were made with the bench that sleeps on ``irq`` and with the
+loop-assist checker added to ``dv/tests/top/long.f``, so every long run now
+has all the bound checkers of ``dv/tb/tb.f``. The machine was shared with
+other simulations and syntheses throughout (load average 18 to 33 on 8
+cores), so the Verilator process got about half a core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-trk`` on the RTL before the ``LATCH_VALID``, epoch
+       field, lost-dump and hand-off mode changes, with the three new tests
+     - The six earlier tests pass with the interrupt wait. The three new
+       ones fail as they must: ``latches_stay_valid_until_read`` reads
+       ``LATCH_VALID`` = 0 a third of a period after every epoch,
+       ``queue_overflow_under_hold`` gets ``pslverr`` on the ``CTRL``
+       write, and ``handoff_into_each_mode`` sees mode 2 with both codes
+       taken (``RESULT`` 1). 696 seconds of wall time. The overflow test was
+       changed after this run (words in force fed to the queue model, dump
+       pages read in pieces during the drain), after its failing write.
+   * - ``make test-top-trk`` on the RTL with those changes and the S3 term
+       of the C/N0 estimator
+     - All nine tests pass, in 551 seconds of wall time (15.6 ms of
+       simulated time). ``closed_loops_bit_exact`` compared 369 dumps and
+       368 loop words, ``epochs_on_both_streams`` 52 epochs through 462
+       word changes, ``override_and_release`` 271 dumps (release step
+       959.8 Hz against a bound of 960.8 Hz), and ``handoff_from_outer_bin``
+       started 1,005 ticks after the command with the phase 0.00005 chips
+       from the reported one. ``latches_stay_valid_until_read`` read 16
+       latches, all valid and exact. ``queue_overflow_under_hold`` dropped 8
+       dumps, and 129 loop words and 138 dumps equal the model, with bit
+       sync on epoch 6. ``handoff_into_each_mode`` took six hand-offs and
+       refused mode 2 with both codes with ``MODE``. The overflow test alone
+       had failed once before on this RTL, on bench faults: the queue model
+       got NCO words of zero, a word read could straddle an update (the
+       bench now reads ``FREQ_TICK`` before and after the words), and reading
+       a whole dump page during the drain took long enough to miss two
+       updates.
+   * - ``make acceptance-trk ACCEPT6_ARGS=--skip-build`` with 20 passes and
+       three sub-offsets in the cold job
+     - Refused at push with reason 3 (cells): 16 rotations × 3 sub-offsets
+       × 2,048 points is over 32,768. This is why the sub-offsets moved to
+       a refine job on one rotation.
+   * - ``make acceptance-trk MGN_ACCEPT6_MS=450 ACCEPT6_ARGS=--skip-build``
+       (4 + 10 passes), on the RTL before the changes
+     - Stopped 10 ms into tracking to free the machine for the changed RTL.
+       The cold job put the peak in rotation +6 (bin 14, PSNR 11.1 dB,
+       370 Hz from the signal) and the refine job in its first sub-offset
+       (PSNR 16.5 dB, 36 Hz from the signal). The hand-off started 1,009
+       ticks after the command (a code period is 20,460), with the loaded
+       phase 0.0001 chips from the reported one and 1.77 chips behind the
+       signal at the antenna, which is 0.22 chips from the code the channel
+       sees after the 1.55-chip filter delay. The simulation ran at 3.0 to
+       3.5 ms of simulated time per minute in both the job and the tracking
+       phase, so the interrupt wait leaves the design's own evaluation as
+       the cost.
+   * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
+       MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (final)
+     - Passes. The cold job put the peak in rotation +6 (bin 14, PSNR
+       13.5 dB, 370 Hz from the signal) and the refine job in its first
+       sub-offset (PSNR 13.9 dB, 36 Hz from the signal). The hand-off started
+       1,009 ticks after the command (a code period is 20,460 ticks), with
+       the loaded phase 0.0001 chips from the reported one, 1.76 chips behind
+       the signal at the antenna and so about 0.21 chips from the code the
+       channel sees, and the carrier 36.4 Hz off. All 199 dumps and 199 loop
+       words equal the model chain. Phase lock came at dump 123, 124 ms after
+       the start. The C/N0 windows read 26.2, 40.3, 40.9, 41.0, 45.0 and
+       43.3 dB-Hz, the last two after the lock, against 45 dB-Hz. Bit sync
+       decided at dump 148 on epoch 9, the data edge, and the aligned dumps
+       begin on data bit edges. Tracking ended 200 ms after the start. The
+       build took 470 seconds and the run 4,542 seconds for 211 ms of
+       simulated time (2.8 ms a minute).
+
+The cost of the bound checkers in the long runs was not measured, because a
+second build without them did not fit in the machine's share.
+
+The acceptance runs use ``BS_MIN`` = 4 and 4 refine passes only to fit the
+time left on the shared machine. On the model chain with the same signal
+and start errors, ``BS_MIN`` = 8 decides on the true edge at dumps 339 and
+359 for two seeds and ``BS_MIN`` = 4 at dumps 159 and 239. The loss of lock
+at full C/A length is still run on the model only
+(``dv/model/tests/test_trk_model.py``).
 
 One coverage run was made with the register, reset, queue, job and corner
 modules. The grid unit's checker stopped it at the first abort (Verilator
