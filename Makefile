@@ -9,8 +9,8 @@
 #   make test-<bench>   one bench (dv/tests/<bench>/)
 #   make mutants  planted one-line faults, each must be caught by its test
 #   make formal   SymbiYosys proofs of snapshot replay and job ordering
-#   make coverage-top  line and branch coverage of the top bench under Verilator
-#   make ci       lint, elab, test, then mutants, formal and coverage, as CI runs them
+#   make -j6 coverage-top  line and branch coverage of the top bench under Verilator
+#   make ci       lint, elab, then coverage, tests, mutants and formal side by side, as CI runs them
 
 SHELL := /bin/bash
 .DEFAULT_GOAL := all
@@ -36,12 +36,12 @@ include $(BENCH_MKS)
 .PHONY: all ci lint elab test clean $(addprefix test-,$(BENCHES))
 all: ci
 
-# what CI runs, in this order
+# What CI runs. After lint and elaboration every long part shares one parallel make, the coverage
+# build first and the longest simulations next, so that cores do not idle behind a last long run.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) mutants formal coverage-top
+	$(MAKE) coverage-top test mutants formal
 	@python3 dv/tests/common/summarize.py $(BUILD)/sim
 
 # bench and seed targets
@@ -56,7 +56,7 @@ test-$(1)-seed$(2):
 endef
 $(foreach b,$(BENCHES),$(eval $(call bench_template,$(b))))
 
-test: model-test $(addprefix test-,$(BENCHES))
+test: test-top model-test $(addprefix test-,$(filter-out top,$(BENCHES)))
 	@python3 dv/tests/common/summarize.py $(BUILD)/sim
 
 # lint
@@ -76,4 +76,4 @@ clean:
 # deliberate one-line faults (dv/mutants/mutants.csv), each run on a copy of the tree
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --jobs 4 --timeout 1800
+	python3 dv/mutants/run.py --jobs 3 --timeout 1800

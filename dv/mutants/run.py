@@ -70,7 +70,7 @@ def copy_tree(copy):
         shutil.copy2(ROOT / name, target)
 
 
-def simulate(row, timeout):
+def simulate(row, timeout, make_jobs):
     copy = WORK / row["id"]
     copy_tree(copy)
     path = copy / row["file"]
@@ -79,7 +79,7 @@ def simulate(row, timeout):
         return "line-gone"
     path.write_text(mutated)
 
-    returncode, log, expired = run_limited(["make", "-C", str(copy), row["test"]], ROOT, timeout)
+    returncode, log, expired = run_limited(["make", f"-j{make_jobs}", "-C", str(copy), row["test"]], ROOT, timeout)
     (WORK / f"{row['id']}.log").write_text(log)
     if expired or "simulator exit code 124" in log:
         return "timeout"
@@ -127,14 +127,14 @@ def prove_with_checker(row, timeout):
     return "equivalent" if returncode == 0 else "not-proved"
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, make_jobs):
     result = row["result"].strip()
     if result.startswith("waived"):
         reason = result.partition(":")[2].strip()
         return row["id"], "waived" if reason else "waiver-without-reason"
     if result.startswith("equivalent"):
         return row["id"], prove_with_checker(row, timeout)
-    return row["id"], simulate(row, timeout)
+    return row["id"], simulate(row, timeout, make_jobs)
 
 
 def main() -> int:
@@ -143,6 +143,10 @@ def main() -> int:
     parser.add_argument("--ids", nargs="*", help="only these rows")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--make-jobs", type=int, default=2,
+                        help="parallel make jobs of one row, for targets that run several simulations")
+    parser.add_argument("--table-order", action="store_true",
+                        help="run the rows in table order instead of the top-level rows first")
     args = parser.parse_args()
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle))
@@ -156,9 +160,14 @@ def main() -> int:
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
+    # Rows against top-level groups take the longest, so they start first and
+    # do not hold the end of a run.
+    if not args.table_order:
+        rows.sort(key=lambda r: not r["test"].startswith("test-top"))
+
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, outcome in pool.map(lambda r: run_one(r, args.timeout), rows):
+        for ident, outcome in pool.map(lambda r: run_one(r, args.timeout, args.make_jobs), rows):
             outcomes[ident] = outcome
             print(f"{ident}: {outcome}", flush=True)
 

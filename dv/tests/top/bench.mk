@@ -7,15 +7,24 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling,test_top_trk,test_top_gpc,test_top_icm,test_top_segmented,test_top_l2c
-top_COVER_MODULES := $(top_ALL_MODULES)
+top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling,test_top_trk,test_top_gpc,test_top_mcdd,test_top_icm,test_top_icm_tones,test_top_segmented,test_top_l2c
+# longest first, so that the coverage run does not end on one long module
+top_COVER_MODULES := test_top_icm,test_top_icm_tones,test_top_gpc,test_top_mcdd,test_top_trk,test_top_segmented,test_top_review,test_top_jobs,test_top_corners,test_top_perf,test_top_frontend,test_top_errors,test_top_scaling,test_top_l2c,test_top_queue,test_top_regs,test_top_reset
 
-# The other module groups are separate simulations so that they run side by side.
-TOP_GROUPS := queue jobs corners perf review frontend errors scaling trk gpc icm segmented l2c
-.PHONY: $(addprefix test-top-,$(TOP_GROUPS))
+# The other module groups are separate simulations so that they run side by side, the longest first.
+# A group runs test_top_<group>, with dashes as underscores, unless top_GROUP_<group> names its module.
+TOP_GROUPS := icm-sweeps icm-tones gpcdd mcdd trk segmented review jobs corners perf frontend errors \
+              scaling l2c queue
+top_GROUP_icm-sweeps := test_top_icm
+top_GROUP_gpcdd := test_top_gpc
+.PHONY: $(addprefix test-top-,$(TOP_GROUPS)) test-top-icm test-top-gpc
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
-$(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := test_top_$(group)))
+$(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := $(or $(top_GROUP_$(group)),test_top_$(subst -,_,$(group)))))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
+
+# The interference and confirmation tests, each as one target.
+test-top-icm: test-top-icm-sweeps test-top-icm-tones
+test-top-gpc: test-top-gpcdd test-top-mcdd
 
 # By hand: the pass-time target with GPCDD on 64 candidates, a few minutes of simulation.
 .PHONY: test-top-gpc-perf
@@ -28,7 +37,7 @@ test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
 .PHONY: test-top-confirm-long
 test-top-confirm-long:
 	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
-	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
+	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_mcdd,test_top_icm,test_top_icm_tones,test_top_gpc_perf --min 0
 
 # By hand: the longer segmented tests (planes, random descriptors, an abort while the snapshot
 # wraps) in the simulator, about 30 minutes.
@@ -79,7 +88,7 @@ test-top-icm-time:
 test-top-icm-excision:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(ICM_LONG_DIR) --files dv/tests/top/long.f \
-	  --modules test_top_icm --testcase acceptance_tone_excision_ca --env MGN_LONG=1 --build-jobs 2 \
+	  --modules test_top_icm_tones --testcase acceptance_tone_excision_ca --env MGN_LONG=1 --build-jobs 2 \
 	  $(ICM_LONG_ARGS) 2>&1 | tee $(BUILD)/long/icm-excision.log; exit $${PIPESTATUS[0]}
 
 # By hand: acceptance case 3 through the top. The simulator runs the short form (two cold-search passes,

@@ -113,6 +113,7 @@ def main():
     parser.add_argument("--exclude", default="", help="comma-separated files left out of the totals")
     parser.add_argument("--min", type=float, default=0.0, help="fail below this line or branch percentage")
     parser.add_argument("--skip-build", action="store_true")
+    parser.add_argument("--build-only", action="store_true", help="build the model and stop")
     parser.add_argument("--report-only", action="store_true", help="only summarize the last run's data")
     parser.add_argument("--jobs", type=int, default=1, help="test modules run side by side on one build")
     parser.add_argument("--worker", action="store_true", help="run the modules into --run-dir and stop")
@@ -143,6 +144,9 @@ def main():
             timescale=("1ns", "1ps"),
             log_file=build / "build.log",
         )
+
+    if args.build_only:
+        return 0
 
     if args.worker:
         test_dir = pathlib.Path(args.run_dir).resolve()

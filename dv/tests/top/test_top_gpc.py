@@ -1,5 +1,4 @@
 """GPCDD and MCDD confirmation jobs through the top, bit-exact against the model."""
-import os
 import random
 
 import cocotb
@@ -13,7 +12,6 @@ from top_fw import ST_ABORTED
 
 BIN_HZ = 1.023e6 / 127
 PERIOD_SAMPLES = 2540
-LONG = os.environ.get("MGN_LONG") == "1"
 
 
 def neighbour_cells(cell, bins):
@@ -124,20 +122,6 @@ async def nh_run(tb, length, residual, phases, straddle=False, seed_offset=0):
             # pass 0 is code period j + 1 of the signal, whose overlay bit is j + 1
             assert best.phase == (j + 1) % length, f"model decided phase {best.phase}, signal at {(j + 1) % length}"
     return decided
-
-
-@cocotb.test()
-async def mcdd_nh20_phases(tb):
-    """MCDD on NH20 at a 50 Hz residual carrier: two phase offsets (all 20, and 0 and 250 Hz, with MGN_LONG=1)."""
-    for residual in ((0.0, 50.0, 250.0) if LONG else (50.0,)):
-        await nh_run(tb, 20, residual, range(20) if LONG else (0, 13), seed_offset=int(residual))
-
-
-@cocotb.test()
-async def mcdd_nh10_phases(tb):
-    """MCDD on NH10: one phase offset at 250 Hz (every phase at 0, 50 and 250 Hz with MGN_LONG=1)."""
-    for residual in ((0.0, 50.0, 250.0) if LONG else (250.0,)):
-        await nh_run(tb, 10, residual, range(10) if LONG else (8,), seed_offset=int(residual) + 1)
 
 
 @cocotb.test()
