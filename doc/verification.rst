@@ -1215,14 +1215,19 @@ alone, fires it under Verilator.
        integral terms of one dump. ``handoff_from_outer_bin`` started the
        channel 1,005 ticks after the command, with the loaded phase 0.00005
        chips from the reported one and 0.265 chips from the signal (the
-       grid's point is half a chip wide).
+       grid's point is half a chip wide). Run again after the
+       ``LATCH_VALID``, epoch field, lost-dump and hand-off mode changes
+       with the same figures, in 288 seconds of simulation.
    * - ``make test-trk``
-     - All ten unit tests pass, in 211 seconds of simulation.
+     - All twelve unit tests pass, in 217 seconds of simulation (run after
+       the ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-trk-verilator``
-     - All ten unit tests pass with every assertion on, in 262 seconds of
-       simulation after the build.
+     - All twelve unit tests pass with every assertion on, in 195 seconds
+       of simulation after a 202-second build (run after the
+       ``LATCH_VALID``, first-epoch and hand-off mode changes).
    * - ``make test-lpa``
-     - All eight unit tests pass, in 33 seconds of simulation.
+     - All nine unit tests pass, in 101 seconds of simulation (run after the
+       epoch field, lost-dump, ``HOLD`` and hand-off mode changes).
    * - ``make acceptance-trk``
      - Stopped unfinished after 42 minutes, at 112 ms of the 740 ms of
        simulated time the full case needs (100 passes, 600 ms of tracking),
