@@ -1,4 +1,5 @@
 """GPCDD and MCDD confirmation jobs through the top, bit-exact against the model."""
+import os
 import random
 
 import cocotb
@@ -12,6 +13,7 @@ from top_fw import ST_ABORTED
 
 BIN_HZ = 1.023e6 / 127
 PERIOD_SAMPLES = 2540
+LONG = os.environ.get("MGN_LONG") == "1"
 
 
 def neighbour_cells(cell, bins):
@@ -125,6 +127,7 @@ async def nh_run(tb, length, residual, phases, straddle=False, seed_offset=0):
 
 
 @cocotb.test()
-async def mcdd_nh_transition_mid_block(tb):
-    """Every block straddles an NH20 bit edge: results bit-exact to the model."""
-    await nh_run(tb, 20, 50.0, (4,), straddle=True, seed_offset=7)
+async def mcdd_nh10_phases(tb):
+    """MCDD on NH10: one phase offset at 250 Hz (every phase at 0, 50 and 250 Hz with MGN_LONG=1)."""
+    for residual in ((0.0, 50.0, 250.0) if LONG else (250.0,)):
+        await nh_run(tb, 10, residual, range(10) if LONG else (8,), seed_offset=int(residual) + 1)

@@ -1,4 +1,4 @@
-"""MCDD jobs through the top: NH20 and NH10 overlay phases at residual carriers, bit-exact to the model."""
+"""MCDD jobs on NH20 through the top: overlay phases at a residual carrier and blocks across a bit edge."""
 import os
 
 import cocotb
@@ -16,7 +16,6 @@ async def mcdd_nh20_phases(tb):
 
 
 @cocotb.test()
-async def mcdd_nh10_phases(tb):
-    """MCDD on NH10: one phase offset at 250 Hz (every phase at 0, 50 and 250 Hz with MGN_LONG=1)."""
-    for residual in ((0.0, 50.0, 250.0) if LONG else (250.0,)):
-        await nh_run(tb, 10, residual, range(10) if LONG else (8,), seed_offset=int(residual) + 1)
+async def mcdd_nh_transition_mid_block(tb):
+    """Every block straddles an NH20 bit edge: results bit-exact to the model."""
+    await nh_run(tb, 20, 50.0, (4,), straddle=True, seed_offset=7)
