@@ -104,12 +104,14 @@ module mgn_snap_formal (
     assume (fe_b_out_tick <= TICK_CEILING);
   end
 
-  // Both streams run at 20.46 Msps (one tick per sample). The helpers below
-  // relate ticks to word addresses without dividing by the step.
+  // One rate per run: the tick step is then a constant of the proof, which
+  // keeps the induction small. A rate change restarts the session anyway.
+`ifdef SNAP_RATE
   always @(*) begin
-    assume (fe_a_rate == MGN_RATE_20M);
-    assume (fe_b_rate == MGN_RATE_20M);
+    assume (fe_a_rate == `SNAP_RATE);
+    assume (fe_b_rate == `SNAP_RATE);
   end
+`endif
 
   // probes
   wire              cap_restart = u_snap.u_capture.cap_restart;
@@ -148,12 +150,51 @@ module mgn_snap_formal (
     end
   end
 
+  // ticks of n samples at the session's step
+  wire [3:0] step = u_snap.cap_tick_step;
+
+  function automatic [TICK_W-1:0] ticks(input [3:0] rate_step, input [TICK_W-1:0] count);
+    begin
+`ifdef SNAP_STEP
+      ticks = count * `SNAP_STEP;
+`else
+      case (rate_step)
+        4'd10: ticks = {count[TICK_W-4:0], 3'd0} + {count[TICK_W-2:0], 1'b0};
+        4'd5: ticks = {count[TICK_W-3:0], 2'd0} + count;
+        default: ticks = count;
+      endcase
+`endif
+    end
+  endfunction
+
+  function automatic [TICK_W+3:0] wide_ticks(input [3:0] rate_step, input [TICK_W-1:0] count);
+    reg [TICK_W+3:0] wide_count;
+    begin
+      wide_count = {4'd0, count};
+`ifdef SNAP_STEP
+      wide_ticks = wide_count * `SNAP_STEP;
+`else
+      case (rate_step)
+        4'd10: wide_ticks = (wide_count << 3) + (wide_count << 1);
+        4'd5: wide_ticks = (wide_count << 2) + wide_count;
+        default: wide_ticks = wide_count;
+      endcase
+`endif
+    end
+  endfunction
+
   // the word holds the sample of this tick in the current session
   function automatic holds(input [TICK_W-1:0] tick);
     reg [TICK_W-1:0] offset;
+    reg on_lane;
+    integer lane;
     begin
-      offset = tick - watch_first_q;
-      holds  = watch_valid_q && (offset <= 48'd7);
+      offset  = tick - watch_first_q;
+      on_lane = 1'b0;
+      for (lane = 0; lane < 8; lane = lane + 1) begin
+        if (offset == ticks(step, lane)) on_lane = 1'b1;
+      end
+      holds = watch_valid_q && on_lane;
     end
   endfunction
 
@@ -184,40 +225,77 @@ module mgn_snap_formal (
   wire [TICK_W-1:0] cap_wr_last_tick = u_snap.u_capture.wr_last_tick_q;
   wire cap_start = u_snap.cap_start;
 
-  // first tick of the next word to commit, and of the word being filled
-  wire [TICK_W-1:0] next_commit = cap_written ? cap_last + 48'd1 : cap_t0;
-  wire [TICK_W-1:0] fill_first = cap_wr_en ? next_commit + 48'd8 : next_commit;
-  wire [TICK_W-1:0] last_offset = cap_last - cap_t0;
-  wire [TICK_W-1:0] commit_offset = next_commit - cap_t0;
-  wire [TICK_W-1:0] fill_offset = fill_first - cap_t0;
+  // Sample numbers in the session: the first sample of the next word to
+  // commit, and the next sample to be taken.
+  reg [TICK_W-1:0] commit_num_q;
+  reg [TICK_W-1:0] fill_num_q;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      commit_num_q <= {TICK_W{1'b0}};
+      fill_num_q   <= {TICK_W{1'b0}};
+    end else if (u_snap.u_capture.cap_restart) begin
+      commit_num_q <= {TICK_W{1'b0}};
+      fill_num_q   <= 48'd1;
+    end else begin
+      if (cap_wr_en) commit_num_q <= commit_num_q + 48'd8;
+      if (u_snap.u_capture.cap_append) fill_num_q <= fill_num_q + 48'd1;
+    end
+  end
+
+  wire [TICK_W-1:0] last_num = commit_num_q - 48'd1;
+  wire [TICK_W-1:0] fill_first_num = cap_wr_en ? commit_num_q + 48'd8 : commit_num_q;
+  wire [TICK_W-1:0] next_commit = cap_t0 + ticks(step, commit_num_q);
 
   // where the watched word must start if capture still holds it
-  wire [ADDR_W-1:0] last_word = last_offset[NUM_W-1:3];
+  wire [ADDR_W-1:0] last_word = last_num[NUM_W-1:3];
   wire [ADDR_W-1:0] watch_back = last_word - watch_word;
-  wire [TICK_W-1:0] watch_expect = cap_last - 48'd7 - {30'd0, watch_back, 3'd0};
+  wire [TICK_W-1:0] watch_expect = cap_last - ticks(step, {30'd0, watch_back, 3'd7});
   wire watch_held = cap_written && (cap_wrapped || watch_word <= last_word);
 
-  wire last_ok = cap_last <= TICK_CEILING && cap_last >= cap_t0 + 48'd7 && last_offset[2:0] == 3'd7;
-  wire oldest_ok = cap_wrapped ? (cap_oldest == cap_last - LAP_SPAN) : (cap_oldest == cap_t0);
-  wire pending_ok = cap_wr_first_tick == next_commit && cap_wr_last_tick == next_commit + 48'd7 &&
-      cap_wr_addr == commit_offset[NUM_W-1:3] && commit_offset[2:0] == 3'd0 &&
-      cap_wr_last_tick <= TICK_CEILING;
-  wire filling_ok = cap_expect == fill_first + {45'd0, cap_lane} &&
-      {cap_ptr, 3'd0} == fill_offset[NUM_W-1:0] && fill_offset[2:0] == 3'd0 &&
-      (cap_lane == 3'd0 || cap_first == fill_first) && cap_expect <= TICK_CEILING + 48'd1;
+  wire step_ok = step == 4'd1 || step == 4'd5 || step == 4'd10;
+  wire [TICK_W+3:0] commit_end = {4'd0, cap_t0} + wide_ticks(step, commit_num_q);
+  wire [TICK_W+3:0] fill_end = {4'd0, cap_t0} + wide_ticks(step, fill_num_q);
+  wire numbers_ok = commit_num_q[2:0] == 3'd0 && commit_end[TICK_W+3:TICK_W] == 4'd0 &&
+      fill_end[TICK_W+3:TICK_W] == 4'd0;
+  wire last_ok = cap_last <= TICK_CEILING && commit_num_q >= 48'd8 &&
+      cap_last == next_commit - {44'd0, step};
+  wire oldest_ok = cap_wrapped ? (cap_oldest == cap_last - ticks(step, LAP_SPAN)) :
+      (cap_oldest == cap_t0);
+  wire pending_ok = cap_wr_first_tick == next_commit &&
+      cap_wr_last_tick == next_commit + ticks(step, 48'd7) &&
+      cap_wr_addr == commit_num_q[NUM_W-1:3] && cap_wr_last_tick <= TICK_CEILING;
+  wire filling_ok = fill_num_q == fill_first_num + {45'd0, cap_lane} &&
+      cap_expect == cap_t0 + ticks(step, fill_num_q) &&
+      {cap_ptr, cap_lane} == fill_num_q[NUM_W-1:0] &&
+      (cap_lane == 3'd0 || cap_first == cap_t0 + ticks(step, fill_first_num)) &&
+      cap_expect <= TICK_CEILING + {44'd0, step};
   wire watch_ok = watch_valid_q && watch_first_q == watch_expect;
 
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-      inv_step : assert (u_snap.cap_tick_step == 4'd1);
+      inv_step : assert (step_ok);
       inv_t0_range : assert (cap_t0 <= TICK_CEILING);
+      inv_numbers : assert (numbers_ok);
       inv_last : assert (!cap_written || last_ok);
-      inv_unwrapped : assert (cap_wrapped || !cap_written || last_offset <= LAST_BEFORE_LAP);
-      inv_wrapped : assert (!cap_wrapped || (cap_written && last_offset >= LAP_SPAN));
+      inv_unwrapped : assert (cap_wrapped || !cap_written || last_num <= LAST_BEFORE_LAP);
+      inv_wrapped : assert (!cap_wrapped || (cap_written && last_num >= LAP_SPAN));
       inv_oldest : assert (oldest_ok);
       inv_pending : assert (!cap_wr_en || pending_ok);
       inv_filling : assert (!cap_running || cap_need_start || filling_ok);
       inv_watch : assert (!watch_held || watch_ok);
+      inv_unwritten : assert (cap_written || commit_num_q == 48'd0);
+`ifdef SNAP_RATE
+      inv_rate_step :
+      assert (step == `SNAP_STEP || (!u_snap.u_capture.cap_session_q && !cap_written &&
+                                     !cap_wr_en && (!cap_running || cap_need_start)));
+      inv_rate_reader0 : assert (u_snap.u_reader0.rd_state_q <= 3'd1 ||
+                                 u_snap.u_reader0.rd_state_q == 3'd5 ||
+                                 u_snap.u_reader0.rd_step_q == `SNAP_STEP);
+      inv_rate_reader1 : assert (u_snap.u_reader1.rd_state_q <= 3'd1 ||
+                                 u_snap.u_reader1.rd_state_q == 3'd5 ||
+                                 u_snap.u_reader1.rd_step_q == `SNAP_STEP);
+`endif
     end
   end
 
@@ -226,12 +304,21 @@ module mgn_snap_formal (
       .core_rst_n  (core_rst_n),
       .cap_t0      (cap_t0),
       .cap_start   (cap_start),
+      .cap_step    (step),
       .rd_state    (u_snap.u_reader0.rd_state_q),
       .rd_restart  (u_snap.u_reader0.rd_restart_q),
       .rd_step     (u_snap.u_reader0.rd_step_q),
       .rd_start    (u_snap.u_reader0.rd_start_q),
       .setup_diff  (u_snap.u_reader0.setup_diff_q),
       .div_dividend(u_snap.u_reader0.div_dividend_q),
+      .div_low_bit (u_snap.u_reader0.div_low_bit_q),
+      .div_rem     (u_snap.u_reader0.div_rem_q),
+      .div_quot    (u_snap.u_reader0.div_quot_q),
+      .div_count   (u_snap.u_reader0.div_count_q),
+      .div_digit   (u_snap.u_reader0.div_digit),
+      .setup_sum   (u_snap.u_reader0.setup_sum),
+      .issue_fire  (u_snap.u_reader0.issue_fire),
+      .issue_span  (u_snap.u_reader0.issue_span),
       .issue_tick  (u_snap.u_reader0.issue_tick_q),
       .issue_addr  (u_snap.u_reader0.issue_addr_q),
       .issue_lane  (u_snap.u_reader0.issue_lane_q)
@@ -242,12 +329,21 @@ module mgn_snap_formal (
       .core_rst_n  (core_rst_n),
       .cap_t0      (cap_t0),
       .cap_start   (cap_start),
+      .cap_step    (step),
       .rd_state    (u_snap.u_reader1.rd_state_q),
       .rd_restart  (u_snap.u_reader1.rd_restart_q),
       .rd_step     (u_snap.u_reader1.rd_step_q),
       .rd_start    (u_snap.u_reader1.rd_start_q),
       .setup_diff  (u_snap.u_reader1.setup_diff_q),
       .div_dividend(u_snap.u_reader1.div_dividend_q),
+      .div_low_bit (u_snap.u_reader1.div_low_bit_q),
+      .div_rem     (u_snap.u_reader1.div_rem_q),
+      .div_quot    (u_snap.u_reader1.div_quot_q),
+      .div_count   (u_snap.u_reader1.div_count_q),
+      .div_digit   (u_snap.u_reader1.div_digit),
+      .setup_sum   (u_snap.u_reader1.setup_sum),
+      .issue_fire  (u_snap.u_reader1.issue_fire),
+      .issue_span  (u_snap.u_reader1.issue_span),
       .issue_tick  (u_snap.u_reader1.issue_tick_q),
       .issue_addr  (u_snap.u_reader1.issue_addr_q),
       .issue_lane  (u_snap.u_reader1.issue_lane_q)

@@ -1,40 +1,134 @@
-// Reader invariants for the one-tick-step induction run
+// Reader invariants for the snapshot induction run, at any tick step
 module mgn_snap_formal_reader (
     input wire        clk_core,
     input wire        core_rst_n,
     input wire [47:0] cap_t0,
     input wire        cap_start,
+    input wire [ 3:0] cap_step,
     input wire [ 2:0] rd_state,
     input wire        rd_restart,
     input wire [ 3:0] rd_step,
     input wire [47:0] rd_start,
     input wire [48:0] setup_diff,
     input wire [47:0] div_dividend,
+    input wire        div_low_bit,
+    input wire [ 2:0] div_rem,
+    input wire [17:0] div_quot,
+    input wire [ 4:0] div_count,
+    input wire [ 1:0] div_digit,
+    input wire [48:0] setup_sum,
+    input wire        issue_fire,
+    input wire [ 3:0] issue_span,
     input wire [47:0] issue_tick,
     input wire [14:0] issue_addr,
     input wire [ 2:0] issue_lane
 );
 
+  localparam integer TICK_W = 48;
   localparam [2:0] ST_DIVIDE = 3'd2;
   localparam [2:0] ST_FINISH = 3'd3;
   localparam [2:0] ST_RUN = 3'd4;
   localparam [2:0] ST_OFFSET = 3'd6;
+  localparam [TICK_W-1:0] TICK_CEILING = 48'h7FFF_FFFF_FFFF;
+
+  function automatic [TICK_W-1:0] ticks(input [3:0] rate_step, input [TICK_W-1:0] count);
+    begin
+`ifdef SNAP_STEP
+      ticks = count * `SNAP_STEP;
+`else
+      case (rate_step)
+        4'd10: ticks = {count[TICK_W-4:0], 3'd0} + {count[TICK_W-2:0], 1'b0};
+        4'd5: ticks = {count[TICK_W-3:0], 2'd0} + count;
+        default: ticks = count;
+      endcase
+`endif
+    end
+  endfunction
+
+  function automatic [TICK_W+3:0] wide_ticks(input [3:0] rate_step, input [TICK_W-1:0] count);
+    reg [TICK_W+3:0] wide_count;
+    begin
+      wide_count = {4'd0, count};
+`ifdef SNAP_STEP
+      wide_ticks = wide_count * `SNAP_STEP;
+`else
+      case (rate_step)
+        4'd10: wide_ticks = (wide_count << 3) + (wide_count << 1);
+        4'd5: wide_ticks = (wide_count << 2) + wide_count;
+        default: wide_ticks = wide_count;
+      endcase
+`endif
+    end
+  endfunction
+
+  // The dividend as the divider took it, the quotient digits at full width
+  // and the full sample number of the next word to fetch.
+  reg  [TICK_W-1:0] dividend_q;
+  reg  [TICK_W-1:0] quotient_q;
+  reg  [TICK_W-1:0] number_q;
+
+  wire [TICK_W-1:0] dividend_taken = (rd_step == 4'd10) ? {1'b0, setup_sum[TICK_W-1:1]} :
+      setup_sum[TICK_W-1:0];
+  wire [TICK_W-1:0] first_number = (rd_step == 4'd1) ? div_dividend : quotient_q;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dividend_q <= {TICK_W{1'b0}};
+      quotient_q <= {TICK_W{1'b0}};
+      number_q   <= {TICK_W{1'b0}};
+    end else begin
+      if (rd_state == ST_OFFSET) begin
+        dividend_q <= dividend_taken;
+        quotient_q <= {TICK_W{1'b0}};
+      end
+      if (rd_state == ST_DIVIDE && rd_step != 4'd1) begin
+        quotient_q <= {quotient_q[TICK_W-3:0], div_digit};
+      end
+      if (rd_state == ST_FINISH) begin
+        number_q <= first_number;
+      end else if (issue_fire) begin
+        number_q <= number_q + {44'd0, issue_span};
+      end
+    end
+  end
 
   // The reader still works from the T0 it took in setup.
-  wire        same_session = !rd_restart && !cap_start;
-  wire [47:0] start_offset = rd_start - cap_t0;
-  wire [47:0] issue_offset = issue_tick - cap_t0;
+  wire same_session = !rd_restart && !cap_start;
+  wire [TICK_W:0] start_offset = {1'b0, rd_start} - {1'b0, cap_t0} + {45'd0, rd_step - 4'd1};
+  wire [5:0] bits_done = {div_count, 1'b0};
+  wire [TICK_W-1:0] prefix = (div_count == 5'd0) ? {TICK_W{1'b0}} : dividend_q >> (6'd48 - bits_done);
+  wire [TICK_W+3:0] quotient_times_five = ({4'd0, quotient_q} << 2) + {4'd0, quotient_q};
 
-  wire        offset_ok = setup_diff == {1'b0, rd_start} - {1'b0, cap_t0};
-  wire        divide_ok = rd_start >= cap_t0 && div_dividend == start_offset;
-  wire        issue_ok = issue_tick >= cap_t0 && issue_offset[17:0] == {issue_addr, issue_lane};
+  // the divider does not clear its quotient, so only the digits of this
+  // division are compared until the old ones have been shifted out
+  wire [17:0] digits_mask = (bits_done >= 6'd18) ? 18'h3FFFF : (18'd1 << bits_done) - 18'd1;
+  wire [TICK_W+3:0] number_span = wide_ticks(rd_step, number_q);
+  wire step_ok = rd_step == 4'd1 || rd_step == 4'd5 || rd_step == 4'd10;
+  wire offset_ok = setup_diff == {1'b0, rd_start} - {1'b0, cap_t0} && rd_step == cap_step;
+  wire taken_ok = start_offset[TICK_W] == 1'b0 && rd_step == cap_step &&
+      dividend_q == ((rd_step == 4'd10) ? {1'b0, start_offset[TICK_W-1:1]} : start_offset[TICK_W-1:0]);
+  wire plain_ok = div_dividend == dividend_q;
+  wire radix_ok = div_count <= 5'd24 && div_dividend == dividend_q << bits_done &&
+      div_rem < 3'd5 && {4'd0, prefix} == quotient_times_five + {49'd0, div_rem} &&
+      ((div_quot ^ quotient_q[17:0]) & digits_mask) == 18'd0 && (rd_step != 4'd10 || div_low_bit == start_offset[0]) &&
+      (div_count == 5'd24 || quotient_q >> bits_done == {TICK_W{1'b0}});
+  wire issue_ok = rd_step == cap_step && issue_tick == cap_t0 + ticks(rd_step, number_q) &&
+      number_q[17:0] == {issue_addr, issue_lane} && number_span[TICK_W+3:TICK_W] == 4'd0;
 
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-      inv_reader_step : assert (rd_step == 4'd1);
+      inv_reader_step : assert (step_ok);
       inv_reader_offset : assert (!(rd_state == ST_OFFSET && same_session) || offset_ok);
-      inv_reader_divide :
-      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session) || divide_ok);
+      inv_reader_taken :
+      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session) || taken_ok);
+      inv_reader_plain :
+      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session &&
+                rd_step == 4'd1) || plain_ok);
+      inv_reader_radix :
+      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session &&
+                rd_step != 4'd1) || radix_ok);
+      inv_reader_count : assert (rd_state != ST_DIVIDE || div_count <= 5'd23);
+      inv_reader_finish : assert (!(rd_state == ST_FINISH && rd_step != 4'd1) || div_count == 5'd24);
       inv_reader_issue : assert (!(rd_state == ST_RUN && same_session) || issue_ok);
     end
   end
