@@ -1,5 +1,6 @@
 [tasks]
 prove
+abort_wait
 reach_report reach
 reach_flight reach
 
@@ -7,16 +8,20 @@ reach_flight reach
 timeout 900
 prove: mode prove
 prove: depth 4
+abort_wait: mode prove
+abort_wait: depth 2
 reach: mode bmc
 reach: depth 200
 reach: expect fail
 
 [engines]
 prove: smtbmc bitwuzla
+abort_wait: smtbmc yices
 reach: abc bmc3
 
 [script]
 prove: read_slang -I. -DCTL_SAFETY mgn_fifo_sync.v mgn_ram_2p.v mgn_ctl_queue.v mgn_ctl_axi.v mgn_ctl_formal.sv --top mgn_ctl_formal
+abort_wait: read_slang -I. -DCTL_ABORT_WAIT mgn_fifo_sync.v mgn_ram_2p.v mgn_ctl_queue.v mgn_ctl_axi.v mgn_ctl_formal.sv --top mgn_ctl_formal
 reach_report: read_slang -I. -DCTL_REACH mgn_fifo_sync.v mgn_ram_2p.v mgn_ctl_queue.v mgn_ctl_axi.v mgn_ctl_formal.sv --top mgn_ctl_formal
 reach_flight: read_slang -I. -DCTL_REACH -DCTL_REACH_FLIGHT mgn_fifo_sync.v mgn_ram_2p.v mgn_ctl_queue.v mgn_ctl_axi.v mgn_ctl_formal.sv --top mgn_ctl_formal
 prep -top mgn_ctl_formal

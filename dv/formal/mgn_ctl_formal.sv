@@ -1,4 +1,8 @@
 // Job queue and AXI writer of the control unit, against a free environment
+`ifndef CTL_ABORT_WAIT_W
+`define CTL_ABORT_WAIT_W 16
+`endif
+
 module mgn_ctl_formal (
     input wire          clk_core,
     input wire          core_rst_n,
@@ -84,7 +88,9 @@ module mgn_ctl_formal (
   wire          m_axi_wvalid;
   wire          m_axi_bready;
 
-  mgn_ctl_queue u_queue (
+  mgn_ctl_queue #(
+      .ABORT_WAIT_W(`CTL_ABORT_WAIT_W)
+  ) u_queue (
       .clk_core           (clk_core),
       .core_rst_n         (core_rst_n),
       .ctl_stage_desc     (ctl_stage_desc),
@@ -455,6 +461,95 @@ module mgn_ctl_formal (
   always @(posedge clk_core) begin
     if (core_rst_n) begin
       no_report_after_error : assert (!(rpt_end && seen_error_q));
+    end
+  end
+`endif
+`endif
+
+`ifdef CTL_ABORT_WAIT
+  // The abort wait at its real length. Idle flags and everything else stay
+  // free, so units may never go idle; the wait must still end.
+  localparam integer WAIT_CYCLES = 1 << `CTL_ABORT_WAIT_W;
+  localparam [3:0] SQ_ABORT_W = 4'd4;
+
+  reg [`CTL_ABORT_WAIT_W:0] abort_cycles_q;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) abort_cycles_q <= 0;
+    else if (u_queue.sq_state_q != SQ_ABORT_W) abort_cycles_q <= 0;
+    else abort_cycles_q <= abort_cycles_q + 1'b1;
+  end
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      abort_wait_bounded : assert (abort_cycles_q <= WAIT_CYCLES);
+      inv_abort_timer :
+      assert (u_queue.sq_state_q != SQ_ABORT_W ||
+              abort_cycles_q == {1'b0, u_queue.abort_timer_q});
+    end
+  end
+`endif
+
+`ifdef CTL_PROGRESS
+  // Bounded progress after the run. The run itself lasts as long as the job,
+  // so we count from the cycle the queue leaves the run state (results in,
+  // an abort or a unit error) or turns a flushed or refused job away, until
+  // the report is written. Idle flags, aborts and the dump stream stay free,
+  // so a unit may stay busy for ever after an abort.
+  localparam integer ABORT_WAIT = 1 << `CTL_ABORT_WAIT_W;
+  localparam integer AGE_LIMIT = ABORT_WAIT + `CTL_AGE_BASE;
+  localparam integer AGE_W = `CTL_ABORT_WAIT_W + 9;
+  localparam [3:0] SQ_RUN_P = 4'd3;
+
+  wire aw_stall = m_axi_awvalid && !m_axi_awready;
+  wire w_stall = m_axi_wvalid && !m_axi_wready;
+  wire b_wait = bursts_written_q != bursts_answered_q && !m_axi_bvalid;
+  wire room_wait = !(ctl_ring_room && ctl_held_free);
+  wire after_run = u_queue.sq_state_q > SQ_RUN_P;
+  reg [AGE_W-1:0] age_q = 0;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) age_q <= 0;
+    else if (!after_run) age_q <= 0;
+    else if (age_q != {AGE_W{1'b1}}) age_q <= age_q + 1'b1;
+  end
+
+`ifdef CTL_FAIR
+  // A fair slave and firmware: every AXI stall and response wait ends
+  // within STALL_MAX cycles, and ring room with a free holding store comes
+  // within ROOM_WAIT_MAX cycles.
+  localparam integer STALL_MAX = `CTL_STALL_MAX;
+  localparam integer ROOM_WAIT_MAX = 2;
+
+  reg [1:0] aw_stall_q;
+  reg [1:0] w_stall_q;
+  reg [1:0] b_wait_q;
+  reg [1:0] room_wait_q;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      aw_stall_q  <= 2'd0;
+      w_stall_q   <= 2'd0;
+      b_wait_q    <= 2'd0;
+      room_wait_q <= 2'd0;
+    end else begin
+      aw_stall_q  <= aw_stall ? aw_stall_q + 2'd1 : 2'd0;
+      w_stall_q   <= w_stall ? w_stall_q + 2'd1 : 2'd0;
+      b_wait_q    <= b_wait ? b_wait_q + 2'd1 : 2'd0;
+      room_wait_q <= room_wait ? room_wait_q + 2'd1 : 2'd0;
+    end
+  end
+
+  always @(*) begin
+    assume (!(aw_stall && aw_stall_q == STALL_MAX));
+    assume (!(w_stall && w_stall_q == STALL_MAX));
+    assume (!(b_wait && b_wait_q == STALL_MAX));
+    assume (!(room_wait && room_wait_q == ROOM_WAIT_MAX));
+  end
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      job_age_bounded : assert (age_q <= AGE_LIMIT);
     end
   end
 `endif
