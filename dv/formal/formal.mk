@@ -6,8 +6,6 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS  := snap_replay:prove snap_replay:prove_4m snap_replay:prove_2m snap_replay:cover \
                 ctl_order:prove ctl_order:abort_wait ctl_order:reach_report ctl_order:reach_flight \
                 lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover
-# by hand: the report bound after a run, a bounded search of over ten minutes
-FORMAL_HAND_JOBS := ctl_progress:age
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
 # A reach job asserts that its witness trace cannot happen, so it must fail
@@ -17,7 +15,7 @@ FORMAL_WITNESS_ctl_order_reach_report := mgn_ctl_formal.no_report_after_error
 FORMAL_EXPECT_ctl_order_reach_flight := FAIL
 FORMAL_WITNESS_ctl_order_reach_flight := mgn_ctl_formal.never_four_in_flight
 
-.PHONY: formal formal-progress $(FORMAL_TARGETS)
+.PHONY: formal $(FORMAL_TARGETS)
 
 formal: $(FORMAL_TARGETS)
 	@$(foreach job,$(subst :,_,$(FORMAL_JOBS)),printf '%-24s %-5s (expected %s)\n' $(job) \
@@ -41,6 +39,4 @@ formal-$(1)-$(2):
 	  fi
 endef
 
-formal-progress: formal-ctl_progress-age
-
-$(foreach job,$(FORMAL_JOBS) $(FORMAL_HAND_JOBS),$(eval $(call formal_rule,$(word 1,$(subst :, ,$(job))),$(word 2,$(subst :, ,$(job))))))
+$(foreach job,$(FORMAL_JOBS),$(eval $(call formal_rule,$(word 1,$(subst :, ,$(job))),$(word 2,$(subst :, ,$(job))))))

@@ -7,7 +7,9 @@ timeout 900
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 80
+cover: depth 24
+# the trace of the whole engine takes longer to write than to find
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla

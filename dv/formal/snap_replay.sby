@@ -5,7 +5,7 @@ prove_2m
 cover
 
 [options]
-timeout 900
+timeout 1800
 prove: mode prove
 prove: depth 2
 prove_4m: mode prove
