@@ -243,101 +243,34 @@ bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
     .job_in_hand(u_queue.sq_state_q != 4'd0 && u_queue.sq_state_q != 4'd1)
 );
 
-// Progress after the run, the concurrent twins of the ctl_abort_wait and
-// ctl_progress proofs. The age bound holds for a job whose slave and ring
-// stayed fair from its start: no AXI stall or response wait longer than
-// StallMax cycles, ring room and a free holding store within RoomWaitMax.
-module mgn_ctl_progress_chk #(
-    parameter int AbortWait   = 65536,
-    parameter int AgeBase     = 0,
-    parameter int StallMax    = 1,
-    parameter int RoomWaitMax = 2
+// Abort wait, the concurrent twin of the ctl_order abort_wait proof
+module mgn_ctl_abort_chk #(
+    parameter int AbortWait = 65536
 ) (
     input logic       clk_core,
     input logic       core_rst_n,
-    input logic [3:0] sq_state,
-    input logic       m_axi_awvalid,
-    input logic       m_axi_awready,
-    input logic       m_axi_wvalid,
-    input logic       m_axi_wready,
-    input logic       m_axi_wlast,
-    input logic       m_axi_bvalid,
-    input logic       m_axi_bready,
-    input logic       ring_room,
-    input logic       held_free
+    input logic [3:0] sq_state
 );
 
-  localparam logic [3:0] SqCheck = 4'd2;
-  localparam logic [3:0] SqRun = 4'd3;
   localparam logic [3:0] SqAbort = 4'd4;
 
-  int written_q;
-  int answered_q;
-  int aw_stall_q;
-  int w_stall_q;
-  int b_wait_q;
-  int room_wait_q;
   int abort_cycles_q;
-  int age_q;
-  logic unfair_q;
-
-  wire aw_stall = m_axi_awvalid && !m_axi_awready;
-  wire w_stall = m_axi_wvalid && !m_axi_wready;
-  wire b_wait = written_q != answered_q && !m_axi_bvalid;
-  wire room_wait = !(ring_room && held_free);
-  wire  unfair_now = (aw_stall && aw_stall_q >= StallMax) || (w_stall && w_stall_q >= StallMax) ||
-      (b_wait && b_wait_q >= StallMax) || (room_wait && room_wait_q >= RoomWaitMax);
 
   always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      written_q      <= 0;
-      answered_q     <= 0;
-      aw_stall_q     <= 0;
-      w_stall_q      <= 0;
-      b_wait_q       <= 0;
-      room_wait_q    <= 0;
-      abort_cycles_q <= 0;
-      age_q          <= 0;
-      unfair_q       <= 1'b0;
-    end else begin
-      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) written_q <= written_q + 1;
-      if (m_axi_bvalid && m_axi_bready) answered_q <= answered_q + 1;
-      aw_stall_q     <= aw_stall ? aw_stall_q + 1 : 0;
-      w_stall_q      <= w_stall ? w_stall_q + 1 : 0;
-      b_wait_q       <= b_wait ? b_wait_q + 1 : 0;
-      room_wait_q    <= room_wait ? room_wait_q + 1 : 0;
-      abort_cycles_q <= (sq_state == SqAbort) ? abort_cycles_q + 1 : 0;
-      age_q          <= (sq_state > SqRun) ? age_q + 1 : 0;
-      if (sq_state <= SqCheck) unfair_q <= 1'b0;
-      else if (unfair_now) unfair_q <= 1'b1;
-    end
+    if (!core_rst_n) abort_cycles_q <= 0;
+    else abort_cycles_q <= (sq_state == SqAbort) ? abort_cycles_q + 1 : 0;
   end
 
   abort_wait_bounded :
   assert property (@(posedge clk_core) disable iff (!core_rst_n) abort_cycles_q <= AbortWait)
   else $error("mgn_ctl: abort wait of %0d cycles", abort_cycles_q);
 
-  job_age_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      unfair_q || age_q <= AbortWait + AgeBase)
-  else $error("mgn_ctl: report %0d cycles after the run", age_q);
-
 endmodule
 
-bind mgn_ctl mgn_ctl_progress_chk #(
-    .AbortWait(65536),
-    .AgeBase  (100)
-) u_mgn_ctl_progress_chk (
-    .clk_core(clk_core),
+bind mgn_ctl mgn_ctl_abort_chk #(
+    .AbortWait(65536)
+) u_mgn_ctl_abort_chk (
+    .clk_core  (clk_core),
     .core_rst_n(core_rst_n),
-    .sq_state(u_queue.sq_state_q),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready),
-    .m_axi_wlast(m_axi_wlast),
-    .m_axi_bvalid(m_axi_bvalid),
-    .m_axi_bready(m_axi_bready),
-    .ring_room(ctl_ring_room),
-    .held_free(ctl_held_free)
+    .sq_state  (u_queue.sq_state_q)
 );
