@@ -95,23 +95,32 @@ module mgn_snap_formal_reader (
   // The reader still works from the T0 it took in setup.
   wire same_session = !rd_restart && !cap_start;
   wire [TICK_W:0] start_offset = {1'b0, rd_start} - {1'b0, cap_t0} + {45'd0, rd_step - 4'd1};
-  wire [5:0] bits_done = {div_count, 1'b0};
-  wire [TICK_W-1:0] prefix = (div_count == 5'd0) ? {TICK_W{1'b0}} : dividend_q >> (6'd48 - bits_done);
-  wire [TICK_W+3:0] quotient_times_five = ({4'd0, quotient_q} << 2) + {4'd0, quotient_q};
+  // The divider's relations at each step count, written with constant
+  // shifts: after c steps the top 2c bits of the dividend equal five times
+  // the quotient so far plus the remainder.
+  reg radix_ok;
+  integer count;
 
-  // the divider does not clear its quotient, so only the digits of this
-  // division are compared until the old ones have been shifted out
-  wire [17:0] digits_mask = (bits_done >= 6'd18) ? 18'h3FFFF : (18'd1 << bits_done) - 18'd1;
+  always @(*) begin
+    radix_ok = div_count <= 5'd24 && div_rem < 3'd5 &&
+        (rd_step != 4'd10 || div_low_bit == start_offset[0]);
+    for (count = 0; count <= 24; count = count + 1) begin
+      if (div_count == count[4:0]) begin
+        radix_ok = radix_ok && div_dividend == dividend_q << (2 * count) &&
+            {4'd0, dividend_q >> (TICK_W - 2 * count)} ==
+            ({4'd0, quotient_q} << 2) + {4'd0, quotient_q} + {49'd0, div_rem} &&
+            quotient_q >> (2 * count) == {TICK_W{1'b0}} &&
+            ((div_quot ^ quotient_q[17:0]) & ((18'd1 << (2 * count)) - 18'd1)) == 18'd0;
+      end
+    end
+  end
+
   wire [TICK_W+3:0] number_span = wide_ticks(rd_step, number_q);
   wire step_ok = rd_step == 4'd1 || rd_step == 4'd5 || rd_step == 4'd10;
   wire offset_ok = setup_diff == {1'b0, rd_start} - {1'b0, cap_t0} && rd_step == cap_step;
   wire taken_ok = start_offset[TICK_W] == 1'b0 && rd_step == cap_step &&
       dividend_q == ((rd_step == 4'd10) ? {1'b0, start_offset[TICK_W-1:1]} : start_offset[TICK_W-1:0]);
   wire plain_ok = div_dividend == dividend_q;
-  wire radix_ok = div_count <= 5'd24 && div_dividend == dividend_q << bits_done &&
-      div_rem < 3'd5 && {4'd0, prefix} == quotient_times_five + {49'd0, div_rem} &&
-      ((div_quot ^ quotient_q[17:0]) & digits_mask) == 18'd0 && (rd_step != 4'd10 || div_low_bit == start_offset[0]) &&
-      (div_count == 5'd24 || quotient_q >> bits_done == {TICK_W{1'b0}});
   wire issue_ok = rd_step == cap_step && issue_tick == cap_t0 + ticks(rd_step, number_q) &&
       number_q[17:0] == {issue_addr, issue_lane} && number_span[TICK_W+3:TICK_W] == 4'd0;
 
