@@ -373,7 +373,8 @@ the testbench rewrites error responses to ``DECERR`` for ``dump_error``. The
 same tests were also run once under Verilator with line coverage (seed 1).
 They reached every line of ``rtl/ctl`` except the default arms of the two
 state machines, which cannot be reached. The 65,536-cycle bound of the
-abort wait is not exercised, and no formal proof covers this unit yet.
+abort wait is not exercised here. :doc:`formal` proves it, together with
+the ordering of jobs, reports and bursts.
 
 Limitations
 -----------
