@@ -624,8 +624,13 @@ Review cases (``test_top_review``)
 The 127-chip code has a rotation bin of 8,055 Hz, so this is the 500 Hz
 C/A case of the review scaled by the code period.
 
-Confirmation (``test_top_gpc``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Confirmation (``test_top_gpc``, ``test_top_mcdd``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests sit in two modules that run side by side: ``test_top_mcdd``
+holds ``mcdd_nh20_phases`` and ``mcdd_nh_transition_mid_block``, and
+``test_top_gpc`` the others. ``make test-top-gpcdd`` and ``make
+test-top-mcdd`` run one module each, ``make test-top-gpc`` both.
 
 Every job here plays the 127-chip code at 20.46 Msps, 256 points, and
 compares all 32 report words and, for every candidate, the result
@@ -677,8 +682,14 @@ neighbours and cells beside it are always among them.
        bit-exact. Detection is judged by the model's run.
      - Acceptance case 2
 
-Interference (``test_top_icm``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Interference (``test_top_icm``, ``test_top_icm_tones``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests sit in two modules that run side by side:
+``test_top_icm_tones`` holds ``tone_appears_and_vanishes`` and the three
+excision tests, and ``test_top_icm`` the snapshot and tap sweeps and the
+gap test. ``make test-top-icm-sweeps`` and ``make test-top-icm-tones`` run
+one module each, ``make test-top-icm`` both.
 
 Sweeps use ``LOG2K`` = 10 (67,584 samples, 3.3 ms at 20.46 Msps). A
 snapshot sweep is compared in full: ``SWEEP_INFO`` (shift, peaks, source),
@@ -955,8 +966,9 @@ Coverage
 
 ``dv/tests/top/coverage.mk`` defines ``make coverage-top``. It builds the
 same testbench and cocotb tests under Verilator with line, branch and user
-coverage, runs ``top_COVER_MODULES`` (all modules by default, with 30
-random jobs set by ``COVERAGE_RANDOM_JOBS``), and reports
+coverage, runs ``top_COVER_MODULES`` (all modules, with 30 random jobs set
+by ``COVERAGE_RANDOM_JOBS``), each module as a make job of its own on the
+one build (``make -j6 coverage-top`` runs six at a time), and reports
 line and branch coverage of every file under ``rtl/`` with
 ``verilator_coverage`` (``build/coverage/top/coverage.txt``, and an
 annotated copy of the sources). It fails below ``COVERAGE_MIN`` percent
@@ -981,7 +993,7 @@ Running
    * - ``MGN_LONG=1 make test-top``
      - Also the acceptance case, the lapped job, the abort across a
        snapshot wrap and two more random jobs
-   * - ``make coverage-top``
+   * - ``make -j6 coverage-top``
      - The same tests under Verilator with coverage, with 30 random jobs
    * - ``make test-top-long``
      - The two 1,990-pass jobs under Verilator
@@ -1003,6 +1015,104 @@ Running
    * - ``make acceptance-l2c-rtl``
      - The first passes of acceptance case 4's CM and CL jobs under
        Verilator
+
+CI time
+-------
+
+``make ci`` runs lint and the elaboration check, and then one parallel
+make for everything else: the coverage build, every simulation of ``make
+test``, the mutants and the proofs. The coverage build is listed first
+because every coverage run waits for it, and the top-level groups and
+coverage modules are listed longest first, so that no long run starts late
+and holds the end. Each simulation, each coverage module and each proof is
+a make job of its own, so ``make -j8`` keeps eight of them going. Two pools
+run beside make's own count: the mutants (three rows at a time, the rows
+against top-level targets first, each with ``make -j2``) and the four
+compiler jobs of the Verilator build.
+
+The interference and confirmation tests are split over two modules each
+(``test_top_icm`` and ``test_top_icm_tones``, ``test_top_gpc`` and
+``test_top_mcdd``), in the simulator and in the coverage run. Tests were
+moved between files unchanged, and no test, seed, mutant or proof left CI.
+The split points come from the wall time of each test in the coverage run
+(the cocotb results file records it).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 10 36
+
+   * - Make target
+     - Wall time
+     - Cores
+     - Note
+   * - ``make coverage-top-build``
+     - 12 min
+     - 4
+     - Verilator build of the top bench with coverage
+   * - ``make coverage-top-run-test_top_icm``, all six tests before the
+       split
+     - 59 min
+     - 1
+     - 3,528 s: 841, 318, 669, 342, 647 and 711 s per test in file order
+   * - The same, ``test_top_icm`` after the split
+     - 30 min
+     - 1
+     - sum of its three tests above (1,806 s)
+   * - ``make coverage-top-run-test_top_icm_tones``
+     - 29 min
+     - 1
+     - sum of its three tests above (1,722 s). Run alone later, beside the
+       ``test_top_mcdd`` run, it took 2,528 s (1,511, 540 and 464 s), and
+       all its tests passed
+   * - ``make coverage-top-run-test_top_gpc``, all five tests before the
+       split
+     - 41 min
+     - 1
+     - 2,464 s: 544, 415, 586, 376 and 542 s per test in file order
+   * - The same, ``test_top_gpc`` after the split
+     - 22 min
+     - 1
+     - sum of its three tests above (1,335 s)
+   * - ``make coverage-top-run-test_top_mcdd``
+     - 19 min
+     - 1
+     - sum of its two tests above (1,128 s). Run alone later, under a
+       heavier load, it took 2,015 s (1,362 and 639 s), and all its tests
+       passed
+   * - ``make coverage-top-run-test_top_trk``
+     - over 22 min
+     - 1
+     - stopped after five of its six tests
+   * - ``make test-ctl`` (two seeds)
+     - 6.3 min
+     - 1
+     - 36 tests pass
+   * - ``make test-lpa``
+     - 5.6 to 6.5 min
+     - 1
+     - 9 tests pass
+   * - ``make formal``, one job at a time
+     - 7 s to 8.7 min per job
+     - 1 per job
+     - see :doc:`formal`
+
+Every figure is one run on the shared 8-core machine while the load
+average stood between 20 and 35 from other work, so a run got a quarter
+to a half of a core. The coverage runs of ``test_top_icm`` and
+``test_top_gpc`` before the split ran side by side on one build with the
+design before the last tracking changes, which do not touch these tests.
+The same ``test_top_icm`` run took 29 minutes on the other clean clone,
+about half the time here, so the figures above scale by about one half to
+that machine. ``make ci`` as a whole, the simulator groups, the mutants and
+the unit benches other than ``ctl`` and ``lpa`` were not timed.
+
+Before the split, the coverage run of ``test_top_icm`` alone held the end
+of CI on the other machine. After it, the longest coverage module there
+should take about 15 minutes, and the build about 3 minutes before it, so
+the longest chain of CI is about 18 minutes plus lint and elaboration.
+Whether ``make ci`` then ends near 30 minutes depends on the total work
+sharing eight cores, which was not measured.
+
 
 Known limits of the bench
 -------------------------
