@@ -242,3 +242,35 @@ bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
     .queue_pop(u_queue.pop),
     .job_in_hand(u_queue.sq_state_q != 4'd0 && u_queue.sq_state_q != 4'd1)
 );
+
+// Abort wait, the concurrent twin of the ctl_order abort_wait proof
+module mgn_ctl_abort_chk #(
+    parameter int AbortWait = 65536
+) (
+    input logic       clk_core,
+    input logic       core_rst_n,
+    input logic [3:0] sq_state
+);
+
+  localparam logic [3:0] SqAbort = 4'd4;
+
+  int abort_cycles_q;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) abort_cycles_q <= 0;
+    else abort_cycles_q <= (sq_state == SqAbort) ? abort_cycles_q + 1 : 0;
+  end
+
+  abort_wait_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n) abort_cycles_q <= AbortWait)
+  else $error("mgn_ctl: abort wait of %0d cycles", abort_cycles_q);
+
+endmodule
+
+bind mgn_ctl mgn_ctl_abort_chk #(
+    .AbortWait(65536)
+) u_mgn_ctl_abort_chk (
+    .clk_core  (clk_core),
+    .core_rst_n(core_rst_n),
+    .sq_state  (u_queue.sq_state_q)
+);

@@ -1,4 +1,8 @@
 // Job queue and AXI writer of the control unit, against a free environment
+`ifndef CTL_ABORT_WAIT_W
+`define CTL_ABORT_WAIT_W 16
+`endif
+
 module mgn_ctl_formal (
     input wire          clk_core,
     input wire          core_rst_n,
@@ -84,7 +88,9 @@ module mgn_ctl_formal (
   wire          m_axi_wvalid;
   wire          m_axi_bready;
 
-  mgn_ctl_queue u_queue (
+  mgn_ctl_queue #(
+      .ABORT_WAIT_W(`CTL_ABORT_WAIT_W)
+  ) u_queue (
       .clk_core           (clk_core),
       .core_rst_n         (core_rst_n),
       .ctl_stage_desc     (ctl_stage_desc),
@@ -458,6 +464,30 @@ module mgn_ctl_formal (
     end
   end
 `endif
+`endif
+
+`ifdef CTL_ABORT_WAIT
+  // The abort wait at its real length. Idle flags and everything else stay
+  // free, so units may never go idle; the wait must still end.
+  localparam integer WAIT_CYCLES = 1 << `CTL_ABORT_WAIT_W;
+  localparam [3:0] SQ_ABORT_W = 4'd4;
+
+  reg [`CTL_ABORT_WAIT_W:0] abort_cycles_q;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) abort_cycles_q <= 0;
+    else if (u_queue.sq_state_q != SQ_ABORT_W) abort_cycles_q <= 0;
+    else abort_cycles_q <= abort_cycles_q + 1'b1;
+  end
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      abort_wait_bounded : assert (abort_cycles_q <= WAIT_CYCLES);
+      inv_abort_timer :
+      assert (u_queue.sq_state_q != SQ_ABORT_W ||
+              abort_cycles_q == {1'b0, u_queue.abort_timer_q});
+    end
+  end
 `endif
 
 endmodule
