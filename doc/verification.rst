@@ -737,7 +737,6 @@ with ``THRESH`` at 2^18.
        bits must equal the model's sweep from that sample, which differs
        from a sweep started one sample later.
      - Gap rule of :doc:`icm`
-=======
    * - ``excision_far_carrier_and_rate``
      - A tone at +150 kHz and a job carrier of −3.2 kHz that moves at
        33 MHz/s, with the satellite on the same carrier. A sweep finds the
