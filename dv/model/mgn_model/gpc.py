@@ -43,8 +43,8 @@ def desc_field(words, name):
 
 
 def cand_word(plane, b, point):
-    """CANDn register value: [12:0] point, [22:16] bin, [28:24] plane."""
-    return (point & 0x1FFF) | (b & 0x7F) << 16 | (plane & 0x1F) << 24
+    """CANDn register value: [12:0] point, [22:16] bin, [30:24] plane."""
+    return (point & 0x1FFF) | (b & 0x7F) << 16 | (plane & 0x7F) << 24
 
 
 # floating-point layer
@@ -257,13 +257,13 @@ def latch_candidates(cfg, table=(), peaks=()):
     """Candidates at job start as (plane, bin, point), None for an inactive one.
 
     table holds CANDn words, peaks the previous job's peak list (objects with plane,
-    bin and point, strongest first).
+    bin and point, strongest first). Every valid peak is a candidate, whatever its plane.
     """
     out = []
     for i in range(cfg.cand_n):
         if cfg.cand_src == 0:
             word = table[i] if i < len(table) else 0
-            out.append(((word >> 24) & 0x1F, (word >> 16) & 0x7F, word & 0x1FFF))
+            out.append(((word >> 24) & 0x7F, (word >> 16) & 0x7F, word & 0x1FFF))
         elif i < min(cfg.cand_n, 8) and i < len(peaks):
             peak = peaks[i]
             out.append((peak.plane, peak.bin, peak.point))

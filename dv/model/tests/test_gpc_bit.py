@@ -2,7 +2,7 @@
 import numpy as np
 import pytest
 
-from mgn_model import codes, det, firmware, floatmodel, gpc, scenario
+from mgn_model import codes, det, firmware, floatmodel, gpc, pk, scenario
 
 
 def unit_for(detector, cands, branches=16, overlay=(), lag_shift=0, nsub=1, bins=3):
@@ -113,10 +113,26 @@ def test_report_words_best_candidate():
     unit.finish()
     w28, w29, w30, w31 = unit.report_words()
     assert w28 == unit.results[1].stat
-    assert w29 & 0x1FFF == 9 and w29 >> 16 & 0x7F == 2 and w29 >> 24 & 0x1F == 1
+    assert w29 & 0x1FFF == 9 and w29 >> 16 & 0x7F == 2 and w29 >> 24 & 0x7F == 1
     assert w29 >> 32 & 0x3F == 1 and w29 >> 40 & 0x1F == 14 and w29 >> 56 & 1
     assert w29 >> 61 == firmware.DET_GPCDD
     assert w31 == 77 | 2 << 32
+
+
+def test_candidates_keep_seven_bit_planes():
+    """Table words and previous peaks of any code plane latch whole; a plane the job lacks gets no data."""
+    peaks = [pk.Peak(900, 40, 1, 37), pk.Peak(800, 12, 0, 5), pk.Peak(700, 3, 1, 74)]
+    table = [gpc.cand_word(74, 5, 8000), gpc.cand_word(33, 127, 1)]
+    assert table[0] >> 24 == 74 and table[1] >> 24 == 33
+    for source, expected in ((0, [(74, 5, 8000), (33, 127, 1)]), (1, [(37, 1, 40), (5, 0, 12)])):
+        cfg = unit_for(firmware.DET_GPCDD, [None, None]).cfg
+        cfg.cand_src = source
+        assert gpc.latch_candidates(cfg, table, peaks) == expected
+
+    unit = unit_for(firmware.DET_GPCDD, [(37, 1, 40), (5, 0, 12)])
+    unit.frame(np.full(256, 500), np.zeros(256), np.arange(256), 0, 0, 5, 0, 0)
+    unit.finish()
+    assert not unit.results[0].data and unit.results[1].data and unit.tapped == 1
 
 
 def test_no_data_gives_zero_words():
