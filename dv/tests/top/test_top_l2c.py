@@ -5,6 +5,7 @@ import cocotb
 import numpy as np
 
 import accept_l2c
+import top_confirm
 import top_fe
 import top_jobs
 from mgn_model import cgen as model_cgen
@@ -12,11 +13,13 @@ from mgn_model import codes as model_codes
 from mgn_model import fe as model_fe
 from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
+from mgn_model import gpc as model_gpc
 from mgn_model import job as model_job
+from mgn_model import pk as model_pk
 from mgn_model import segment as model_segment
 from mgn_model import snap as model_snap
 from test_top_frontend import arm_capture, session_start
-from test_top_jobs import DUMP_BASE, compare_dump, seed
+from test_top_jobs import DUMP_BASE, check_report, compare_dump, seed
 from top_env import TopEnv
 from top_fw import ST_OK, Firmware, Report
 
@@ -30,6 +33,13 @@ ROLLOVER_PLANE = 2
 ROLLOVER_POINT = 100
 ROLLOVER_SEGMENTS = 2
 ROLLOVER_PERIOD = 256
+
+# a candidate from a code plane above 31: the code is cut long enough that no two of the planes repeat
+HIGH_PLANES = 38
+HIGH_PLANE = 37
+HIGH_CHIPS = 6144
+HIGH_SAMPLES = 48000
+GPCDD_PLANES = 16
 
 
 class L2cBench:
@@ -123,22 +133,32 @@ class L2cBench:
         return report, Report.decode(words), desc
 
 
-def rollover_code():
-    """The multiplex of the first ROLLOVER_CHIPS chips of CM and CL, from the code tables."""
-    chips = np.empty(2 * ROLLOVER_CHIPS, dtype=np.uint8)
-    chips[0::2] = model_codes.cm(PRN)[:ROLLOVER_CHIPS]
-    chips[1::2] = model_codes.cl(PRN)[:ROLLOVER_CHIPS]
+def rollover_code(chip_count=ROLLOVER_CHIPS):
+    """The multiplex of the first chip_count chips of CM and CL, from the code tables."""
+    chips = np.empty(2 * chip_count, dtype=np.uint8)
+    chips[0::2] = model_codes.cm(PRN)[:chip_count]
+    chips[1::2] = model_codes.cl(PRN)[:chip_count]
     return chips
 
 
-def rollover_job(passes=2, planes=3):
-    fields = dict(model_cgen.l2c_fields(PRN, slot_keep=model_cgen.SLOT_CL), code_phase=ROLLOVER_CODE_PHASE,
-                  gen_len=ROLLOVER_CHIPS - 1, g1_reset=0)
+def rollover_job(passes=2, planes=3, chip_count=ROLLOVER_CHIPS, code_phase=ROLLOVER_CODE_PHASE, nrot=2,
+                 win_len=ROLLOVER_PERIOD):
+    fields = dict(model_cgen.l2c_fields(PRN, slot_keep=model_cgen.SLOT_CL), code_phase=code_phase,
+                  gen_len=chip_count - 1, g1_reset=0)
     setup = model_fw.Job(code_length=ROLLOVER_PERIOD, chip_rate=1.023e6, stream=model_fw.STREAM_B,
                          band=model_fw.BAND_L2, rate=model_fw.RATE_20M, detector=model_fw.DET_PCND, log2n=8,
-                         nrot=2, rot_first=0, passes=passes, planes=planes, code_planes=True, win_start=0,
-                         win_len=ROLLOVER_PERIOD, excl_points=3, excl_bins=1, tag=0xCE, generator=fields)
+                         nrot=nrot, rot_first=0, passes=passes, planes=planes, code_planes=True, win_start=0,
+                         win_len=win_len, excl_points=3, excl_bins=1, tag=0xCE, generator=fields)
     return model_segment.descriptor(setup, ROLLOVER_SEGMENTS, 2000.0)
+
+
+def report_peaks(words):
+    """The peak list a report describes, as the next job's CAND_SRC = 1 candidates see it."""
+    peaks = []
+    for word in words[8:16]:
+        if word >> 63:
+            peaks.append(model_pk.Peak(word & 0xFFFFFFFF, word >> 32 & 0xFFFF, word >> 48 & 0x7F, word >> 56 & 0x7F))
+    return peaks
 
 
 @cocotb.test()
@@ -168,6 +188,66 @@ async def cl_planes_across_code_end(tb):
         f"model peak in plane {model.peaks[0].plane} at point {model.peaks[0].point}"
     assert peak.plane == ROLLOVER_PLANE
     assert abs(position - start) <= 2, f"peak position {position}, signal at {start} at data point 0"
+
+
+@cocotb.test()
+async def gpcdd_candidate_from_plane_above_31(tb):
+    """A code-planes job puts its peak in plane 37, and a GPCDD job takes it with CAND_SRC = 1.
+
+    Planes are carried at seven bits on the candidate path, so the peak is an active candidate.
+    The GPCDD job has 16 planes, so that candidate never gets data while the peaks of lower
+    planes do, and a plane cut to five bits (37 to 5) would give it the data of plane 5.
+    The candidate table must also hold planes above 31 whole.
+    """
+    start = (HIGH_PLANE * ROLLOVER_PERIOD - ROLLOVER_POINT) % (2 * HIGH_CHIPS)
+    sat = model_gen.Satellite(code=rollover_code(HIGH_CHIPS), chip_rate=1.023e6,
+                              carrier_hz=model_gen.CARRIER_HZ[model_fw.BAND_L2], cn0_dbhz=55.0, doppler=0.0,
+                              code_phase=float(start), coupled=False)
+    bench = L2cBench(tb)
+    env = bench.env
+    await bench.capture_20m([sat], HIGH_SAMPLES, seed() + 98)
+
+    # table words with planes above 31 read back whole
+    written = [model_gpc.cand_word(plane, 3, 17 + plane) for plane in (33, HIGH_PLANE, 74, 127)]
+    for index, word in enumerate(written):
+        await env.write("gpc", f"CAND{index}", word)
+    readback = [await env.read("gpc", f"CAND{index}") for index in range(len(written))]
+    assert readback == written, "CANDn planes: " + ", ".join(
+        f"wrote {w >> 24 & 0x7F}, read {r >> 24 & 0x7F}" for w, r in zip(written, readback))
+
+    desc = rollover_job(passes=1, planes=HIGH_PLANES, chip_count=HIGH_CHIPS, code_phase=0, nrot=1,
+                        win_len=ROLLOVER_PERIOD // 2)
+    report, model, _ = await bench.run(desc, timeout_cycles=1_500_000)
+    peak = report.peaks[0]
+    tb._log.info("code-planes job: peak plane %d point %d bin %d, PSNR %.2f dB", peak.plane, peak.point, peak.bin,
+                 report.psnr_db)
+    assert peak.plane == HIGH_PLANE and abs(peak.point - ROLLOVER_POINT) <= 1, \
+        f"peak in plane {peak.plane} at point {peak.point}, signal in plane {HIGH_PLANE} at {ROLLOVER_POINT}"
+    peaks = report_peaks(model.words)
+
+    # GPCDD on the same capture with the peaks as candidates
+    job = top_confirm.confirmation_job(stream=model_fw.STREAM_B, band=model_fw.BAND_L2, passes=3,
+                                       planes=GPCDD_PLANES, hoff=1, start_tick=bench.t0)
+    lag_shift = 2
+    await env.write("gpc", "CTRL", lag_shift)
+    desc = model_gpc.with_fields(job.descriptor(), gpc_m=4, cand_n=len(peaks), cand_src=1)
+    expected = model_gpc.run(desc, bench.codes_i, bench.codes_q, lag_shift, table=written, peaks=peaks)
+    unit = expected.confirmation
+    assert unit.candidates[0] == (HIGH_PLANE, peak.bin, peak.point), f"model candidate 0 {unit.candidates[0]}"
+    result = await bench.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (confirmed,) = await bench.fw.wait_reports(1, timeout_cycles=1_500_000)
+    await bench.fw.consume(1)
+    tb._log.info("GPCDD with CAND_SRC = 1: candidates %s, with data %s, TAPPED %d", unit.candidates,
+                 [r.data for r in unit.results], unit.tapped)
+    problems = []
+    try:
+        check_report(confirmed, expected, desc, result.seq)
+    except AssertionError as error:
+        problems.append(str(error))
+    problems += await top_confirm.ConfirmBench.check_results(bench, unit)
+    assert not problems, "; ".join(problems)
+    assert not unit.results[0].data
 
 
 async def acceptance_l2c_first_passes(tb):
