@@ -212,8 +212,8 @@ async def gpcdd_candidate_from_plane_above_31(tb):
     for index, word in enumerate(written):
         await env.write("gpc", f"CAND{index}", word)
     readback = [await env.read("gpc", f"CAND{index}") for index in range(len(written))]
-    assert readback == written, "CANDn planes: " + ", ".join(
-        f"wrote {w >> 24 & 0x7F}, read {r >> 24 & 0x7F}" for w, r in zip(written, readback))
+    problems = [f"CAND{index} plane written {w >> 24 & 0x7F}, read {r >> 24 & 0x7F}"
+                for index, (w, r) in enumerate(zip(written, readback)) if w != r]
 
     desc = rollover_job(passes=1, planes=HIGH_PLANES, chip_count=HIGH_CHIPS, code_phase=0, nrot=1,
                         win_len=ROLLOVER_PERIOD // 2)
@@ -240,7 +240,6 @@ async def gpcdd_candidate_from_plane_above_31(tb):
     await bench.fw.consume(1)
     tb._log.info("GPCDD with CAND_SRC = 1: candidates %s, with data %s, TAPPED %d", unit.candidates,
                  [r.data for r in unit.results], unit.tapped)
-    problems = []
     try:
         check_report(confirmed, expected, desc, result.seq)
     except AssertionError as error:
