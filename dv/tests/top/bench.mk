@@ -28,7 +28,8 @@ test-top-gpc-perf: ; $(call sim_run,top,1,$(BUILD)/sim/top/gpc-perf)
 .PHONY: test-top-confirm-long
 test-top-confirm-long:
 	MGN_LONG=1 python3 dv/tests/top/coverage.py --root $(CURDIR) --build-dir $(BUILD)/verilator/confirm \
-	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0
+	  --files $(top_FILES) --toplevel $(top_TOP) --modules test_top_gpc,test_top_icm,test_top_gpc_perf --min 0 \
+	  --build-jobs 2 $(CONFIRM_LONG_ARGS)
 
 # By hand: the longer segmented tests (planes, random descriptors, an abort while the snapshot
 # wraps) in the simulator, about 30 minutes.
@@ -94,6 +95,6 @@ test-top-l5: ; $(call sim_run,top,1,$(BUILD)/sim/top/l5)
 acceptance-l5-rtl:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/l5 --files dv/tests/top/long.f \
-	  --modules test_top_l5 --env MGN_L5_FULL=1 --env MGN_L5_COLD_PASSES=11 --env MGN_L5_REFINE_PASSES=10 \
+	  --modules test_top_l5 --build-jobs 2 --env MGN_L5_FULL=1 --env MGN_L5_COLD_PASSES=11 --env MGN_L5_REFINE_PASSES=10 \
 	  --env MGN_L5_NH_PASSES=40 --env MGN_L5_CN0=40 --env MGN_L5_SEED=0 $(ACCEPT_L5_RTL_ARGS) 2>&1 \
 	  | tee $(BUILD)/long/l5.log; exit $${PIPESTATUS[0]}

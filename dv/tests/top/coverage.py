@@ -115,6 +115,7 @@ def main():
     parser.add_argument("--skip-build", action="store_true")
     parser.add_argument("--report-only", action="store_true", help="only summarize the last run's data")
     parser.add_argument("--jobs", type=int, default=1, help="test modules run side by side on one build")
+    parser.add_argument("--build-jobs", type=int, default=None, help="parallel compile jobs of the build")
     parser.add_argument("--worker", action="store_true", help="run the modules into --run-dir and stop")
     parser.add_argument("--run-dir", help="folder of one worker's results and coverage data")
     args = parser.parse_args()
@@ -126,8 +127,11 @@ def main():
     for folder in ("dv/model", "dv/tests/common", "dv/tests/top"):
         sys.path.insert(0, str(root / folder))
 
+    import cocotb_tools.runner
     from cocotb_tools.runner import get_runner
 
+    if args.build_jobs:
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
     runner = get_runner("verilator")
     if not args.skip_build and not args.report_only:
         runner.build(
@@ -136,7 +140,8 @@ def main():
                         "--x-initial", "unique", "+define+MGN_TB_COCOTB_CLOCKS",
                         # Split the C++ so that the coverage tables do not make single files
                         # and functions too large to compile in reasonable time.
-                        "--output-split", "20000", "--output-split-cfuncs", "5000"],
+                        "--output-split", "20000", "--output-split-cfuncs", "5000"]
+            + (["-j", str(args.build_jobs)] if args.build_jobs else []),
             hdl_toplevel=args.toplevel,
             build_dir=build / "obj",
             cwd=root,
