@@ -165,11 +165,11 @@ The slips are negative for a positive frequency step. A carrier above the
 job's shortens the code period, so the correlation peak moves to lower
 points from pass to pass, and the grid stores cell k at k minus the offset.
 
-``SCALE`` defaults to full halving of forward frames and none of inverse
-frames. That suits weak signals. Above about 50 dB-Hz the inverse frames
-of a 1 ms block clip at the peak, and a job should halve some inverse
-stages (``0x0AA`` halves four). ``det_scale`` and ``scale_word`` pack the
-scaling words.
+``SCALE`` defaults to the specification's default schedules, every
+forward stage halved and inverse stages 3 to 0 halved (``0x000F07FF`` for
+N = 2048), for every N, P and rate. With the inverse stages unhalved the
+inverse frames of a strong signal clip at the peak, from about 49 dB-Hz
+at P = 1. ``det_scale`` and ``scale_word`` pack the scaling words.
 
 ``DET_SCALE`` defaults to a value computed from the expected noise, so
 the grid needs no tuning for the usual jobs. The noise of one output

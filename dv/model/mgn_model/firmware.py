@@ -163,6 +163,14 @@ def full_schedule(log2n):
     return (1 << log2n) - 1
 
 
+# inverse stages 3 to 0 halved, for every N, P and rate
+DEFAULT_INVERSE_SCHEDULE = 0x000F
+
+
+def default_scale(log2n):
+    return scale_word(full_schedule(log2n), DEFAULT_INVERSE_SCHEDULE)
+
+
 @dataclass
 class Job:
     """A job in physical terms. Frequencies in Hz, rates in Hz/s, phases in cycles."""
@@ -226,7 +234,7 @@ class Job:
         spp = fixed(self.spp_exact(), 24)
         scale = self.scale
         if scale is None:
-            scale = scale_word(full_schedule(self.log2n), 0)
+            scale = default_scale(self.log2n)
         grid_scale = self.det_scale
         if grid_scale is None:
             grid_scale = default_det_scale(self.detector, self.n, self.p * spp / 2.0**24, self.passes)
