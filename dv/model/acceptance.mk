@@ -22,3 +22,8 @@ acceptance-rtl:
 .PHONY: acceptance-confirm
 acceptance-confirm:
 	python3 dv/model/confirm_runs.py acceptance --jobs $(ACCEPT_JOBS) $(ACCEPT_ARGS)
+
+# The reference document's blind data test on both layers, and case 2's recipe on both layers (by hand)
+.PHONY: acceptance-blind
+acceptance-blind:
+	python3 dv/model/confirm_runs.py blind --jobs $(ACCEPT_JOBS) $(ACCEPT_ARGS)

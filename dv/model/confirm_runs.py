@@ -46,6 +46,15 @@ FINE_PRN = 11
 BIT_PERIODS = 20
 REQUIRED_SHARE = 0.9
 
+# the reference document's blind data test: M = 10 over 1 s of 1 ms blocks, carrier known to +-500 Hz,
+# every code phase searched
+BLIND_CN0 = (20.0, 18.0, 16.0)
+BLIND_BRANCHES = 10
+BLIND_LAG_SHIFT = 4
+BLIND_RESIDUAL_HZ = 500.0
+BLIND_SEEDS = 100
+RECIPE_CN0 = (16.0, 18.0, 20.0)
+
 # acceptance case 5: a tone on a C/A spectral line, found by a sweep and excised
 TONE_PRN = 3
 TONE_CN0 = 38.0
@@ -233,9 +242,48 @@ def recipe_cells(recipe, point, n):
     return cells
 
 
+def firmware_fine(recipe, setup, best_bin, k, amb_lo, amb_hi):
+    """Firmware's fine frequency: the bin's carrier plus the DFT bin, unwrapped by the ambiguity flags."""
+    period = 1023 / (1.023e6 * (1.0 + setup.carrier / gen.CARRIER_HZ[0]))
+    block = recipe.p * period
+    fine = recipe.bin_carrier(best_bin, period) + float(gpc.fine_frequency(k, block))
+    if recipe.ambiguity and amb_lo and gpc.signed_bin(k) > 0:
+        fine -= 1.0 / block
+    if recipe.ambiguity and amb_hi and gpc.signed_bin(k) < 0:
+        fine += 1.0 / block
+    return fine, block
+
+
+def judge(recipe, setup, truth, best_bin, best_point, fine, block):
+    """Right cell: within one point of the clean peak, in a bin holding at least half its power."""
+    residual, point, signal_bin, bin_power = truth
+    distance = min((best_point - point) % setup.n, (point - best_point) % setup.n)
+    right_cell = best_bin < len(bin_power) and bin_power[best_bin] >= 0.5 * bin_power[signal_bin] and distance <= 1
+    resolution = 1.0 / (recipe.branches * block)
+    return right_cell, right_cell and abs(fine - residual) <= resolution
+
+
+def float_candidates(recipe, setup, desc, samples, cells):
+    """The recipe's job on the floating-point layer: best candidate, DFT bin and ambiguity flags."""
+    y = gpc.cell_outputs(desc, samples, cells)
+    power = np.abs(gpc.branch_spectrum(gpc.lag_sums(y, recipe.branches))) ** 2
+    best = int(np.argmax(power.max(axis=0)))
+    k = int(np.argmax(power[:, best]))
+    plane, best_bin, best_point = cells[best]
+    flags = [False, False]
+    if recipe.ambiguity:
+        bins = setup.nrot * setup.nsub
+        centre = np.sum(np.abs(y[:, best]) ** 2)
+        for side, neighbour in enumerate((best_bin - setup.nsub, best_bin + setup.nsub)):
+            if 0 <= neighbour < bins:
+                other = gpc.cell_outputs(desc, samples, [(plane, neighbour, best_point)])[:, 0]
+                flags[side] = bool(np.sum(np.abs(other) ** 2) > centre)
+    return best_bin, best_point, k, flags
+
+
 def fine_trial(task):
-    """Acceptance case 2: candidates around the signal, one GPCDD job over 1 s."""
-    seed, cn0, recipe = task
+    """Acceptance case 2: candidates around the signal, one GPCDD job over 1 s, on one or both layers."""
+    seed, cn0, recipe, layers = task
     rng = np.random.default_rng(seed)
     setup, code, chip_rate = recipe_setup(recipe)
     residual = float(rng.uniform(-FINE_RESIDUAL_HZ, FINE_RESIDUAL_HZ))
@@ -247,56 +295,132 @@ def fine_trial(task):
     stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0, doppler=residual, data=periods,
                                 data_periods=1, on_grid=False)
     signal_bin, point, bin_power = clean_cell(setup, stream)
+    truth = (residual, point, signal_bin, bin_power)
 
     cells = recipe_cells(recipe, point, setup.n)
     desc = gpc.descriptor(setup, branches=recipe.branches, cand_n=len(cells))
-    i_codes, q_codes, _ = floatmodel.snapshot_samples(stream, desc, rng)
+    i_codes, q_codes, samples = floatmodel.snapshot_samples(stream, desc, rng)
     result = gpc.run(desc, i_codes, q_codes, recipe.lag_shift, table=[gpc.cand_word(*c) for c in cells])
 
-    # firmware's fine frequency: the bin's carrier plus the DFT bin, unwrapped by the ambiguity flags
     w29 = result.report[29]
     best_bin, best_point = w29 >> 16 & 0x7F, w29 & 0x1FFF
     k = w29 >> 40 & 0x1F
-    period = 1023 / (1.023e6 * (1.0 + setup.carrier / gen.CARRIER_HZ[0]))
-    block = recipe.p * period
-    fine = recipe.bin_carrier(best_bin, period) + float(gpc.fine_frequency(k, block))
-    if recipe.ambiguity and w29 >> 57 & 1 and gpc.signed_bin(k) > 0:
-        fine -= 1.0 / block
-    if recipe.ambiguity and w29 >> 58 & 1 and gpc.signed_bin(k) < 0:
-        fine += 1.0 / block
+    fine, block = firmware_fine(recipe, setup, best_bin, k, w29 >> 57 & 1, w29 >> 58 & 1)
+    right_cell, right_freq = judge(recipe, setup, truth, best_bin, best_point, fine, block)
+    row = (seed, residual, point, signal_bin, best_bin, best_point, fine, right_cell, right_freq, w29 >> 59 & 3, edge)
+    if not layers:
+        return row, None
 
-    # right cell: within one point of the clean peak, in a bin that holds at least half its power
-    distance = min((best_point - point) % setup.n, (point - best_point) % setup.n)
-    right_cell = best_bin < len(bin_power) and bin_power[best_bin] >= 0.5 * bin_power[signal_bin] and distance <= 1
-    resolution = 1.0 / (recipe.branches * block)
-    right_freq = right_cell and abs(fine - residual) <= resolution
-    return (seed, residual, point, signal_bin, best_bin, best_point, fine, right_cell, right_freq,
-            w29 >> 59 & 3, edge)
+    # the same candidates and samples on the floating-point layer
+    f_bin, f_point, f_k, flags = float_candidates(recipe, setup, desc, samples, cells)
+    f_fine, _ = firmware_fine(recipe, setup, f_bin, f_k, *flags)
+    return row, (f_bin, f_point, f_fine) + judge(recipe, setup, truth, f_bin, f_point, f_fine, block)
 
 
-def fine_frequency(pool, seeds, cn0=FINE_CN0, recipe=FINE_RECIPE):
+def fine_frequency(pool, seeds, cn0=FINE_CN0, recipe=FINE_RECIPE, layers=False):
     started = time.time()
-    rows = sorted(pool.imap_unordered(fine_trial, [(seed, cn0, recipe) for seed in range(seeds)]))
+    out = sorted(pool.imap_unordered(fine_trial, [(seed, cn0, recipe, layers) for seed in range(seeds)]))
+    rows = [row for row, _ in out]
     block_ms = recipe.p * 1.0
     print(f"Acceptance case 2, recipe {recipe.name}: GPCDD fine frequency, C/A PRN {FINE_PRN} at {cn0:.0f} dB-Hz "
           f"with data bits, {recipe.passes} passes of {block_ms:.0f} ms, M = {recipe.branches}, "
           f"G = {recipe.lag_shift}, {recipe.nrot * recipe.nsub} bins, candidates in bins "
           f"{list(recipe.candidate_bins)} at +-{recipe.points} points"
           f"{' and one far cell' if recipe.far_cell else ''}, residual within +-{FINE_RESIDUAL_HZ:.0f} Hz, "
-          f"{seeds} seeds")
+          f"{seeds} seeds{', bit-accurate and floating-point layers' if layers else ''}")
     print(f"  {'seed':>4} {'residual':>9} {'edge':>4} {'point':>6} {'bin':>4} {'best bin':>8} {'best point':>10} "
-          f"{'fine Hz':>8} {'cell':>5} {'freq':>5} {'sat':>4}")
-    for seed, residual, point, signal_bin, b, best, fine, cell, freq, sat, edge in rows:
-        print(f"  {seed:4d} {residual:9.1f} {edge:4d} {point:6d} {signal_bin:4d} {b:8d} {best:10d} {fine:8.1f} "
-              f"{str(cell):>5} {str(freq):>5} {sat:4d}")
+          f"{'fine Hz':>8} {'cell':>5} {'freq':>5} {'sat':>4}"
+          + (f" {'float bin':>9} {'point':>6} {'fine Hz':>8} {'cell':>5} {'freq':>5}" if layers else ""))
+    for (seed, residual, point, signal_bin, b, best, fine, cell, freq, sat, edge), floating in out:
+        line = (f"  {seed:4d} {residual:9.1f} {edge:4d} {point:6d} {signal_bin:4d} {b:8d} {best:10d} {fine:8.1f} "
+                f"{str(cell):>5} {str(freq):>5} {sat:4d}")
+        if floating is not None:
+            f_bin, f_point, f_fine, f_cell, f_freq = floating
+            line += f" {f_bin:9d} {f_point:6d} {f_fine:8.1f} {str(f_cell):>5} {str(f_freq):>5}"
+        print(line)
     hits = sum(1 for row in rows if row[8])
     cells = sum(1 for row in rows if row[7])
     ok = hits >= REQUIRED_SHARE * seeds
     resolution = 1e3 / (recipe.branches * block_ms)
     print(f"  right cell {cells} of {seeds}, right cell and fine frequency within {resolution:.1f} Hz "
           f"{hits} of {seeds} (needed {REQUIRED_SHARE:.0%}): {'PASS' if ok else 'FAIL'}")
+    if layers:
+        f_cells = sum(1 for _, floating in out if floating[3])
+        f_hits = sum(1 for _, floating in out if floating[4])
+        same = sum(1 for row, floating in out if row[8] == floating[4])
+        print(f"  floating-point layer: right cell {f_cells} of {seeds}, right cell and fine frequency "
+              f"{f_hits} of {seeds}; the two layers agree on {same} of {seeds} seeds")
     print(f"  ({time.time() - started:.0f} s)")
     return ok
+
+
+def blind_trial(task):
+    """One seed of the blind data test on both layers: strongest of every cell, and its fine frequency."""
+    seed, cn0 = task
+    prn = seed % 32 + 1
+    rng = np.random.default_rng([seed, int(cn0 * 10)])
+    setup, code, chip_rate = scenario.ca_job(prn, passes=FINE_PASSES, detector=firmware.DET_GPCDD, nrot=1)
+    setup.det_scale = gpc.det_scale(setup)
+    residual = float(rng.uniform(-BLIND_RESIDUAL_HZ, BLIND_RESIDUAL_HZ))
+    edge = int(rng.integers(0, BIT_PERIODS))
+    periods = np.repeat(rng.integers(0, 2, size=80), BIT_PERIODS)[edge:]
+    stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0, doppler=residual, data=periods,
+                                data_periods=1, on_grid=False)
+    _, point, _ = clean_cell(setup, stream)
+    desc = gpc.with_fields(setup.descriptor(), gpc_m=BLIND_BRANCHES, cand_n=gpc.CANDS_MAX)
+    i_codes, q_codes, samples = floatmodel.snapshot_samples(stream, desc, rng)
+    block = 1e-3
+
+    def decide(stat, k):
+        best = int(np.argmax(stat))
+        distance = min((best - point) % setup.n, (point - best) % setup.n)
+        fine = float(gpc.fine_frequency(k[best], block))
+        return best, distance <= 1, fine
+
+    # floating-point layer
+    y = gpc.all_cell_outputs(desc, samples)[:, 0, 0]
+    power = np.abs(gpc.branch_spectrum(gpc.lag_sums(y, BLIND_BRANCHES))) ** 2
+    floating = decide(power.max(axis=0), power.argmax(axis=0))
+
+    # bit-accurate layer: the unit's arithmetic on every cell of the bin
+    engine = job.engine(desc, i_codes, q_codes)
+    unit = gpc.Confirmation(gpc.GpcConfig.from_descriptor(desc, BLIND_LAG_SHIFT), [(0, 0, a) for a in range(setup.n)])
+    det_cfg = gpc.det.DetConfig.from_descriptor(desc)
+    for frame_block, b, frame in engine.frames:
+        unit.frame(frame.re, frame.im, frame.idx, frame.exp, frame_block.pass_index, frame_block.plane, b,
+                   gpc.det.offset(det_cfg, b, frame_block.pass_index))
+    results = unit.finish()
+    stats = np.array([r.stat for r in results], dtype=np.float64)
+    bit = decide(stats, np.array([r.k for r in results]))
+    return cn0, seed, prn, residual, point, floating, bit, (unit.lag_sat, unit.dft_sat, engine.fft_sat_count)
+
+
+def blind(pool, seeds):
+    started = time.time()
+    tasks = [(seed, cn0) for cn0 in BLIND_CN0 for seed in range(seeds)]
+    runs = {cn0: [] for cn0 in BLIND_CN0}
+    for out in pool.imap_unordered(blind_trial, tasks):
+        runs[out[0]].append(out)
+    print(f"Blind data test of the reference document: C/A PRNs 1 to 32 in turn, 50 bit/s data, 2.046 Msps, "
+          f"2048 points (every code phase), one bin with the carrier within +-{BLIND_RESIDUAL_HZ:.0f} Hz, "
+          f"{FINE_PASSES} passes of 1 ms, M = {BLIND_BRANCHES}, G = {BLIND_LAG_SHIFT}, strongest cell of the "
+          f"combined statistic, {seeds} seeds per C/N0")
+    print(f"  {'C/N0':>5} {'layer':>6} {'detected':>9} {'mean |df|':>10} {'rms df':>7} {'largest':>8} "
+          f"{'within 31 Hz':>12} {'agree':>6} {'sat':>4}")
+    for cn0 in BLIND_CN0:
+        rows = sorted(runs[cn0], key=lambda row: row[1])
+        agree = sum(1 for row in rows if row[5][0] == row[6][0])
+        sat = sum(1 for row in rows if any(row[7][:2]))
+        for name, index in (("float", 5), ("bit", 6)):
+            errors = np.array([row[index][2] - row[3] for row in rows if row[index][1]])
+            found = len(errors)
+            if found:
+                summary = (f"{np.mean(np.abs(errors)):7.1f} Hz {np.sqrt(np.mean(errors ** 2)):7.1f} "
+                           f"{np.max(np.abs(errors)):8.1f} {int(np.sum(np.abs(errors) <= 31.25)):12d}")
+            else:
+                summary = f"{'-':>10} {'-':>7} {'-':>8} {0:12d}"
+            print(f"  {cn0:5.0f} {name:>6} {found:4d} of {seeds:<2d} {summary} {agree:6d} {sat:4d}")
+    print(f"  ({time.time() - started:.0f} s)")
 
 
 def tone_stream(setup, code, chip_rate, seed, with_tone):
@@ -372,13 +496,14 @@ def tones(pool, seeds):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("command", choices=("layers", "fine", "tones", "acceptance", "all"))
+    parser.add_argument("command", choices=("layers", "fine", "tones", "acceptance", "blind", "all"))
     parser.add_argument("--trials", type=int, default=100)
     parser.add_argument("--seeds", type=int, default=None)
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--cn0", type=float, default=FINE_CN0, help="C/N0 of case 2; the case is judged at 16 dB-Hz")
     parser.add_argument("--recipe", choices=sorted(RECIPES), default=FINE_RECIPE.name,
                         help="GPCDD job of case 2; the case is judged with the default")
+    parser.add_argument("--layers", action="store_true", help="case 2 on the floating-point layer as well")
     args = parser.parse_args()
 
     results = []
@@ -388,10 +513,15 @@ def main():
             results += [("GPCDD layers", layer_ok), ("GPCDD loss", loss_ok)]
         if args.command in ("fine", "acceptance", "all"):
             results.append(("acceptance 2", fine_frequency(pool, args.seeds or FINE_SEEDS, args.cn0,
-                                                           RECIPES[args.recipe])))
+                                                           RECIPES[args.recipe], args.layers)))
+        if args.command == "blind":
+            blind(pool, args.seeds or BLIND_SEEDS)
+            for cn0 in RECIPE_CN0:
+                fine_frequency(pool, FINE_SEEDS, cn0, FINE_RECIPE, layers=True)
         if args.command in ("tones", "acceptance", "all"):
             results.append(("acceptance 5", tones(pool, args.seeds or TONE_SEEDS)))
-    print("Summary: " + ", ".join(f"{name} {'PASS' if good else 'FAIL'}" for name, good in results))
+    if results:
+        print("Summary: " + ", ".join(f"{name} {'PASS' if good else 'FAIL'}" for name, good in results))
     return 0 if all(good for _, good in results) else 1
 
 
