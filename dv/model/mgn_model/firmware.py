@@ -163,7 +163,7 @@ def full_schedule(log2n):
     return (1 << log2n) - 1
 
 
-# inverse stages 3 to 0 halved, for every N, P and rate
+# the last four inverse stages halved keeps a 55 dB-Hz peak below full scale at every N and P
 DEFAULT_INVERSE_SCHEDULE = 0x000F
 
 
