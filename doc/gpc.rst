@@ -449,6 +449,103 @@ acceptance-confirm`` runs it at 16 dB-Hz.
 The case is missed at 16 dB-Hz, and 90 % is first reached at 20 dB-Hz.
 Twenty seeds of the judged recipe take about 2 minutes on two workers.
 
+The floating-point layer runs the same candidates on the same snapshot
+samples with exact coherent outputs, exact lag sums and the same 16-point
+DFT. It gets the same hits as the bit-accurate layer, so the misses are
+the algorithm's and not the arithmetic's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``three-sub-offsets``, 20 seeds
+     - 16 dB-Hz
+     - 18 dB-Hz
+     - 20 dB-Hz
+   * - Bit-accurate layer
+     - 3
+     - 11
+     - 19
+   * - Floating-point layer
+     - 3
+     - 10
+     - 19
+   * - Seeds where both layers agree on the hit
+     - 20
+     - 19
+     - 20
+
+Against the reference document's blind test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reference document judges GPCDD on blind data sets at 20, 18 and
+16 dB-Hz (*Enhanced Sensitivity Detection Techniques for GPS L1 C/A and
+Modernized Signal Acquisition*, Section 3.7.3, Tables 3.5 to 3.8). Its
+conditions are M = 10, 1 ms blocks over 1 s, a carrier known to ±500 Hz
+and a search over the whole 1,023-chip code, and the strongest cell wins.
+We run the same conditions on both model layers. Each seed puts one C/A
+satellite (PRN 1 to 32 in turn) with 50 bit/s data, a random bit edge and
+a random code phase into the 2-bit snapshot at 2.046 Msps. The job has
+one bin with the residual carrier drawn from ±500 Hz, N = 2048 (every
+code phase), 1,000 passes, M = 10 and ``LAG_SHIFT`` 4. Both layers form
+``STAT`` on every cell of the bin, because the unit itself takes at most
+64 candidates. A seed is detected when the strongest cell lies within one
+point of the noise-free peak, and its fine frequency is kf × 62.5 Hz of
+that cell. The document's columns count its satellites with the right
+code phase in Tables 3.6 to 3.8, and its errors are those of Table 3.5
+for the same satellites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - C/N0
+     - Document, detected
+     - Document, frequency error (mean, largest)
+     - Float layer, detected
+     - Bit layer, detected
+     - Bit layer, frequency error (mean, largest)
+     - Within 31.25 Hz
+   * - 20 dB-Hz
+     - 8 of 8
+     - 7.9 Hz, 27 Hz
+     - 51 of 100
+     - 52 of 100
+     - 44.9 Hz, 975 Hz
+     - 43 of 52
+   * - 18 dB-Hz
+     - 7 of 8
+     - 9.9 Hz, 22 Hz
+     - 18 of 100
+     - 18 of 100
+     - 17.6 Hz, 39 Hz
+     - 13 of 18
+   * - 16 dB-Hz
+     - 3 of 7
+     - 17.0 Hz, 25 Hz
+     - 2 of 100
+     - 2 of 100
+     - 4.5 Hz, 7.3 Hz
+     - 2 of 2
+
+The two layers pick the same cell in 97, 100 and 98 of the 100 seeds, and
+no lag sum or DFT output saturated. At 18 and 16 dB-Hz their errors are
+identical. At 20 dB-Hz the float layer's mean error is 26.7 Hz (largest
+543 Hz), because a few detected cells take a noise bin of the DFT, and a
+residual near ±500 Hz can land on the far edge of the DFT. So the block
+loses nothing against the algorithm in these conditions.
+
+Our detection rates are far below the document's. With one satellite, a
+2-bit snapshot and the peak split between two points, the amplitude SNR
+of the right cell at 20 dB-Hz is about 4.2, against about 4.6 for the
+largest of the 32,768 noise hypotheses (2,048 cells and 16 DFT bins), so
+about half the seeds are expected to win, as seen. The document's data
+sets had seven or eight satellites each, a 5 MHz front end and C/N0
+levels set by its own simulator, and its frequency estimates are finer
+than a 16-point DFT gives, so the two are not the same experiment. The
+block's frequency error is bounded by its 62.5 Hz DFT bins (31.25 Hz for
+a right bin). The figures come from ``make acceptance-blind
+ACCEPT_JOBS=2``, which also ran the recipe table above, in 37 minutes on
+a loaded machine.
+
 Each pass has three blocks of 2,046 samples and three pairs of frames,
 about 12,300 cycles, so the job keeps up with capture. On the design,
 ``acceptance_fine_frequency_recipe`` in ``make test-top-gpc-perf`` runs

@@ -800,7 +800,9 @@ Confirmation and tone runs
 acceptance cases 2 and 5 on the bit-accurate layer. ``make stats-confirm``
 (from ``dv/model/model.mk``) runs the layer comparison and the loss, and
 ``make acceptance-confirm`` (from ``dv/model/acceptance.mk``) the two
-cases. Both are run by hand and exit non-zero on a miss.
+cases. Both are run by hand and exit non-zero on a miss. ``make
+acceptance-blind`` runs the reference document's blind data test and the
+case 2 recipe on both layers, and only prints its figures.
 
 GPCDD layers and loss
 ~~~~~~~~~~~~~~~~~~~~~
@@ -867,27 +869,18 @@ Acceptance case 2
 
 Case 2 asks for GPCDD fine frequency at 16 dB-Hz over 1 s. Each seed puts
 C/A PRN 11 with 20 ms data bits at a random code phase and carrier phase,
-with a residual carrier drawn from ±400 Hz of the centre of three 1 kHz
-bins. The GPCDD job has M = 16, 1,000 passes of 1 ms and 64 candidates:
-21 points around the signal in each of the three bins, and one far cell.
-A seed counts when the best candidate is the signal's cell (right bin,
-within one point) and the fine frequency, bin carrier plus K/(16 T) with
-the ambiguity flags applied, is within 1/(M T) = 62.5 Hz of the residual,
-the document's resolution (Section 3.5.2). The case needs 18 of 20 seeds.
+with a residual carrier drawn from ±400 Hz, and runs the judged recipe of
+the confirmation document (one GPCDD job, M = 16, 1,000 passes of 1 ms,
+three carrier sub-offsets and 64 candidates). A seed counts when the best
+candidate is the signal's cell and the fine frequency is within
+1/(M T) = 62.5 Hz of the residual, and the case needs 18 of 20 seeds.
 
-It is not met. ``make acceptance-confirm`` found the right cell in 1 of 20
-seeds. The same case at 20 dB-Hz gave 6 of 10 seeds and at 24 dB-Hz 10 of
-10 (``python3 dv/model/confirm_runs.py fine --cn0 20 --seeds 10``). This
-follows from the statistics: at 16 dB-Hz a 1 ms block has an SNR of
-−14.5 dB after the 2-bit snapshot, the data bits cost M = 16 another
-2.4 dB (the document's L_D(M)), and the signal cell then stands about
-5 dB above the noise of the combined statistic, below the largest of 63
-noise candidates. The reference document's own blind test at 16 dB-Hz
-(Section 3.7.3, M = 10) also missed four of seven satellites.
-
-The design runs the first 18 passes of the same job at 20.46 Msps
-(``acceptance_fine_frequency_16dbhz`` in ``test_top_gpc_perf``, with
-``MGN_LONG=1``), bit-exact against this layer.
+It is not met. The recipe, the hits of each recipe tried from 16 to
+22 dB-Hz, and the comparison with the reference document's own blind
+data test on both layers are in :doc:`gpc` (Fine frequency of weak
+signals). The design runs the first 18 passes of the recipe at
+20.46 Msps (``acceptance_fine_frequency_recipe`` in
+``test_top_gpc_perf``), bit-exact against this layer.
 
 Acceptance case 5
 ~~~~~~~~~~~~~~~~~
