@@ -394,6 +394,15 @@ Scaling (``test_top_scaling``)
      - PCND at 48 dB-Hz with the default schedules: ``FFT_SAT`` clear and
        ``FFT_SAT_COUNT`` zero, bit-exact
      - Wipe headroom
+   * - ``fft_sat_clear_at_55dbhz_on_default_schedule``
+     - A 255-chip code at 55 dB-Hz on N = 2048 points, one capture, PCND
+       jobs of one pass at P = 1 and at P = 20 (the largest fold) on the
+       default schedules, ``REF_EXP`` six above its default so that the
+       grid does not clip: ``FFT_SAT`` clear and ``FFT_SAT_COUNT`` zero,
+       the peak within one point of the signal in the centre bin, report
+       and dump bit-exact. With the inverse stages unhalved the model
+       saturates at P = 20 and the peak moves.
+     - Strong signals
    * - ``fft_sat_set_on_weak_schedule``
      - The same job with the two first forward stages unhalved: ``FFT_SAT``
        set, count and every other word as the model's
@@ -515,6 +524,16 @@ coverage run. The acceptance test is registered only with
        from chip index 0. The signal is in plane 2 at point 100. Report
        and dump bit-exact, and the peak in plane 2.
      - CL rollover
+   * - ``gpcdd_candidate_from_plane_above_31``
+     - Four ``CANDn`` words with planes 33, 37, 74 and 127 read back
+       whole. A CL-type code-planes job of 38 planes on L2C cut to 6,144
+       chip indices (no two planes alike) puts its peak in plane 37. A
+       GPCDD job of 16 planes (``HOFF`` 1, M = 4) then takes the eight
+       peaks with ``CAND_SRC`` = 1. Both reports, the dump and every
+       result register bit-exact, candidate 0 (plane 37) active and
+       without data, and the lower-plane peaks with data. A plane cut to
+       five bits would give candidate 0 the data of plane 5.
+     - Seven-bit planes on the candidate path
    * - ``acceptance_l2c_first_passes`` (``MGN_LONG=1``,
        ``make acceptance-l2c-rtl``)
      - Acceptance case 4 on the design: the signal of seed 0 of the model
