@@ -1119,9 +1119,19 @@ run under Verilator.
        ``segmented_abort_while_wrapping`` (524 s). No design failure was
        found.
    * - ``make test-top-l2c``
-     - ``cl_planes_across_code_end`` passes in 77 seconds: peak in plane 2
-       at point 100, bin 0, PSNR 16.87 dB, report and dump equal to the
-       model's.
+     - Both tests pass on the design with seven-bit planes and the default
+       inverse schedule, in 30 minutes of wall time on a heavily loaded
+       machine (351 s and 1,459 s of simulation). ``cl_planes_across_code_end``
+       puts its peak in plane 2 at point 100, bin 0, PSNR 16.87 dB.
+       ``gpcdd_candidate_from_plane_above_31`` puts the code-planes peak in
+       plane 37 at point 100 (PSNR 14.63 dB). The GPCDD job's eight
+       candidates from it are plane 37 without data, three candidates of
+       planes 7, 8 and 15 with data and four of planes 16 to 27 without
+       (``TAPPED`` 9), all bit-exact. On the design before the plane
+       change the same test failed on the table alone (planes 33, 37, 74
+       and 127 read back as 1, 5, 10 and 31), and its ``CAND_SRC`` = 1 job
+       was bit-exact there too, as the specification expects for a job of
+       at most 20 planes.
    * - ``make test-top-segmented-gaps``
      - Both tests pass (440 seconds of build, 3,052 of simulation). The
        CM-like job completes a pass every 1,384,360 cycles against
