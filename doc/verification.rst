@@ -1065,6 +1065,15 @@ other runs.
        ran before the grid, wipe and snapshot changes, the job and scaling
        groups after them, and the re-arm test on the current design. All of
        them pass again in the coverage run above on the current design.
+   * - ``make test-top-scaling``
+     - All four tests pass on the design with seven-bit planes and the
+       default inverse schedule (``0x000F``), in 25 minutes of wall time on
+       a heavily loaded machine (1,484 s of simulation). At 55 dB-Hz the
+       P = 1 job peaks at point 1887 in bin 1 with PSNR 17.61 dB and the
+       P = 20 job at the same cell with 20.00 dB, the signal at point
+       1887.4, both with ``FFT_SAT_COUNT`` 0 and no grid clip. The weak
+       schedule still sets ``FFT_SAT``. The same four tests also passed on
+       the design before the plane change.
    * - ``make test-top-long``
      - Both tests pass, in 25 minutes of wall time (184 seconds of build,
        828 and 501 seconds of simulation for 134 ms of simulated time
