@@ -931,11 +931,20 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        equals the model's. 27.2 ms of simulated time took 354 s (423 s in
        the second run).
 
-Acceptance case 5 had never reached its end in ``make
-test-top-confirm-long``, where it runs after the long confirmation cases
-in a build with coverage. That group was not run again here, so the time
-it needs as a whole is still unknown. The runs above shared the machine
-with other simulations (load average about 12 on 8 cores).
+The runs above shared the machine with other simulations (load average
+about 12 on 8 cores). ``make test-top-confirm-long`` has never finished as
+a whole. It was started again on the design with seven-bit planes and the
+default inverse schedule, with ``CONFIRM_LONG_ARGS="--jobs 2"`` (two
+modules side by side on one build, two compile jobs). With the load
+average near 20 every simulation got about a fifth of a core, and the run
+was stopped after 25 minutes of simulation so that the case 3 and
+pass-interval runs could finish. By then ``gpcdd_table_jobs`` and
+``gpcdd_previous_peaks_and_abort`` had passed with ``MGN_LONG=1``, as had
+``snapshot_sweeps_two_and_four_tones`` and
+``tap_sweep_and_notch_tracking``. The MCDD tests over every phase, the
+rest of ``test_top_icm`` (acceptance case 5 among them) and
+``test_top_gpc_perf`` did not run, so the time the group needs is still
+unknown.
 
 ``mcdd_nh20_phases`` and ``mcdd_nh10_phases`` also passed with 40 passes
 on phases 1, 7 and 14 and on phases 4 and 9. That first run of the whole
@@ -1164,7 +1173,12 @@ run under Verilator.
        model's. After one pass the strongest cells are noise (CM point
        20,343 at 9.93 dB, CL plane 10 at 8.83 dB), which this run does not
        judge. The CM job ran one pass instead of the target's default of
-       two, to leave time for the CL job.
+       two, to leave time for the CL job. This run predates the generator's
+       last slot-output fix and the segmented ``REF_TICK`` fix. The
+       target's default run (two CM passes) was started again on the
+       design with seven-bit planes and the default inverse schedule, got
+       about a fifth of a core on the loaded machine, and was stopped
+       unfinished after 48 minutes, before its first report.
    * - ``python3 dv/model/accept_l2c.py --noise-only --seeds 8
        --first-seed 1000 --jobs 1`` and ``--cn0 33 --jobs 1``
      - Noise alone: strongest PSNRs of 8.30 to 9.42 dB (CM search) and
