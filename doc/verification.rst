@@ -394,6 +394,15 @@ Scaling (``test_top_scaling``)
      - PCND at 48 dB-Hz with the default schedules: ``FFT_SAT`` clear and
        ``FFT_SAT_COUNT`` zero, bit-exact
      - Wipe headroom
+   * - ``fft_sat_clear_at_55dbhz_on_default_schedule``
+     - A 255-chip code at 55 dB-Hz on N = 2048 points, one capture, PCND
+       jobs of one pass at P = 1 and at P = 20 (the largest fold) on the
+       default schedules, ``REF_EXP`` six above its default so that the
+       grid does not clip: ``FFT_SAT`` clear and ``FFT_SAT_COUNT`` zero,
+       the peak within one point of the signal in the centre bin, report
+       and dump bit-exact. With the inverse stages unhalved the model
+       saturates at P = 20 and the peak moves.
+     - Strong signals
    * - ``fft_sat_set_on_weak_schedule``
      - The same job with the two first forward stages unhalved: ``FFT_SAT``
        set, count and every other word as the model's
@@ -515,6 +524,16 @@ coverage run. The acceptance test is registered only with
        from chip index 0. The signal is in plane 2 at point 100. Report
        and dump bit-exact, and the peak in plane 2.
      - CL rollover
+   * - ``gpcdd_candidate_from_plane_above_31``
+     - Four ``CANDn`` words with planes 33, 37, 74 and 127 read back
+       whole. A CL-type code-planes job of 38 planes on L2C cut to 6,144
+       chip indices (no two planes alike) puts its peak in plane 37. A
+       GPCDD job of 16 planes (``HOFF`` 1, M = 4) then takes the eight
+       peaks with ``CAND_SRC`` = 1. Both reports, the dump and every
+       result register bit-exact, candidate 0 (plane 37) active and
+       without data, and the lower-plane peaks with data. A plane cut to
+       five bits would give candidate 0 the data of plane 5.
+     - Seven-bit planes on the candidate path
    * - ``acceptance_l2c_first_passes`` (``MGN_LONG=1``,
        ``make acceptance-l2c-rtl``)
      - Acceptance case 4 on the design: the signal of seed 0 of the model
@@ -973,11 +992,20 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        equals the model's. 27.2 ms of simulated time took 354 s (423 s in
        the second run).
 
-Acceptance case 5 had never reached its end in ``make
-test-top-confirm-long``, where it runs after the long confirmation cases
-in a build with coverage. That group was not run again here, so the time
-it needs as a whole is still unknown. The runs above shared the machine
-with other simulations (load average about 12 on 8 cores).
+The runs above shared the machine with other simulations (load average
+about 12 on 8 cores). ``make test-top-confirm-long`` has never finished as
+a whole. It was started again on the design with seven-bit planes and the
+default inverse schedule, with ``CONFIRM_LONG_ARGS="--jobs 2"`` (two
+modules side by side on one build, two compile jobs). With the load
+average near 20 every simulation got about a fifth of a core, and the run
+was stopped after 25 minutes of simulation so that the case 3 and
+pass-interval runs could finish. By then ``gpcdd_table_jobs`` and
+``gpcdd_previous_peaks_and_abort`` had passed with ``MGN_LONG=1``, as had
+``snapshot_sweeps_two_and_four_tones`` and
+``tap_sweep_and_notch_tracking``. The MCDD tests over every phase, the
+rest of ``test_top_icm`` (acceptance case 5 among them) and
+``test_top_gpc_perf`` did not run, so the time the group needs is still
+unknown.
 
 ``mcdd_nh20_phases`` and ``mcdd_nh10_phases`` also passed with 40 passes
 on phases 1, 7 and 14 and on phases 4 and 9. That first run of the whole
@@ -1206,6 +1234,15 @@ other runs.
        ran before the grid, wipe and snapshot changes, the job and scaling
        groups after them, and the re-arm test on the current design. All of
        them pass again in the coverage run above on the current design.
+   * - ``make test-top-scaling``
+     - All four tests pass on the design with seven-bit planes and the
+       default inverse schedule (``0x000F``), in 25 minutes of wall time on
+       a heavily loaded machine (1,484 s of simulation). At 55 dB-Hz the
+       P = 1 job peaks at point 1887 in bin 1 with PSNR 17.61 dB and the
+       P = 20 job at the same cell with 20.00 dB, the signal at point
+       1887.4, both with ``FFT_SAT_COUNT`` 0 and no grid clip. The weak
+       schedule still sets ``FFT_SAT``. The same four tests also passed on
+       the design before the plane change.
    * - ``make test-top-long``
      - Both tests pass, in 25 minutes of wall time (184 seconds of build,
        828 and 501 seconds of simulation for 134 ms of simulated time
@@ -1260,9 +1297,19 @@ run under Verilator.
        ``segmented_abort_while_wrapping`` (524 s). No design failure was
        found.
    * - ``make test-top-l2c``
-     - ``cl_planes_across_code_end`` passes in 77 seconds: peak in plane 2
-       at point 100, bin 0, PSNR 16.87 dB, report and dump equal to the
-       model's.
+     - Both tests pass on the design with seven-bit planes and the default
+       inverse schedule, in 30 minutes of wall time on a heavily loaded
+       machine (351 s and 1,459 s of simulation). ``cl_planes_across_code_end``
+       puts its peak in plane 2 at point 100, bin 0, PSNR 16.87 dB.
+       ``gpcdd_candidate_from_plane_above_31`` puts the code-planes peak in
+       plane 37 at point 100 (PSNR 14.63 dB). The GPCDD job's eight
+       candidates from it are plane 37 without data, three candidates of
+       planes 7, 8 and 15 with data and four of planes 16 to 27 without
+       (``TAPPED`` 9), all bit-exact. On the design before the plane
+       change the same test failed on the table alone (planes 33, 37, 74
+       and 127 read back as 1, 5, 10 and 31), and its ``CAND_SRC`` = 1 job
+       was bit-exact there too, as the specification expects for a job of
+       at most 20 planes.
    * - ``make test-top-segmented-gaps``
      - Both tests pass (440 seconds of build, 3,052 of simulation). The
        CM-like job completes a pass every 1,384,360 cycles against
@@ -1286,7 +1333,12 @@ run under Verilator.
        model's. After one pass the strongest cells are noise (CM point
        20,343 at 9.93 dB, CL plane 10 at 8.83 dB), which this run does not
        judge. The CM job ran one pass instead of the target's default of
-       two, to leave time for the CL job.
+       two, to leave time for the CL job. This run predates the generator's
+       last slot-output fix and the segmented ``REF_TICK`` fix. The
+       target's default run (two CM passes) was started again on the
+       design with seven-bit planes and the default inverse schedule, got
+       about a fifth of a core on the loaded machine, and was stopped
+       unfinished after 48 minutes, before its first report.
    * - ``python3 dv/model/accept_l2c.py --noise-only --seeds 8
        --first-seed 1000 --jobs 1`` and ``--cn0 33 --jobs 1``
      - Noise alone: strongest PSNRs of 8.30 to 9.42 dB (CM search) and
