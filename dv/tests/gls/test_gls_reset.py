@@ -41,9 +41,11 @@ class PortWatch:
         self.unknown_data = dict.fromkeys(DATA_OUTPUTS, 0)
 
     def fault(self, text):
+        # logged at once as well, so that a run stopped early still shows its first faults
         self.fault_count += 1
         if len(self.faults) < self.limit:
             self.faults.append(f"cycle {self.cycles}: {text}")
+            self.tb._log.error("cycle %d: %s", self.cycles, text)
 
     async def run(self):
         tb = self.tb
