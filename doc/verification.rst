@@ -1416,3 +1416,175 @@ the single cold-search job, about 0.1 s after the snapshot.
 The full form with the refine job was not run under Verilator, and the
 other 19 cold-search jobs of a full search and the other seeds were run on
 the model only.
+
+Netlist checks
+--------------
+
+``make gls`` synthesizes the whole design as ``make synth`` does (slow
+corner, SRAM macros, ``build/synth/mgn_top.v``) and then runs two tests of
+the top-level bench on that netlist in the simulator. ``make gls-sim``
+runs the same tests on the netlist already in ``build/synth``, and
+``GLS_MODULES`` picks one of them. Neither is in CI. The simulation is
+four-state with no random start, so every flop and every macro word starts
+at X. It is also zero-delay, because the cell models' timing is switched
+off. The tests and the simulator's results land in ``build/gls``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Part
+     - Contents
+   * - ``build/synth/mgn_top.v``
+     - The flat netlist in place of ``rtl/mgn_top.f``, with the kit's
+       standard-cell Verilog models
+   * - ``dv/tests/gls/sram_models.sv``
+     - A stand-in for every SRAM macro that the RAM wrappers can select,
+       built on the library bench's stand-ins
+       (``dv/tests/lib/sram_models.sv``). A two-port read that meets a
+       write to its address returns inverted data. The stand-ins ignore an
+       access whose enable is X, where silicon would corrupt a word, so a
+       checker in each of them fails the run on an X enable, or an X
+       address with the enable set, once ``rst_core_n`` is high.
+   * - ``dv/tests/gls/mgn_gls_flop_probe.sv``
+     - Bound into every flop and latch cell. It prints every one whose
+       output is still X 16 core cycles after the first release of
+       ``rst_core_n``, and ``dv/tests/gls/flops_unknown.py`` sums them up
+       by unit and register in ``build/gls/flops_unknown.txt``. A run
+       without a single such line fails, because then the probe did not
+       run.
+   * - ``dv/checkers/mgn_top_chk.sv``
+     - The port checker, as in the RTL bench. The unit checkers are left
+       out, because they bind to RTL modules that the flat netlist no
+       longer has.
+   * - ``dv/tb/mgn_tb.sv``, ``dv/tests/top``
+     - The testbench, sample player and cocotb helpers of the top-level
+       bench, unchanged
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_gls_reset.control_outputs_known_after_reset``
+     - Runs first, from X. Both resets are held low for 10 core cycles
+       with the clocks running and released together at a falling edge of
+       ``clk_core``. The front end is then put back into reset so that its
+       counters hold, every register of ``doc/regs`` is read, the front
+       end is released and the block idles for 200 cycles. From the first
+       rising edge of ``clk_core`` on, ``pready``, ``pslverr``,
+       ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready`` and ``irq``
+       must be 0 or 1 in every cycle. While ``rst_core_n`` is low,
+       ``pready``, ``pslverr``, ``prdata``, ``awvalid``, ``wvalid`` and
+       ``bready`` must be 0, and out of reset the fixed AXI fields
+       (``awid``, ``awsize``, ``awburst``, ``awlock``, ``awcache``,
+       ``awprot``, ``awqos``, ``wstrb``) must hold their values. Every
+       register must read its reset value (WO and W1P registers read
+       zero), and ``bready`` must be high at the end. Cycles in which
+       ``prdata``, ``awaddr``, ``awlen``, ``wdata`` or ``wlast`` has X
+       bits are only counted in the log.
+   * - ``test_gls_job.coherent_127_256_netlist``
+     - A coherent job with the 127-chip test code, 256 points, four
+       rotation bins and one pass, with a grid dump, on 2,640 captured
+       samples at 20.46 Msps. The job is pushed as soon as capture is
+       armed, and its reader waits for capture. The report (all 32 words)
+       and the 1,024 dump words must equal the model's, as in
+       ``test_top_jobs``, and the port checks of the reset test hold in
+       every cycle. The snapshot signature check of the RTL tests is left
+       out to save a third of the run.
+
+Results
+~~~~~~~
+
+Two netlists were simulated. The first came from ``main`` at commit
+``b05bd13`` (1,058,783 cells, 157,690 registers). The second came from the
+final acquisition RTL, commit ``5ec187e`` of this branch, which holds
+``main`` with the acquisition structure and scaling changes merged in
+(1,062,781 cells, 157,983 registers, worst setup slack +3.19 ns by the
+synthesis estimate). The machine was shared, at a load average of 20 to 38
+on its 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make synth SYNTH_THREADS=4`` and ``SYNTH_THREADS=3``
+     - About 8 minutes (main) and 9.6 minutes (final RTL, 3.9 GB peak)
+   * - ``make gls-sim GLS_MODULES=test_gls_reset``, main netlist,
+       ``GLS_THREADS=2``
+     - Passes. Every control output is known from the first cycle and
+       stays known, the in-reset values and the fixed AXI fields are right,
+       and all 547 registers read their reset values. ``wdata`` and
+       ``wlast`` had X bits in all 3,403 sampled cycles (no write was
+       made), ``prdata``, ``awaddr`` and ``awlen`` in none.
+       3,403 core cycles in 1,513 s of simulation (2.2 cycles a second),
+       1,557 s in all with the build.
+   * - ``make gls-sim GLS_MODULES=test_gls_reset``, final netlist,
+       ``GLS_THREADS=1``
+     - Passes, with the same outcome as on ``main``: control outputs known
+       from the first cycle on, in-reset values and fixed AXI fields right,
+       547 registers at their reset values, X only on ``wdata`` and
+       ``wlast``. 3,403 core cycles in 1,517 s of simulation (2.2 cycles a
+       second), 1,576 s in all, 8.8 GB at most.
+   * - ``make gls-sim GLS_MODULES=test_gls_job``, main netlist,
+       ``GLS_THREADS=1``
+     - Not finished. The job test needs 12,704 core cycles (counted on the
+       RTL), and the netlist ran at 2.1 to 2.6 cycles a second, so it
+       would have taken about 1.5 hours. It was stopped after about 3,500
+       cycles and 1,646 s, with no checker error in the log (that version
+       of the test reported port faults only at its end), so the job
+       report and dump were never compared on either netlist.
+   * - Both test modules on the final RTL (``dv/tb/tb.f`` from X, no
+       random start), by hand
+     - Both pass in 15.5 s, so the tests themselves work on the final
+       design: 547 registers at their reset values, and the job's report
+       and 1,024 dump words equal to the model's
+
+The probe found 54,862 flops of the final netlist still X 16 cycles after
+reset (54,752 on ``main``), in 2,104 registers. Every unit except the code
+generator and the tracking channels has some. 54,730 of them have no
+reset, which is 90 % of the 60,796 flops without one: memories built from
+flops (the writer's word FIFO, the queue RAM's output stage), pipeline data
+and the first and last flags that travel beside it, job fields copied at
+job start, and the row select of each macro-tiled RAM.
+
+The other 132 have a reset but are loaded in every cycle from unreset data,
+so the reset value lasts one cycle. They are the candidate tap's payload
+(``det_tap_re``, ``det_tap_im``, ``det_tap_stat``, ``det_tap_pass`` and
+``wb_value_1`` in ``u_det.u_tap``) and the high halves of the noise sums
+(``sum_high_addend`` and ``sumsq_high_addend`` in ``u_pk.u_noise``). The
+valid flags beside them (``det_tap_valid``, ``wb_valid_1``,
+``sumsq_high_valid``) are reset.
+
+We screened the names of all 2,104 registers for state, valid, count,
+pointer, enable and request registers, and read the RTL of those that
+looked like control. The notch stages' ``s1_engaged`` to ``s6_engaged``
+and the grid's ``first_cell_q`` and ``left_full_q`` are data beside a
+reset valid flag. The fill unit's ``pending_steps_q`` is read only by the
+later blocks of a job, after the job's first block has written it. The
+screen found no control register left X, so no case is raised, but it
+went by names and did not open the RTL of every register.
+
+Synthesis reports 1,832 register bits that it turned into constants, and it
+takes an unreset one among them to power up at its constant. Those flops
+are never X in the netlist, although the RTL starts them at X, so the
+reset test cannot see them.
+
+Limits of the netlist checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The simulation is zero-delay, with no SDF and no timing checks, so it
+  shows logic and X behaviour only. Timing is known only from the synthesis
+  estimate.
+* The macros are the project's stand-ins, not the kit's models.
+* No job has run on a netlist to the end. At about 2 cycles a second a
+  full ``make gls`` (16,100 cycles for both tests) takes over two hours on
+  a shared machine.
+* Verilator was tried on the netlist as a faster stand-in for the job test
+  and gave no result (see ``tools/README.rst``).
