@@ -1506,7 +1506,9 @@ final acquisition RTL, commit ``5ec187e`` of this branch, which holds
 ``main`` with the acquisition structure and scaling changes merged in
 (1,062,781 cells, 157,983 registers, worst setup slack +3.19 ns by the
 synthesis estimate). The machine was shared, at a load average of 20 to 38
-on its 8 cores.
+on its 8 cores. Both runs predate the later tracking and loop-assist
+changes on ``main`` (13 files under ``rtl/trk``, ``rtl/lpa`` and
+``rtl/include``, and ``rtl/mgn_top.v``), which neither netlist holds.
 
 .. list-table::
    :header-rows: 1
