@@ -1151,7 +1151,11 @@ run under Verilator.
        was bit-exact there too, as the specification expects for a job of
        at most 20 planes.
    * - ``make test-top-segmented-gaps``
-     - Both tests pass (440 seconds of build, 3,052 of simulation). The
+     - Both tests pass (440 seconds of build, 3,052 of simulation), on the
+       design before the L2C slot and code-plane changes. A re-run on the
+       design with seven-bit planes and the default inverse schedule was
+       stopped unfinished after 80 minutes (24 minutes of CPU on the loaded
+       machine), before the CM-like job's end. The
        CM-like job completes a pass every 1,384,360 cycles against
        1,351,680 frame cycles, 2.42 % of gaps, and its first pass 1,393,184
        cycles after start. The L5-like job completes a pass every 369,060
@@ -1465,6 +1469,13 @@ the single cold-search job, about 0.1 s after the snapshot.
        or FFT saturation. 10.1 million core cycles (164 ms of simulated
        time) in 2,736 s of wall time.
 
-The full form with the refine job was not run under Verilator, and the
+The full form with the refine job was started under Verilator (``make
+acceptance-l5-rtl``, seed 0) on the design with seven-bit planes and the
+default inverse schedule. On a machine with a load average near 20 on 8
+cores it got about a third of a core, and after 80 minutes of wall time
+(24 minutes of CPU) it had not yet reached the cold-search report, so it
+was stopped unfinished. The full form has therefore still not run on the
+design, and the two runs above predate the refine job, the segmented
+``REF_TICK`` fix, the plane change and the default inverse schedule. The
 other 19 cold-search jobs of a full search and the other seeds were run on
 the model only.
