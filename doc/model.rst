@@ -826,9 +826,10 @@ Sections 3.6.3 and 3.6.6), share the factor sqrt(2) discussed above, so we
 compare the measured GPCDD loss (PCND's factor less the measured gain)
 with the GPCDD factor, 8.04 dB at M = 10 and Nr = 400.
 
-``make stats-confirm`` met both targets. It took 103 minutes on five
-processes of a heavily loaded machine (about 65 minutes of CPU time). No
-lag sum or DFT output saturated in any trial.
+``make stats-confirm MODEL_JOBS=2`` met both targets on the model with
+the 8-bit ``REF_EXP``, the wipe headroom and the default inverse schedule
+(``0x000F``). It took 109 minutes on two processes of a heavily loaded
+machine. No lag sum or DFT output saturated in any trial.
 
 .. list-table::
    :header-rows: 1
@@ -839,28 +840,29 @@ lag sum or DFT output saturated in any trial.
      - Difference (dB)
    * - 0
      - 20.42
-     - 20.42
-     - 0.00
+     - 20.39
+     - −0.03
    * - 25
      - 20.37
-     - 20.37
-     - 0.00
+     - 20.36
+     - −0.01
    * - 50
      - 20.26
      - 20.25
      - −0.00
    * - 100
      - 18.83
-     - 18.83
-     - 0.00
+     - 18.82
+     - −0.00
    * - 300
      - 13.80
      - 13.80
-     - 0.00
+     - −0.00
 
-The measured gain of GPCDD over PCND at the signal's cell is 6.46 dB on
-both layers, so the measured GPCDD loss is 14.52 − 6.46 = 8.06 dB against
-the document's 8.04 dB, within the 0.5 dB target. The drop of about 7 dB
+The measured gain of GPCDD over PCND at the signal's cell is 6.45 dB on
+the bit-accurate layer and 6.46 dB on the floating-point layer, so the
+measured GPCDD loss is 14.52 − 6.45 = 8.06 dB against the document's
+8.04 dB, within the 0.5 dB target. The drop of about 7 dB
 at 300 Hz/s is also in the document's Table 3.9, which was taken at the
 same C/N0, observation time and drifts (Section 3.7.4).
 
