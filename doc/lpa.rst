@@ -639,7 +639,8 @@ bound checker in, on a machine shared with other simulations.
        (the estimate above gives 159 ms from 31 Hz) and decides bit sync on
        the true edge at dump 339.
    * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
-       MGN_ACCEPT6_BS_MIN=4`` (4 + 4 passes, after the changes)
+       MGN_ACCEPT6_BS_MIN=4`` (4 + 4 passes, after the changes, before the
+       later ``LATCH_VALID`` read-order and ``GEN_CTRL`` race fixes)
      - Passes, with all 199 dumps and loop words equal to the model chain.
        From a hand-off 36.4 Hz off, phase lock came at dump 123 (124 ms after
        the start), inside Loops after a hand-off's estimate of 163 ms for

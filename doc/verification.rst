@@ -1518,7 +1518,10 @@ cores), so the Verilator process got about half a core.
        phase, so the interrupt wait leaves the design's own evaluation as
        the cost.
    * - ``make acceptance-trk MGN_ACCEPT6_REFINE=4 MGN_ACCEPT6_MS=400
-       MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (final)
+       MGN_ACCEPT6_BS_MIN=4`` on the changed RTL (the tracking and
+       loop-assist RTL as merged, before the later ``LATCH_VALID``
+       read-order and ``GEN_CTRL`` race fixes in the tracking register
+       window)
      - Passes. The cold job put the peak in rotation +6 (bin 14, PSNR
        13.5 dB, 370 Hz from the signal) and the refine job in its first
        sub-offset (PSNR 13.9 dB, 36 Hz from the signal). The hand-off started
