@@ -6,6 +6,7 @@
 #   make acceptance  acceptance case 1 on the bit-accurate model (by hand, about 3 min)
 #   make acceptance-l2c  acceptance case 4 on the bit-accurate model (by hand, about 12 min)
 #   make synth    full-design synthesis at the slow corner (by hand)
+#   make pnr      unit layouts with equivalence checks and their summary table (by hand)
 #   make test-<bench>   one bench (dv/tests/<bench>/)
 #   make mutants  planted one-line faults, each must be caught by its test
 #   make formal   SymbiYosys proofs of snapshot replay and job ordering
@@ -22,6 +23,7 @@ SHIPPED := rtl/mgn_top.f:mgn_top
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/model/model.mk
 include dv/model/acceptance.mk
 include dv/model/accept_l5.mk

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Prove a unit's routed netlist equal to its RTL with gatesyn ref and eqcheck."""
+import argparse
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+REPO = pathlib.Path(__file__).resolve().parent.parent
+
+
+def libraries(macros):
+    kit = pathlib.Path(os.environ.get("PDK_ROOT", "/opt/pdk")) / "ihp-sg13g2" / "libs.ref"
+    paths = [kit / "sg13g2_stdcell" / "lib" / "sg13g2_stdcell_slow_1p08V_125C.lib"]
+    paths += [kit / "sg13g2_sram" / "lib" / f"{macro}_slow_1p08V_125C.lib" for macro in macros]
+    missing = [str(path) for path in paths if not path.is_file()]
+    if missing:
+        sys.exit(f"libraries not found: {' '.join(missing)}")
+    return paths
+
+
+def run(command, cwd, log, timeout):
+    with open(log, "w") as handle:
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout,
+                                  env=dict(os.environ, TMPDIR="/tmp")).returncode
+        except subprocess.TimeoutExpired:
+            handle.write("\nwall-clock limit reached\n")
+            return None
+
+
+def clocks(netlist_text):
+    # both clocks reach mgn_fe, every other unit has the core clock alone
+    names = ["clk_core"]
+    if "input clk_fe" in netlist_text:
+        names.append("clk_fe")
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--files", required=True, help="flat file list of the unit's RTL")
+    parser.add_argument("--netlist", required=True, help="routed netlist")
+    parser.add_argument("--stages", required=True, help="stages folder of the unit's synthesis")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--macros", default="", help="SRAM macros the RAM wrappers can select")
+    parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+
+    top = f"mgn_{args.unit}"
+    work = pathlib.Path(args.work).resolve()
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "in").mkdir(parents=True)
+    verdict_file = work / "verdict.txt"
+    libs = libraries(args.macros.split())
+    lib_flags = [flag for lib in libs for flag in ("--lib", str(lib))]
+
+    # reference from the RTL, read as the layout's synthesis read it
+    reference = ["gatesyn", "ref", "--top", top] + lib_flags + [
+        "-o", str(work / "in" / "ref.v"), "-I", "rtl/include", "-D", "MGN_SRAM_MACROS=1", "--ignore-assertions",
+        "-f", str(pathlib.Path(args.files).resolve())]
+    if run(reference, REPO, work / "ref.log", args.timeout) != 0:
+        verdict_file.write_text("no reference\n")
+        print(f"{top}: reference not written, see {work / 'ref.log'}")
+        return 1
+
+    # eqcheck refuses inputs in its working folder and paths through links
+    netlist = pathlib.Path(args.netlist).resolve()
+    shutil.copy2(netlist, work / "in" / "net.v")
+    shutil.copytree(pathlib.Path(args.stages).resolve(), work / "in" / "stages")
+    boxes = work / "in" / "ref.v.boxes"
+    candidate = "['in/net.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/net.v"
+    golden = "['in/ref.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/ref.v"
+
+    clock_names = clocks(netlist.read_text())
+    job = [
+        "input_paths:",
+        f"  - {golden}",
+        f"  - {candidate}",
+        f"verilog_design1_top: '{top}'",
+        f"verilog_design2_top: '{top}'",
+        f"liberty_files: [{', '.join(repr(str(lib)) for lib in libs)}]",
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: [{', '.join(repr(name) for name in clock_names)}]",
+        "hints: ['in/stages']",
+        f"threads: {args.threads}",
+        f"budget_wall_s: {args.timeout}",
+        "report_json: 'report.json'",
+    ]
+    # Two clocks: the crossings are left to the SDC and the synchronizers,
+    # since the checker cannot judge them.
+    if len(clock_names) > 1:
+        job.append("control_rule: off")
+    (work / "job.yaml").write_text("\n".join(job) + "\n")
+
+    code = run(["eqcheck", "--config", "job.yaml"], work, work / "eqcheck.log", args.timeout + 120)
+    lines = (work / "eqcheck.log").read_text().splitlines()
+    verdicts = [line.split("Verdict:", 1)[1].strip() for line in lines if "Verdict:" in line]
+    verdict = verdicts[-1] if verdicts else "no verdict"
+    outcome = "equivalent" if code == 0 else f"not proved (exit {code}, {verdict})"
+    verdict_file.write_text(outcome + "\n")
+    print(f"{top}: {outcome}")
+    return 0 if code == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
