@@ -59,20 +59,26 @@ def worst_slack(path, section, lines):
     return min(slacks)
 
 
-def drc_count(path):
-    # the router's report lists one violation per 'violation type' line
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    count = 0
-    for line in path.read_text().splitlines():
-        if line.startswith("violation type:"):
-            count += 1
+def drc_count(log, report):
+    # The router's last count in its log is the figure. Its report holds at
+    # most a sample of the violations, so it is only checked against it.
+    if not log.is_file():
+        raise ReportError(f"missing log {log}")
+    counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.", log.read_text())
+    if not counts:
+        raise ReportError(f"{log}: no violation count")
+    count = int(counts[-1])
+    if not report.is_file():
+        raise ReportError(f"missing report {report}")
+    listed = sum(1 for line in report.read_text().splitlines() if line.startswith("violation type:"))
+    if (count == 0) != (listed == 0):
+        raise ReportError(f"{report}: lists {listed} violations against {count} in {log}")
     return count
 
 
 def unit_row(build, unit):
-    results = build / unit / "reports" / "ihp-sg13g2" / unit / "base"
-    signoff = results / "6_signoff.rpt"
+    reports = build / unit / "reports" / "ihp-sg13g2" / unit / "base"
+    signoff = reports / "6_signoff.rpt"
     sections = read_sections(signoff)
     row = {"unit": unit}
     for corner in CORNERS:
@@ -93,8 +99,8 @@ def unit_row(build, unit):
     match = only(signoff, "routing", sections["routing"], r"unrouted nets ([0-9]+)")
     row["unrouted"] = int(match.group(1))
 
-    drc_report = results / "5_route_drc.rpt"
-    row["drc"] = drc_count(drc_report)
+    logs = build / unit / "logs" / "ihp-sg13g2" / unit / "base"
+    row["drc"] = drc_count(logs / "5_2_route.log", reports / "5_route_drc.rpt")
 
     verdict_file = build / unit / "equiv" / "verdict.txt"
     if not verdict_file.is_file():
