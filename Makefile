@@ -24,6 +24,7 @@ include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
 include dv/model/model.mk
 include dv/model/acceptance.mk
 include dv/model/accept_l5.mk
