@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--macros", default="", help="SRAM macros the RAM wrappers can select")
     parser.add_argument("--threads", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--replace-budget", type=int, default=600, help="seconds for the first job, in mode replace")
     args = parser.parse_args()
 
     top = f"mgn_{args.unit}"
@@ -76,34 +77,52 @@ def main():
     candidate = "['in/net.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/net.v"
     golden = "['in/ref.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/ref.v"
 
-    clock_names = clocks(netlist.read_text())
-    job = [
+    netlist_text = netlist.read_text()
+    clock_names = clocks(netlist_text)
+    reset_names = [name for name in ("core_rst_n", "fe_rst_n") if f"input {name}" in netlist_text]
+    common = [
         "input_paths:",
         f"  - {golden}",
         f"  - {candidate}",
         f"verilog_design1_top: '{top}'",
         f"verilog_design2_top: '{top}'",
         f"liberty_files: [{', '.join(repr(str(lib)) for lib in libs)}]",
-        "mode: replace",
         "golden_x: free",
         "coarse_cells: true",
         f"clock: [{', '.join(repr(name) for name in clock_names)}]",
         "hints: ['in/stages']",
         f"threads: {args.threads}",
-        f"budget_wall_s: {args.timeout}",
         "report_json: 'report.json'",
     ]
     # Two clocks: the crossings are left to the SDC and the synchronizers,
     # since the checker cannot judge them.
     if len(clock_names) > 1:
-        job.append("control_rule: off")
-    (work / "job.yaml").write_text("\n".join(job) + "\n")
+        common.append("control_rule: off")
 
-    code = run(["eqcheck", "--config", "job.yaml"], work, work / "eqcheck.log", args.timeout + 120)
-    lines = (work / "eqcheck.log").read_text().splitlines()
-    verdicts = [line.split("Verdict:", 1)[1].strip() for line in lines if "Verdict:" in line]
-    verdict = verdicts[-1] if verdicts else "no verdict"
-    outcome = "equivalent" if code == 0 else f"not proved (exit {code}, {verdict})"
+    # Mode replace claims most, since it needs no reset, but on some units
+    # it finds no relation between the registers in reasonable time. Those
+    # get a second job in mode reset, which compares from the unit reset.
+    jobs = [
+        ("replace", ["mode: replace", f"budget_wall_s: {args.replace_budget}"]),
+        ("reset", ["mode: reset", f"reset: {{{', '.join(f'{name}: 0' for name in reset_names)}}}",
+                   "reset_cycles: 2", f"budget_wall_s: {args.timeout}"]),
+    ]
+    outcome = "no job run"
+    code = None
+    for mode, lines in jobs:
+        job_file = f"job_{mode}.yaml"
+        log = work / f"eqcheck_{mode}.log"
+        (work / job_file).write_text("\n".join(common + lines) + "\n")
+        code = run(["eqcheck", "--config", job_file], work, log, args.timeout + 120)
+        verdicts = [line.split("Verdict:", 1)[1].strip() for line in log.read_text().splitlines() if "Verdict:" in line]
+        verdict = verdicts[-1] if verdicts else "no verdict"
+        if code == 0:
+            outcome = f"equivalent (mode {mode})"
+            break
+        outcome = f"not proved (mode {mode}, exit {code}, {verdict})"
+        # only an open answer earns the second job; a difference stands
+        if code != 2:
+            break
     verdict_file.write_text(outcome + "\n")
     print(f"{top}: {outcome}")
     return 0 if code == 0 else 1
