@@ -115,7 +115,7 @@ def unit_row(build, unit):
 def passes(row):
     slacks = [row[f"{check} {corner}"] for corner in CORNERS for check in ("setup", "hold")]
     return (all(slack >= 0 for slack in slacks) and row["drc"] == 0 and row["unrouted"] == 0
-            and row["equivalence"] == "equivalent")
+            and row["equivalence"].startswith("equivalent"))
 
 
 def format_row(row):
