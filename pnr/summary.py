@@ -53,7 +53,7 @@ def worst_slack(path, section, lines):
     # a slack-only table: header, rule, then one row per path group
     parse_line(path, section, lines[0], r"Group\s+Slack")
     parse_line(path, section, lines[1], r"-+")
-    slacks = [float(parse_line(path, section, line, r"\S+\s+(-?[0-9]+\.[0-9]+)").group(1)) for line in lines[2:]]
+    slacks = [float(parse_line(path, section, line, r"\S.*?\s+(-?[0-9]+\.[0-9]+)").group(1)) for line in lines[2:]]
     if not slacks:
         raise ReportError(f"{path}: '{section}' lists no path group")
     return min(slacks)
