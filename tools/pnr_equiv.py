@@ -87,7 +87,6 @@ def main():
         f"verilog_design1_top: '{top}'",
         f"verilog_design2_top: '{top}'",
         f"liberty_files: [{', '.join(repr(str(lib)) for lib in libs)}]",
-        "golden_x: free",
         "coarse_cells: true",
         f"clock: [{', '.join(repr(name) for name in clock_names)}]",
         "hints: ['in/stages']",
@@ -99,13 +98,18 @@ def main():
     if len(clock_names) > 1:
         common.append("control_rule: off")
 
-    # Mode replace claims most, since it needs no reset, but on some units
-    # it finds no relation between the registers in reasonable time. Those
-    # get a second job in mode reset, which compares from the unit reset.
+    # Mode replace with every x of the reference free claims most, since it
+    # needs no reset and the netlist must agree whatever an x holds. On some
+    # units it finds no relation between the registers within its budget,
+    # and the diagnosis points at the reset and at x in the reference (both
+    # on mgn_lpa). An open answer then earns a second job from the unit
+    # resets, with an x of the reference taken as a don't-care, as the
+    # reference's findings allow.
+    reset_map = ", ".join(f"{name}: 0" for name in reset_names)
     jobs = [
-        ("replace", ["mode: replace", f"budget_wall_s: {args.replace_budget}"]),
-        ("reset", ["mode: reset", f"reset: {{{', '.join(f'{name}: 0' for name in reset_names)}}}",
-                   "reset_cycles: 2", f"budget_wall_s: {args.timeout}"]),
+        ("replace", ["mode: replace", "golden_x: free", f"budget_wall_s: {args.replace_budget}"]),
+        ("reset", ["mode: reset", f"reset: {{{reset_map}}}", "reset_cycles: 2", "golden_x: dont_care",
+                   f"budget_wall_s: {args.timeout}"]),
     ]
     outcome = "no job run"
     code = None
@@ -117,7 +121,7 @@ def main():
         verdicts = [line.split("Verdict:", 1)[1].strip() for line in log.read_text().splitlines() if "Verdict:" in line]
         verdict = verdicts[-1] if verdicts else "no verdict"
         if code == 0:
-            outcome = f"equivalent (mode {mode})"
+            outcome = "equivalent (mode replace)" if mode == "replace" else "equivalent (mode reset, x as don't-care)"
             break
         outcome = f"not proved (mode {mode}, exit {code}, {verdict})"
         # only an open answer earns the second job; a difference stands
