@@ -23,4 +23,5 @@ Mindelo-GNSS baseband
    model
    verification
    formal
+   layout
    design_review
