@@ -301,7 +301,7 @@ the equivalence check.
      - equivalence not finished
    * - ``mgn_fft``
      - 2
-     - not recorded
+     - 1,343 s
      - equivalence not finished
 
 ``make pnr`` as a whole, which runs the units one after another, was not
