@@ -176,6 +176,17 @@ routed netlist, without fill and tap cells.
      - 0
      - 0
      - equivalent (mode reset)
+   * - lpa
+     - 101,273 + 13 SRAM
+     - 2,214,292
+     - 48 %
+     - +7.37
+     - +0.21
+     - +10.25
+     - +0.13
+     - 0
+     - 0
+     - not proved (mode reset, exit 2, INCONCLUSIVE (exit 2): budget-exhausted the search for a relation used up its share at 3012 s; no-proof no relation between the registers was found)
    * - gpc
      - 99,091 + 7 SRAM
      - 2,518,450
@@ -209,37 +220,31 @@ routed netlist, without fill and tap cells.
      - 0
      - 0
      - equivalence not finished
-   * - lpa
-     - 101,273 + 13 SRAM
-     - 2,214,292
-     - 48 %
-     - +7.37
-     - +0.21
-     - +10.25
-     - +0.13
-     - 0
-     - 0
-     - equivalence not finished
 
 Every unit routes with no router violation and no unrouted net, and
 meets setup and hold at both corners. The hold repair aims at 0.2 ns, but
 several units end below that aim while still positive (``mgn_det`` at
-0.03 ns at the slow corner). ``mgn_gpc``, ``mgn_det``, ``mgn_fft`` and
-``mgn_lpa`` are laid out on their final RTL, but their equivalence jobs
-had not finished when this table was taken. The first job in mode replace
-gave no answer within its budget on each of them, and the job from reset
-was still searching. For ``mgn_lpa`` the first try in mode replace ran 42
-minutes without an answer, and a job from reset with every ``x`` free was
-stopped after 22 minutes in favour of the one with ``x`` as a
-don't-care. The ``mgn_fe`` row was proved by the first version of the
-check, which ran mode replace alone. The ``mgn_trk`` row was proved from
-reset with every ``x`` of the reference free, before the second job took
-``x`` as a don't-care.
+0.03 ns at the slow corner).
 
-The RTL is that of the tracking branch for ``mgn_trk`` and ``mgn_lpa``,
-of the acquisition structure branch for ``mgn_det``, ``mgn_pk``,
-``mgn_wipe`` and ``mgn_gpc`` (whose candidate and peak widths it changed),
-and of the scaling branch for ``mgn_fft``, which left its RTL as it was.
+The routed netlist of ``mgn_lpa`` is not proved equal to its RTL after
+four attempts, none of which found a difference. Mode replace ran 42
+minutes and then 600 s without an answer. A job from reset with every
+``x`` free was stopped after 22 minutes in favour of one with ``x`` as a
+don't-care, and that job used up its budget at 3,012 s with no relation
+found between the registers. The checker lists 201 registers of the
+reference that synthesis found constant and four that it merged. The
+equivalence jobs of ``mgn_gpc``, ``mgn_det`` and ``mgn_fft`` had not
+finished when this table was taken. Mode replace gave no answer within
+600 s on each of them, and the job from reset was still searching.
+
+The ``mgn_fe`` row was proved by the first version of the check, which
+ran mode replace alone. The ``mgn_trk`` row was proved from reset with
+every ``x`` of the reference free, before the second job took ``x`` as a
+don't-care.
+
+Every row is laid out on the RTL of this release, with the latest changes
+to tracking, the loop assist, the grid, the peak search, the carrier wipe
+and the candidate and peak widths of ``mgn_gpc``.
 
 Runs
 ~~~~
@@ -290,7 +295,7 @@ the equivalence check.
    * - ``mgn_lpa``
      - 2
      - 489 s
-     - equivalence not finished
+     - 2,520 s to the first equivalence answer, 3,012 s more for the last
    * - ``mgn_gpc``
      - 2
      - 679 s
