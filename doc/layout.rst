@@ -52,8 +52,7 @@ and ``ADDITIONAL_GDS`` from that list.
 
 The standard cell grid is the platform's: Metal1 rails, TopMetal1 and
 TopMetal2 stripes and a ring. The macros bring out ``VDD!``,
-``VDDARRAY!`` and ``VSS!`` as vertical Metal4 bars along their top and
-bottom edges. ``pnr/pdn.tcl`` ties ``VDD!`` and ``VDDARRAY!`` to ``VDD``
+``VDDARRAY!`` and ``VSS!`` as vertical Metal4 bars. ``pnr/pdn.tcl`` ties ``VDD!`` and ``VDDARRAY!`` to ``VDD``
 and ``VSS!`` to ``VSS``, lays horizontal Metal5 stripes (2.2 um wide,
 12 um pitch) over every macro so that each bar is crossed, and connects
 the stripes down to Metal4 and up to TopMetal1.
@@ -69,7 +68,8 @@ that a unit past about 150,000 cells may use: ``mgn_trk`` (412,000 cells
 after layout) took 37 minutes in the flow on two cores and ``mgn_fe``
 (233,000) 13 minutes. The table below is the output of ``python3
 pnr/summary.py build/pnr <units> --rst`` after the runs listed under
-Runs. Slacks are in ns, the worst over all path groups of the corner
+Runs, but for the equivalence column of the three units whose check had
+not finished. Slacks are in ns, the worst over all path groups of the corner
 (``clk_core``, ``clk_fe``, ``asynchronous`` for recovery and removal, and
 ``path delay`` for the clock crossings). Cells are the logic cells of the
 routed netlist, without fill and tap cells.

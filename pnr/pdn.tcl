@@ -30,9 +30,9 @@ add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM macros
-# Their supply pins are vertical Metal4 bars along the top and bottom edges.
-# Horizontal Metal5 stripes cross every bar and are tied up to the TopMetal1
-# stripes of the core grid that run over the macro.
+# Their supply pins are vertical Metal4 bars. Horizontal Metal5 stripes
+# cross every bar and are tied up to the TopMetal1 stripes of the core grid
+# that run over the macro.
 if {[llength [[ord::get_db_block] getInsts]] > 0} {
   set macro_masters {}
   foreach inst [[ord::get_db_block] getInsts] {
