@@ -1189,7 +1189,16 @@ of CI on the other machine. After it, the longest coverage module there
 should take about 15 minutes, and the build about 3 minutes before it, so
 the longest chain of CI is about 18 minutes plus lint and elaboration.
 Whether ``make ci`` then ends near 30 minutes depends on the total work
-sharing eight cores, which was not measured.
+sharing eight cores.
+
+A clean clone of the final tree then ran ``.ci/run`` as a whole on this
+machine while layouts, netlist runs and Verilator runs shared it (load
+average 40 falling to 10). It passed in 63 minutes (336 test results, 30
+mutants, every proof of ``make formal``, coverage 97.8 % of lines and
+95.3 % of branches). The coverage build took most of the first 39
+minutes, so the coverage modules started late and ``test_top_icm`` and
+``test_top_icm_tones`` held the end. The run on an idle machine was not
+timed, so the 30-minute aim is not shown.
 
 
 Known limits of the bench
