@@ -1195,9 +1195,9 @@ A clean clone of the final tree then ran ``.ci/run`` as a whole on this
 machine while layouts, netlist runs and Verilator runs shared it (load
 average 40 falling to 10). It passed in 63 minutes (336 test results, 30
 mutants, every proof of ``make formal``, coverage 97.8 % of lines and
-95.3 % of branches). The coverage build took most of the first 39
-minutes, so the coverage modules started late and ``test_top_icm`` and
-``test_top_icm_tones`` held the end. The run on an idle machine was not
+95.3 % of branches). The coverage build alone took 28 minutes of it on
+the loaded machine, so the coverage modules started late, and the
+interference and confirmation modules held the end. The run on an idle machine was not
 timed, so the 30-minute aim is not shown.
 
 
