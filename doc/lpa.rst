@@ -578,9 +578,8 @@ every NCO update, bit-sync decision, lock status, counter and hand-off word
 with the bit-accurate model: random dumps on several channels with stale,
 gap and long dumps, bit sync, an override held for 200 dumps, a burst that
 fills the queue, every hand-off result, the time base and a core reset with
-dumps queued. Its reference (``dv/tests/lpa/lpa_ref.py``) implements the
-engine of this document and reuses the model's CORDIC, normalization and
-DLL functions. Every dump carries the epoch number that ``mgn_trk`` would
+dumps queued. Its expected values come from the model's engine and dump
+queue (``dv/model/mgn_model/lpa.py``). Every dump carries the epoch number that ``mgn_trk`` would
 give it. ``lost_dumps_keep_bit_sync`` holds the queue with ``HOLD`` while 40
 dumps of two channels arrive, checks ``QUEUE``, ``DUMP_COUNT``,
 ``DROP_COUNT`` and the ``DROP`` status, releases it and then runs on until

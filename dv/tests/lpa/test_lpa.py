@@ -6,7 +6,6 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-import lpa_ref as ref
 from mgn_model import lpa as model
 from mgn_watchdog import start_watchdog
 
@@ -199,7 +198,7 @@ def make_dump(rng, ch, gen, amplitude, sign, ms=1, flags=0, epoch=0):
 
 async def program_coefficients(env, la, rng, channels):
     for ch in channels:
-        k = ref.Coefficients(ck1=rng.randrange(-30000, 30000), ck2=rng.randrange(-3000, 3000),
+        k = model.Coefficients(ck1=rng.randrange(-30000, 30000), ck2=rng.randrange(-3000, 3000),
                                ckf=rng.randrange(-30000, 30000), cg=rng.randrange(12),
                                dk1=rng.randrange(-30000, 30000), dk2=rng.randrange(-3000, 3000),
                                dg=rng.randrange(12))
@@ -237,7 +236,7 @@ async def random_dumps(dut):
     env = Env(dut)
     await env.start()
     rng = random.Random(5)
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     epochs = Epochs()
     channels = range(6)
     await program_coefficients(env, la, rng, channels)
@@ -279,7 +278,7 @@ async def bit_sync(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(9)
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     epochs = Epochs()
     await env.write(LOCK_CFG, 0x00050503)
     la.settings.bs_min = 5
@@ -315,7 +314,7 @@ async def override_release(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(3)
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     epochs = Epochs()
     ch = 7
     await program_coefficients(env, la, rng, [ch])
@@ -355,7 +354,7 @@ async def override_keeps_bit_sync(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(21)
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     epochs = Epochs()
     await env.write(LOCK_CFG, 0x00050503)
     la.settings.bs_min = 5
@@ -403,7 +402,7 @@ async def queue_full(dut):
     await env.start()
     rng = random.Random(11)
     await env.write(IRQ_ENABLE, 1 << IRQ_DROP)
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     epochs = Epochs()
     dumps = [make_dump(rng, n % CHANNELS, 0, 4000, 1, epoch=epochs.take(n % CHANNELS, 1)) for n in range(40)]
     for d in dumps:
@@ -430,8 +429,8 @@ async def lost_dumps_keep_bit_sync(dut):
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(23)
-    la = ref.LoopAssist()
-    queue = ref.Queue()
+    la = model.LoopAssist()
+    queue = model.DumpQueue()
     epochs = Epochs()
     await env.write(LOCK_CFG, 0x00050503)
     la.settings.bs_min = 5
@@ -456,7 +455,7 @@ async def lost_dumps_keep_bit_sync(dut):
         for n in range(count):
             d = next_dump(3 if n % 3 else 4)
             assert queue.push(d)
-            outcomes.append((d, la.handle(queue.pop(), 0)))
+            outcomes.append((d, la.handle(queue.take(), 0)))
             await env.dump(d)
             await env.idle(200)
 
@@ -472,14 +471,14 @@ async def lost_dumps_keep_bit_sync(dut):
             held.append(d)
         await env.dump(d)
         await env.idle(2)
-    assert queue.drops == 8 and queue.lost[3] and queue.lost[4]
+    assert queue.dropped == 8 and queue.lost[3] and queue.lost[4]
     level = await env.read(QUEUE)
     assert level & 0x3F == QUEUE_DEPTH and level >> 8 & 0x3F == QUEUE_DEPTH, f"QUEUE {level:#x} under HOLD"
     assert await env.read(DUMP_COUNT) == handled, "the engine took a dump while HOLD was set"
     assert await env.read(DROP_COUNT) == 8
     assert await env.read(IRQ_STATUS) >> IRQ_DROP & 1
     await env.write(CTRL, 0)
-    outcomes += [(d, la.handle(queue.pop(), 0)) for d in held]
+    outcomes += [(d, la.handle(queue.take(), 0)) for d in held]
     await env.idle(QUEUE_DEPTH * 300)
     assert await env.read(QUEUE) & 0x3F == 0
     assert not any(d.lost for d in held), "a dump queued before the loss was marked"
@@ -689,7 +688,7 @@ async def reset_in_traffic(dut):
     assert await env.read(PL_CFG) == 0x10000800
     for ch in range(10):
         assert (await env.read(CH_STATUS + 4 * ch)) >> 3 & 1 == 0
-    la = ref.LoopAssist()
+    la = model.LoopAssist()
     updates_before = len(env.updates)
     d = make_dump(rng, 2, 0, 3000, 1)
     out = la.handle(d, 0)
