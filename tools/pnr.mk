@@ -6,6 +6,9 @@
 PNR_UNITS := ctl pk cgen snap icm gpc wipe lpa fe det fft trk
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
+# memory cap of each equivalence job in GB, for a machine shared with
+# netlist simulations; unset leaves eqcheck's own limit
+PNR_EQUIV_GB ?=
 PNR_OPENROAD := /usr/local/bin/laypnr
 PNR_MACROS := $(sort $(shell grep -oh 'RM_IHPSG13_[A-Za-z0-9_]*' rtl/lib/*.v))
 
@@ -51,7 +54,9 @@ $(PNR_BUILD)/$(1)/flow.done: $(PNR_BUILD)/$(1)/synth/mgn_$(1).v pnr/config.mk pn
 # eqcheck of the routed netlist against the RTL
 $(PNR_BUILD)/$(1)/equiv/verdict.txt: $(PNR_BUILD)/$(1)/flow.done tools/pnr_equiv.py
 	python3 tools/pnr_equiv.py --unit $(1) --files $(PNR_BUILD)/$(1)/files.f \
-	  --netlist $(call pnr_results,$(1))/6_final.v --stages $(PNR_BUILD)/$(1)/synth/stages \
-	  --work $(PNR_BUILD)/$(1)/equiv --threads $(PNR_CORES) --macros "$(PNR_MACROS)"
+	  --netlist $(call pnr_results,$(1))/6_final.v --synthesized $(PNR_BUILD)/$(1)/synth/mgn_$(1).v \
+	  --stages $(PNR_BUILD)/$(1)/synth/stages \
+	  --work $(PNR_BUILD)/$(1)/equiv --threads $(PNR_CORES) --macros "$(PNR_MACROS)" \
+	  $(if $(PNR_EQUIV_GB),--memory-budget $(PNR_EQUIV_GB))
 endef
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit_template,$(u))))

@@ -3,9 +3,11 @@
 import argparse
 import os
 import pathlib
+import resource
 import shutil
 import subprocess
 import sys
+import time
 
 REPO = pathlib.Path(__file__).resolve().parent.parent
 
@@ -18,6 +20,11 @@ def libraries(macros):
     if missing:
         sys.exit(f"libraries not found: {' '.join(missing)}")
     return paths
+
+
+def child_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def run(command, cwd, log, timeout):
@@ -38,20 +45,55 @@ def clocks(netlist_text):
     return names
 
 
+def last_verdict(log):
+    verdicts = [line.split("Verdict:", 1)[1].strip() for line in log.read_text().splitlines() if "Verdict:" in line]
+    return verdicts[-1] if verdicts else "no verdict"
+
+
+class Checker:
+    """Runs eqcheck jobs in one folder and keeps a line of times for each."""
+
+    def __init__(self, work, common, timeout):
+        self.work = work
+        self.common = common
+        self.timeout = timeout
+        self.times = work / "times.txt"
+        self.times.write_text("job  exit  wall_s  cpu_s  verdict\n")
+
+    def job(self, name, golden, candidate, lines):
+        job_file = f"job_{name}.yaml"
+        log = self.work / f"eqcheck_{name}.log"
+        paths = ["input_paths:", f"  - {golden}", f"  - {candidate}"]
+        (self.work / job_file).write_text("\n".join(paths + self.common + lines) + "\n")
+        start, cpu = time.time(), child_cpu()
+        code = run(["eqcheck", "--config", job_file], self.work, log, self.timeout + 120)
+        wall, cpu = time.time() - start, child_cpu() - cpu
+        verdict = last_verdict(log)
+        with open(self.times, "a") as handle:
+            handle.write(f"{name}  {code}  {wall:.0f}  {cpu:.0f}  {verdict}\n")
+        print(f"  {name}: exit {code} after {wall:.0f} s ({cpu:.0f} s CPU)", flush=True)
+        return code, verdict
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--files", required=True, help="flat file list of the unit's RTL")
     parser.add_argument("--netlist", required=True, help="routed netlist")
+    parser.add_argument("--synthesized", help="netlist of the unit's synthesis (by default the one beside its stages)")
     parser.add_argument("--stages", required=True, help="stages folder of the unit's synthesis")
     parser.add_argument("--work", required=True)
     parser.add_argument("--macros", default="", help="SRAM macros the RAM wrappers can select")
     parser.add_argument("--threads", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=3600)
-    parser.add_argument("--replace-budget", type=int, default=600, help="seconds for the first job, in mode replace")
+    parser.add_argument("--first-mode", choices=("replace", "reset"), default="replace",
+                        help="reset skips the job in mode replace, for a unit where it is known to stay open")
+    parser.add_argument("--memory-budget", type=float, help="gigabytes each job may hold")
+    parser.add_argument("--replace-budget", type=int, default=1200, help="seconds for the first job, in mode replace")
     args = parser.parse_args()
 
     top = f"mgn_{args.unit}"
+    synthesized = pathlib.Path(args.synthesized or pathlib.Path(args.stages).parent / f"{top}.v").resolve()
     work = pathlib.Path(args.work).resolve()
     if work.exists():
         shutil.rmtree(work)
@@ -63,7 +105,7 @@ def main():
     # reference from the RTL, read as the layout's synthesis read it
     reference = ["gatesyn", "ref", "--top", top] + lib_flags + [
         "-o", str(work / "in" / "ref.v"), "-I", "rtl/include", "-D", "MGN_SRAM_MACROS=1", "--ignore-assertions",
-        "-f", str(pathlib.Path(args.files).resolve())]
+        "--findings", str(work / "ref_findings.txt"), "-f", str(pathlib.Path(args.files).resolve())]
     if run(reference, REPO, work / "ref.log", args.timeout) != 0:
         verdict_file.write_text("no reference\n")
         print(f"{top}: reference not written, see {work / 'ref.log'}")
@@ -72,64 +114,72 @@ def main():
     # eqcheck refuses inputs in its working folder and paths through links
     netlist = pathlib.Path(args.netlist).resolve()
     shutil.copy2(netlist, work / "in" / "net.v")
+    shutil.copy2(synthesized, work / "in" / "syn.v")
     shutil.copytree(pathlib.Path(args.stages).resolve(), work / "in" / "stages")
     boxes = work / "in" / "ref.v.boxes"
-    candidate = "['in/net.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/net.v"
-    golden = "['in/ref.v', 'in/ref.v.boxes']" if boxes.is_file() else "in/ref.v"
+
+    def design(path):
+        return f"['{path}', 'in/ref.v.boxes']" if boxes.is_file() else path
 
     netlist_text = netlist.read_text()
     clock_names = clocks(netlist_text)
     reset_names = [name for name in ("core_rst_n", "fe_rst_n") if f"input {name}" in netlist_text]
     common = [
-        "input_paths:",
-        f"  - {golden}",
-        f"  - {candidate}",
         f"verilog_design1_top: '{top}'",
         f"verilog_design2_top: '{top}'",
         f"liberty_files: [{', '.join(repr(str(lib)) for lib in libs)}]",
-        "coarse_cells: true",
         f"clock: [{', '.join(repr(name) for name in clock_names)}]",
-        "hints: ['in/stages']",
         f"threads: {args.threads}",
-        "report_json: 'report.json'",
     ]
+    if args.memory_budget:
+        common.append(f"budget_rss_gb: {args.memory_budget:g}")
     # Two clocks: the crossings are left to the SDC and the synchronizers,
     # since the checker cannot judge them.
     if len(clock_names) > 1:
         common.append("control_rule: off")
+    checker = Checker(work, common, args.timeout)
 
-    # Mode replace with every x of the reference free claims most, since it
-    # needs no reset and the netlist must agree whatever an x holds. On some
-    # units it finds no relation between the registers within its budget,
-    # and the diagnosis points at the reset and at x in the reference (both
-    # on mgn_lpa). An open answer then earns a second job from the unit
-    # resets, with an x of the reference taken as a don't-care, as the
-    # reference's findings allow.
+    # The proof goes through the synthesized netlist, whose nets the stages
+    # name. The jobs straight from the RTL to the routed netlist gave no
+    # answer on mgn_lpa, mgn_gpc, mgn_det and mgn_fft. Placement and routing
+    # keep every register and its name, so that half is paired.
+    outcome = None
+    code, verdict = checker.job("layout", design("in/syn.v"), design("in/net.v"),
+                                ["registers: paired", "report_json: 'report_layout.json'",
+                                 f"budget_wall_s: {args.timeout}"])
+    if code != 0:
+        outcome = f"not proved (routed against synthesized, paired, exit {code}, {verdict})"
+
+    # RTL against the synthesized netlist. Where the reference holds x (reads
+    # past the end of a macro line, undriven bits), synthesis may pick any
+    # value, so the job can only pass with x as a don't-care. Mode replace
+    # needs no reset and claims most; an open answer earns a second job
+    # from the unit resets.
+    x_kinds = ("x", "undriven", "full_case", "parallel_case")
+    findings = [line.split()[0] for line in (work / "ref_findings.txt").read_text().splitlines() if line.strip()]
+    golden_x = "dont_care" if any(kind in x_kinds for kind in findings) else "free"
     reset_map = ", ".join(f"{name}: 0" for name in reset_names)
-    jobs = [
-        ("replace", ["mode: replace", "golden_x: free", f"budget_wall_s: {args.replace_budget}"]),
-        ("reset", ["mode: reset", f"reset: {{{reset_map}}}", "reset_cycles: 2", "golden_x: dont_care",
+    synthesis_jobs = [
+        ("replace", ["mode: replace", f"golden_x: {golden_x}", f"budget_wall_s: {args.replace_budget}"]),
+        ("reset", ["mode: reset", f"reset: {{{reset_map}}}", "reset_cycles: 2", f"golden_x: {golden_x}",
                    f"budget_wall_s: {args.timeout}"]),
     ]
-    outcome = "no job run"
-    code = None
-    for mode, lines in jobs:
-        job_file = f"job_{mode}.yaml"
-        log = work / f"eqcheck_{mode}.log"
-        (work / job_file).write_text("\n".join(common + lines) + "\n")
-        code = run(["eqcheck", "--config", job_file], work, log, args.timeout + 120)
-        verdicts = [line.split("Verdict:", 1)[1].strip() for line in log.read_text().splitlines() if "Verdict:" in line]
-        verdict = verdicts[-1] if verdicts else "no verdict"
+    if args.first_mode == "reset":
+        synthesis_jobs.pop(0)
+    x_note = ", x as don't-care" if golden_x == "dont_care" else ""
+    while outcome is None and synthesis_jobs:
+        mode, lines = synthesis_jobs.pop(0)
+        code, verdict = checker.job(mode, design("in/ref.v"), design("in/syn.v"),
+                                    ["coarse_cells: true", "hints: ['in/stages']",
+                                     f"report_json: 'report_{mode}.json'"] + lines)
         if code == 0:
-            outcome = "equivalent (mode replace)" if mode == "replace" else "equivalent (mode reset, x as don't-care)"
-            break
-        outcome = f"not proved (mode {mode}, exit {code}, {verdict})"
-        # only an open answer earns the second job; a difference stands
-        if code != 2:
-            break
+            outcome = f"equivalent (mode {mode}{x_note}, layout paired)"
+        elif code != 2 or not synthesis_jobs:
+            # only an open answer earns the second job; a difference stands
+            outcome = f"not proved (mode {mode}{x_note}, exit {code}, {verdict})"
     verdict_file.write_text(outcome + "\n")
     print(f"{top}: {outcome}")
-    return 0 if code == 0 else 1
+    return 0 if outcome.startswith("equivalent") else 1
 
 
 if __name__ == "__main__":
