@@ -243,32 +243,57 @@ S3 is the quadrature sum taken with the sign of the in-phase sum, so that
 data bits cancel. Its square removes the mean of Q from the noise, so a
 static phase error does not count as noise. After the dump that brings the
 window to W dumps or more (W as ``CN_LOG2W`` gives it at that dump) the
-unit computes, with two sequential multipliers and the sequential
-divider::
+unit forms, with two sequential multipliers::
 
   num = S1²
   den = S2 × W - S1² - S3²
-  CN0 = 65,535                               if den <= 0
-  CN0 = min(floor(num × 2^8 / den), 65,535)  otherwise
 
 S3 is cleared with S1 and S2 when a window restarts and at a reseed. It
 is held exactly as a 24-bit signed value (|S3| is at most 256 × 16,384 =
 2^22).
 
-CN0 is the ratio of signal power to noise power in one dump as unsigned
-Q8.8, so C/N0 in dB-Hz is 10·log10(CN0 / 256 / T) for dump length T. The
-window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON``, and otherwise
-cleared when CN0 < ``CN_OFF``, each time a window closes. Clearing it sets the
-channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status.
+num / den is the signal-to-noise ratio of one dump. We take it to dB-Hz in
+the log domain, so the estimate needs no divider. For an integer x > 0, e
+is the position of the leading one (e = floor(log2 x)) and m holds the six
+bits that follow it, zero-padded when e < 6 (m = floor(x × 64 / 2^e) -
+64). Then::
+
+  L(x)         = 4096 × e + LOG2_FRAC[m]
+  LOG2_FRAC[m] = round(4096 × log2(1 + (m + 0.5) / 64))     m = 0 to 63
+  CN_T[T]      = round(2560 × log10(1000 / T))               T = 1 to 20
+
+  D   = L(num) - L(den)                                      (signed)
+  R   = (D × 12,330 + 32,768) >> 16
+  CN0 = 65,535                                  if den <= 0
+  CN0 = 0                                       if den > 0 and num = 0
+  CN0 = min(max(R + CN_T[T], 0), 65,535)        otherwise
+
+Both tables round half away from zero. T is the length in ms of the dump
+that closes the window (its MS field). ``mgn_trk`` only sends 1 to 20, and
+an MS field of 0 or above 20 is taken as T = 20. L(x) is log2 x in units of
+2^-12, and 12,330 / 65,536 turns that into dB in units of 1/256 dB (it is
+10·log10(2) × 256 / 4096 to within 0.002 %). CN_T[T] adds the dump
+bandwidth, 10·log10(1000 / T) dB, in the same unit, so T = 1 gives 7,680
+and T = 20 gives 4,349. LOG2_FRAC takes the middle of each step of m, which
+keeps the error of one logarithm below 0.034 dB and that of CN0 below
+0.07 dB plus the final rounding.
+
+CN0 is therefore the C/N0 estimate in dB-Hz as unsigned Q8.8 (1/256 dB per
+LSB). For example, a window with num = 1,000,000 and den = 10,000 (an SNR
+of 100 per dump) closed by a 1 ms dump gives L(num) = 81,660, L(den) =
+54,455, D = 27,205, R = 5,118 and CN0 = 12,798, which is 49.99 dB-Hz. The
+window then restarts. ``CLOCK`` is set when CN0 >= ``CN_ON``, and
+otherwise cleared when CN0 < ``CN_OFF``, each time a window closes.
+Clearing it sets the channel's ``CNLOSS_EVT`` bit and the ``CN_LOSS``
+status.
 
 With the channel in phase lock and its loops settled, the mean of the CN0
 estimates over successive windows of 32 dumps or more is within ±1 dB of the
-C/N0 at the correlators from 30 to 50 dB-Hz with 1 ms dumps and from 25 to
-40 dB-Hz with 20 ms dumps, including a carrier drift that the PLL follows
-with a static phase error of up to 10 degrees. A single window of 32 dumps
-scatters by about 1 dB (one standard deviation) around that mean. Below
-30 dB-Hz at 1 ms the estimate reads high (+2.3 dB at 25 dB-Hz), and CN0
-saturates at 65,535, which is 54.1 dB-Hz at 1 ms and 41.1 dB-Hz at 20 ms.
+C/N0 at the correlators from 30 to 55 dB-Hz with 1 ms dumps and from 25 to
+55 dB-Hz with 20 ms dumps. For dump lengths in between, the range starts at
+30 dB-Hz from 1 to 4 ms and at 25 dB-Hz from 5 ms on. Below 30 dB-Hz at
+1 ms the estimate reads high, by up to +3 dB at 25 dB-Hz. CN0 does not
+saturate anywhere from 25 to 55 dB-Hz at any dump length from 1 to 20 ms.
 
 Bit sync
 --------
@@ -516,9 +541,13 @@ The engine handles one dump at a time in a fixed sequence, so its timing
 does not depend on the data. A dump that arrives at an empty queue is taken
 3 cycles later (unless ``HOLD`` is set), its NCO update leaves 120 cycles after its arrival (97
 when the FLL has no previous prompt), and the engine is free again after
-128 cycles, or 208 when the dump closes a C/N0 window. A stale dump takes one cycle. The checker asserts the bounds of 300
-cycles for the NCO update and 400 cycles per dump, which leave room for the
-24 dumps per millisecond many times over.
+128 cycles, or 158 when the dump closes a C/N0 window. A stale dump takes
+one cycle. Most of the 30 extra cycles of a window close are the two
+sequential multipliers (23 cycles, side by side). The leading-one
+detection, the table, the difference, the scaling and the sum with the clamp
+then take one cycle each. The checker asserts the bounds of 300 cycles for
+the NCO update and 400 cycles per dump, which leave room for the 24 dumps
+per millisecond many times over.
 
 Per-channel state
 -----------------
@@ -559,16 +588,18 @@ Synthesis
 ---------
 
 Synthesized alone for SG13G2 at the slow corner (1.08 V, 125 °C), after
-the epoch field, lost-dump, ``HOLD`` and C/N0 changes, the unit meets the
-16.29 ns clock with 7.07 ns of slack by the synthesis estimate, which
-includes no layout. That path runs from the ``trk_epoch_done`` port, which
-carries a quarter-period input delay, into the time base's counter, and the
-estimate puts the period of the unit at 6.20 ns (from the engine's channel
-register to the carrier NCO word). It came to 86,927 cells, 15,398 of them
-registers, with four single-port 64x64 macros for the state words (248 bits
-a channel) and nine two-port 64x32 macros for the queue (280 bits a dump).
-The run used the synthesis script of ``make synth`` on the unit bench's
-file list (``dv/tests/lpa/lpa.f``), by hand. No layout was run.
+the C/N0 change to dB-Hz, the unit meets the 16.29 ns clock with 6.93 ns of
+slack by the synthesis estimate, which includes no layout. That path runs
+from the ``fe_tick`` port, which carries a quarter-period input delay, into
+the hand-off unit's start tick. The estimate puts the period of the unit at
+6.21 ns (from the engine's channel register to the carrier NCO word), so
+every step of the C/N0 pipeline is shorter than that. It came to 87,926
+cells, 15,429 of them registers, with four single-port 64x64 macros for the
+state words (248 bits a channel) and nine two-port 64x32 macros for the
+queue (280 bits a dump). Before the change the same run gave 86,927 cells
+and 7.07 ns of slack. The run used the synthesis script of ``make synth`` on
+the unit bench's file list (``dv/tests/lpa/lpa.f``), by hand. No layout was
+run.
 
 Verification
 ------------
@@ -598,15 +629,31 @@ flag, that the channel's next queued dump carries the flag into its entry
 and clears it, that only a drop sets a flag, that a marked dump gets no FLL
 products and no bit-sync count, and that every incoming epoch number is
 below 20. A bound checker on ``mgn_lpa_disc`` holds that the CORDIC and DLL
-results arrive only while the sequence waits for them.
+results arrive only while the sequence waits for them. The one on
+``mgn_lpa_lock`` holds that a window close reaches its result within 40
+cycles with its steps in order, that a positive den stays below 2^46 (the
+width of the leading-one search), that both leading ones are found where
+they are, that den <= 0 reads 65,535 and num = 0 reads 0, that no other
+window reads full scale, and that a channel's CN0 changes only when a
+window closes or the channel is reseeded.
+
+``cn0_in_db_hz`` checks closed windows against its own implementation of the
+C/N0 definition, written from this document rather than taken from the
+model: den = 0, num = 0, an estimate clamped at 0, logarithms with e < 6, 1,
+2, 5 and 20 ms dumps, MS fields of 0 and 25, a window of large values with
+their shift and saturation, ten random windows and a 256-dump window with
+num near 2^44. It also reads ``CLOCK`` against the reset thresholds and
+measures the engine's time for every dump against the figures in
+Throughput and latency.
 
 Results
 ~~~~~~~
 
-The unit bench and the top-level tracking tests were run with seed 1 after
-the epoch field, lost-dump, ``HOLD``, hand-off mode and S3 changes, with
-every bound checker in. Acceptance case 6 ran under Verilator with every
-bound checker in, on a machine shared with other simulations.
+The unit bench, the top-level tracking tests and the top-level register
+and reset tests were run with seed 1 after the C/N0 change to dB-Hz, with
+every bound checker in. The acceptance and model rows predate that change.
+Acceptance case 6 ran under Verilator with every bound checker in, on a
+machine shared with other simulations.
 
 .. list-table::
    :header-rows: 1
@@ -615,12 +662,18 @@ bound checker in, on a machine shared with other simulations.
    * - Run
      - Outcome
    * - ``make test-lpa``
-     - All nine tests pass (44 seconds of simulation). ``random_dumps``
-       fails when the reference leaves out the S3 term.
+     - All ten tests pass (111 s of run time). ``cn0_in_db_hz``
+       measured 128 cycles per dump and 158 for a window close, and it fails
+       on the divider form of the estimate (CN0 37,632 for 11,436 on its
+       fourth window). Before the change, ``random_dumps`` failed when the
+       reference left out the S3 term.
    * - ``make test-top-trk``
-     - All nine tests pass (544 seconds of simulation), with the same 369
-       dumps and 368 loop words, 52 epochs and hand-off figures as before
-       the changes, and the latch, lost-dump and hand-off mode tests.
+     - All nine tests pass (964 s of run time on a shared machine), with
+       the same 369 dumps and 368 loop words equal to the model chain as
+       before the change.
+   * - ``make test-top-seed1`` (register and reset tests, reset values read
+       from the register tables)
+     - All 13 tests pass (523 s of run time).
    * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_MS=260``
        (before the refine job and the changes)
      - Fails on the C/N0 estimate. The hand-off left the carrier 370 Hz
@@ -653,94 +706,260 @@ C/N0 accuracy
 -------------
 
 We measured the estimator on the bit-accurate model with ``make stats-cn0
-MODEL_JOBS=1`` (``dv/model/cn0_study.py``, 54 runs of three seeds). An L1 C/A signal at 2.046 Msps without data bits starts on the true
-carrier and code, so the loops are locked throughout. 1 ms dumps use a
-15 Hz PLL and a 1 Hz DLL, 20 ms dumps a 5 Hz PLL and a 0.5 Hz DLL, neither
-with the FLL. Windows are 32 dumps (the reset ``CN_LOG2W``), and those that
-end in the first 300 ms (1 ms dumps) or 1 s (20 ms dumps) are left out,
-which leaves 120 and 24 windows per point. The table gives the mean error
-of the estimate against the true C/N0 and its standard deviation over the
-windows, for the estimator as specified above. The last column is the
-first form of the estimator, which had no S3, under the drift.
+MODEL_JOBS=2`` (``dv/model/cn0_study.py``, 84 runs, three seeds a point).
+An L1 C/A signal at 2.046 Msps without data bits starts on the true
+carrier and code, so the loops are locked from the first dump. The loops
+have no FLL and use a 15 Hz PLL and a 1 Hz DLL at 1 ms, a 10 Hz PLL and a
+0.5 Hz DLL at 5 ms, and a 5 Hz PLL and a 0.5 Hz DLL at 20 ms. Windows are
+32 dumps (the reset ``CN_LOG2W``). Windows that end in the first 300 ms,
+500 ms or 1 s are left out, which leaves 120, 48 and 24 windows per point.
+
+The C/N0 at the correlators comes from the prompt sums of the same dumps
+after settling. The spread of Q is taken as the noise of one component,
+and the power of I less that noise as the signal. The table gives that
+figure against the true C/N0, the mean estimate against the true C/N0
+with the standard deviation of single windows, and the mean estimate
+against the C/N0 at the correlators, which is what the limit in the C/N0
+section above is judged on. The 1 ms runs were made with and without a
+20 Hz/s carrier drift. The longer dumps were run without drift, because
+their narrow PLLs do not follow it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 24 24 22
+   :widths: 9 10 10 15 19 17 10
 
    * - Dumps
+     - Drift
      - C/N0
-     - No drift
-     - 20 Hz/s drift
-     - Without S3, 20 Hz/s
+     - At the correlators
+     - Estimate
+     - Against the correlators
+     - Verdict
    * - 1 ms
+     - 0 Hz/s
      - 25 dB-Hz
-     - +2.4 ± 1.6 dB
-     - +1.8 ± 1.4 dB
-     - +1.7 dB
+     - −9.52 dB
+     - +2.38 ± 1.62 dB
+     - +11.91 dB
+     - miss
    * - 1 ms
+     - 0 Hz/s
      - 30 dB-Hz
-     - +0.8 ± 1.2 dB
-     - +0.4 ± 1.2 dB
-     - +0.1 dB
+     - −0.51 dB
+     - +0.83 ± 1.17 dB
+     - +1.34 dB
+     - miss
    * - 1 ms
+     - 0 Hz/s
      - 35 dB-Hz
-     - 0.0 ± 1.1 dB
-     - −0.2 ± 1.1 dB
-     - −0.6 dB
+     - −0.26 dB
+     - +0.05 ± 1.09 dB
+     - +0.31 dB
+     - pass
    * - 1 ms
+     - 0 Hz/s
      - 40 dB-Hz
-     - 0.0 ± 0.9 dB
-     - −0.1 ± 1.1 dB
-     - −1.1 dB
+     - −0.26 dB
+     - +0.03 ± 0.88 dB
+     - +0.30 dB
+     - pass
    * - 1 ms
+     - 0 Hz/s
      - 45 dB-Hz
-     - 0.0 ± 1.1 dB
-     - −0.2 ± 1.1 dB
-     - −2.7 dB
+     - −0.05 dB
+     - −0.00 ± 1.05 dB
+     - +0.05 dB
+     - pass
    * - 1 ms
+     - 0 Hz/s
      - 50 dB-Hz
-     - +0.1 ± 1.2 dB
-     - −0.1 ± 1.3 dB
-     - −5.6 dB
-   * - 20 ms
+     - −0.11 dB
+     - +0.06 ± 1.14 dB
+     - +0.17 dB
+     - pass
+   * - 1 ms
+     - 0 Hz/s
+     - 55 dB-Hz
+     - −0.05 dB
+     - +0.35 ± 1.82 dB
+     - +0.40 dB
+     - pass
+   * - 1 ms
+     - 20 Hz/s
      - 25 dB-Hz
-     - −1.0 ± 1.0 dB
-     - not run
-     - not run
-   * - 20 ms
+     - none
+     - +1.82 ± 1.37 dB
+     - none
+     - miss
+   * - 1 ms
+     - 20 Hz/s
      - 30 dB-Hz
-     - −1.0 ± 0.8 dB
-     - not run
-     - not run
-   * - 20 ms
+     - −0.86 dB
+     - +0.40 ± 1.17 dB
+     - +1.25 dB
+     - miss
+   * - 1 ms
+     - 20 Hz/s
      - 35 dB-Hz
-     - −0.2 ± 1.2 dB
-     - not run
-     - not run
-   * - 20 ms
+     - −0.41 dB
+     - −0.15 ± 1.11 dB
+     - +0.26 dB
+     - pass
+   * - 1 ms
+     - 20 Hz/s
      - 40 dB-Hz
-     - −1.3 ± 1.5 dB
-     - not run
-     - not run
+     - −0.25 dB
+     - −0.06 ± 1.09 dB
+     - +0.19 dB
+     - pass
+   * - 1 ms
+     - 20 Hz/s
+     - 45 dB-Hz
+     - −0.17 dB
+     - −0.16 ± 1.08 dB
+     - +0.01 dB
+     - pass
+   * - 1 ms
+     - 20 Hz/s
+     - 50 dB-Hz
+     - −0.37 dB
+     - −0.14 ± 1.33 dB
+     - +0.23 dB
+     - pass
+   * - 1 ms
+     - 20 Hz/s
+     - 55 dB-Hz
+     - −0.24 dB
+     - +0.53 ± 2.01 dB
+     - +0.76 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 25 dB-Hz
+     - −1.24 dB
+     - −0.15 ± 1.25 dB
+     - +1.09 dB
+     - miss
+   * - 5 ms
+     - 0 Hz/s
+     - 30 dB-Hz
+     - −0.50 dB
+     - −0.27 ± 1.01 dB
+     - +0.23 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 35 dB-Hz
+     - −0.18 dB
+     - +0.47 ± 1.31 dB
+     - +0.65 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 40 dB-Hz
+     - −0.37 dB
+     - +0.17 ± 1.26 dB
+     - +0.54 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 45 dB-Hz
+     - −0.49 dB
+     - −0.48 ± 1.26 dB
+     - +0.01 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 50 dB-Hz
+     - −0.52 dB
+     - −0.59 ± 1.24 dB
+     - −0.07 dB
+     - pass
+   * - 5 ms
+     - 0 Hz/s
+     - 55 dB-Hz
+     - −0.71 dB
+     - −0.67 ± 1.52 dB
+     - +0.04 dB
+     - pass
    * - 20 ms
-     - 45 and 50 dB-Hz
-     - every window at 65,535 (41.1 dB-Hz)
-     - not run
-     - not run
+     - 0 Hz/s
+     - 25 dB-Hz
+     - −1.61 dB
+     - −1.01 ± 1.02 dB
+     - +0.60 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 30 dB-Hz
+     - −1.22 dB
+     - −1.04 ± 0.76 dB
+     - +0.18 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 35 dB-Hz
+     - −0.99 dB
+     - −0.24 ± 1.16 dB
+     - +0.76 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 40 dB-Hz
+     - −1.28 dB
+     - −1.29 ± 1.55 dB
+     - −0.02 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 45 dB-Hz
+     - −0.87 dB
+     - −1.07 ± 1.20 dB
+     - −0.20 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 50 dB-Hz
+     - −0.90 dB
+     - −1.01 ± 1.12 dB
+     - −0.11 dB
+     - pass
+   * - 20 ms
+     - 0 Hz/s
+     - 55 dB-Hz
+     - −1.44 dB
+     - −1.19 ± 0.90 dB
+     - +0.25 dB
+     - pass
 
-At 1 ms below 30 dB-Hz the noise lifts the mean of |Iw|, so the estimate
-reads high. The 20 ms rows follow the C/N0 at the correlators within
-0.8 dB, and that C/N0 is itself about 1 dB below the truth, which is the
-5 Hz PLL's phase noise over 20 ms. The drift runs need 1 ms dumps, because
-a 5 Hz second-order PLL does not follow 20 Hz/s.
+Five points miss the limit: 1 ms at 25 and 30 dB-Hz, with and without
+drift, and 5 ms at 25 dB-Hz. Against the true C/N0 the same points read
++2.38, +1.82, +0.83, +0.40 and −0.15 dB, which the limit's figures would
+allow, so the misses come mostly from the distance between the true C/N0
+and the C/N0 at the correlators as the study measures it. At low SNR per dump the PLL's phase jitter moves part
+of the signal into Q, so the spread of Q counts it as noise and the
+reference drops 0.5 to 1.2 dB below the truth. At 25 dB-Hz with 1 ms
+dumps the reference no longer means anything (−9.52 dB, and with drift
+the power of I fell below the Q spread). The specification does not say
+how the C/N0 at the correlators is to be measured, so these stay misses
+until it does. Every other point passes.
 
-A 20 Hz/s drift leaves the 15 Hz PLL with a static phase error of about 9°.
-Without S3 the estimator counted the whole of the prompt's Q as noise, so an
-SNR ρ read as ρ cos²φ / (1 + ρ sin²φ), which costs 2.7 dB at 45 dB-Hz and
-5.6 dB at 50 dB-Hz. That was the whole margin of acceptance case 6, so S3
-was added. The study computes every form from the same dumps and checks
-that the model's own windows equal its form with S3. The run took 398
-seconds.
+No window reached 65,535 anywhere from 25 to 55 dB-Hz. Before the change
+every window of 20 ms dumps at 45 and 50 dB-Hz saturated at 41.1 dB-Hz.
+At 20 ms both the estimate and the C/N0 at the correlators sit about 1 dB
+below the truth, and they agree within 0.8 dB of each other. The windows
+were not filtered on lock. Phase lock was lost 20 times
+over the three runs at 35 dB-Hz with 1 ms dumps, 11 times at 30 dB-Hz with
+5 ms, 4 times at 25 dB-Hz with 20 ms and 3 times each at 35 and 40 dB-Hz
+with 1 ms and drift.
+
+The study also computes the form without S3 from the same dumps. Under
+the 20 Hz/s drift, which leaves the 15 Hz PLL with a static phase error of
+about 9°, it reads 2.67 dB low at 45 dB-Hz, 5.59 dB at 50 dB-Hz and
+9.57 dB at 55 dB-Hz. An SNR ρ reads as ρ cos²φ / (1 + ρ sin²φ) there,
+which is why S3 was added. The study checks that the model's own windows
+equal its form with S3. The run took 1,037 seconds on two processes of a
+loaded machine.
 
 Reset
 -----

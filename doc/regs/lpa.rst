@@ -54,9 +54,10 @@ their largest value and are cleared only by a core reset.
    * - ``0x014``
      - ``CN_CFG``
      - RW
-     - ``0x01000200``
-     - [15:0] ``CN_ON``, [31:16] ``CN_OFF``: C/N0 lock thresholds, unsigned
-       Q8.8 signal-to-noise ratio per dump
+     - ``0x1E002100``
+     - [15:0] ``CN_ON``, C/N0 in dB-Hz at or above which C/N0 lock is
+       gained. [31:16] ``CN_OFF``, C/N0 in dB-Hz below which it is lost.
+       Both unsigned Q8.8 (the reset values are 33.0 and 30.0 dB-Hz).
    * - ``0x018``
      - ``LOCK_EVT``
      - W1C
@@ -271,7 +272,8 @@ Each channel c (0 to 23) has its own coefficients and status.
      - 0
      - [0] ``PLOCK``. [1] ``CLOCK``. [2] ``BITSYNC``. [3] ``SEEN``, the
        channel has been reseeded since reset. [8:4] ``BS_MS``.
-       [15:12] generation last seen. [31:16] ``CN0``, unsigned Q8.8.
+       [15:12] generation last seen. [31:16] ``CN0``, C/N0 estimate in
+       dB-Hz, unsigned Q8.8.
    * - ``0x300`` + 4c
      - ``CH_LOCK0`` to ``CH_LOCK23``
      - RO

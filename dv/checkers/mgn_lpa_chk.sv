@@ -263,3 +263,100 @@ bind mgn_lpa_disc mgn_lpa_disc_chk u_mgn_lpa_disc_chk (
     .div_done   (div_done)
 );
 
+module mgn_lpa_lock_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         clear,
+    input logic         mul_start,
+    input logic [  3:0] lock_state,
+    input logic [ 45:0] lock_num,
+    input logic [ 47:0] lock_den,
+    input logic [  5:0] lead_num,
+    input logic [  5:0] lead_den,
+    input logic         num_zero,
+    input logic         den_nonpositive,
+    input logic [ 15:0] cn0_next,
+    input logic [  4:0] dump_ms,
+    input logic [383:0] status_cn0
+);
+
+  localparam logic [3:0] MUL = 4'd3;
+  localparam logic [3:0] LEAD = 4'd4;
+  localparam logic [3:0] LOG = 4'd5;
+  localparam logic [3:0] SUM = 4'd8;
+  localparam logic [3:0] FLAGS = 4'd9;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // window close: multipliers, then one cycle per step
+  close_reaches_flags :
+  assert property (mul_start |-> ##[1:40] lock_state == FLAGS)
+  else $error("mgn_lpa_lock: C/N0 window not closed within 40 cycles");
+
+  log_steps_in_order :
+  assert property (lock_state inside {[LEAD : SUM]} |=> lock_state == $past(lock_state) + 4'd1)
+  else $error("mgn_lpa_lock: C/N0 step %0d not followed by the next", $past(lock_state));
+
+  // den must stay below 2^46, or the leading-one search misses its top bits
+  den_in_search_range :
+  assert property (lock_state == LEAD && !lock_den[47] |-> lock_den[46] == 1'b0)
+  else $error("mgn_lpa_lock: positive den 0x%0h beyond 46 bits", lock_den);
+
+  num_leading_one :
+  assert property (lock_state == LOG && !num_zero |-> (lock_num >> lead_num) == 46'd1)
+  else $error("mgn_lpa_lock: leading one of num 0x%0h at %0d", lock_num, lead_num);
+
+  den_leading_one :
+  assert property (lock_state == LOG && !den_nonpositive |-> (lock_den >> lead_den) == 48'd1)
+  else $error("mgn_lpa_lock: leading one of den 0x%0h at %0d", lock_den, lead_den);
+
+  // special cases of the estimate
+  den_nonpositive_reads_full :
+  assert property (lock_state == FLAGS && den_nonpositive |-> cn0_next == 16'hFFFF)
+  else $error("mgn_lpa_lock: CN0 %0d for den <= 0", cn0_next);
+
+  num_zero_reads_zero :
+  assert property (lock_state == FLAGS && num_zero && !den_nonpositive |-> cn0_next == 16'd0)
+  else $error("mgn_lpa_lock: CN0 %0d for num = 0", cn0_next);
+
+  // num is below 2^45, so with den > 0 the estimate stays near 165 dB-Hz at most
+  full_scale_only_from_den :
+  assert property (lock_state == FLAGS && !den_nonpositive |-> cn0_next < 16'd65535)
+  else $error("mgn_lpa_lock: CN0 at full scale with den > 0");
+
+  cn0_written_on_close_or_clear :
+  assert property ($changed(status_cn0) |-> $past(lock_state == FLAGS || clear))
+  else $error("mgn_lpa_lock: CN0 of a channel changed outside a window close or reseed");
+
+  cover_den_nonpositive :
+  cover property (lock_state == FLAGS && den_nonpositive);
+
+  cover_num_zero :
+  cover property (lock_state == FLAGS && num_zero && !den_nonpositive);
+
+  cover_clamped_at_zero :
+  cover property (lock_state == FLAGS && !num_zero && !den_nonpositive && cn0_next == 16'd0);
+
+  cover_long_dump_closes :
+  cover property (lock_state == FLAGS && dump_ms == 5'd20);
+
+endmodule
+
+bind mgn_lpa_lock mgn_lpa_lock_chk u_mgn_lpa_lock_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear          (clear),
+    .mul_start      (mul_start),
+    .lock_state     (lock_state_q),
+    .lock_num       (lock_num_q),
+    .lock_den       (lock_den_q),
+    .lead_num       (lock_lead_num_q),
+    .lead_den       (lock_lead_den_q),
+    .num_zero       (lock_num_zero_q),
+    .den_nonpositive(lock_den_nonpositive_q),
+    .cn0_next       (lock_cn0_next_q),
+    .dump_ms        (lock_ms_q),
+    .status_cn0     (status_cn0)
+);

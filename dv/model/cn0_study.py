@@ -22,42 +22,50 @@ START_TICK = 2009
 
 # loop bandwidths per dump length (PLL, FLL, DLL in Hz), chosen so that B × T stays small; the channel starts
 # on the signal's carrier, so the FLL, whose noise is large at low C/N0, stays off
-LOOPS = {1: (15.0, 0.0, 1.0), 20: (5.0, 0.0, 0.5)}
+LOOPS = {1: (15.0, 0.0, 1.0), 5: (10.0, 0.0, 0.5), 20: (5.0, 0.0, 0.5)}
 # windows of 32 dumps, the reset value of CN_LOG2W; the first ones cover the loops settling
 WINDOW_LOG2 = 5
 WINDOW = 1 << WINDOW_LOG2
-SETTLE_MS = {1: 300, 20: 1_000}
-WINDOWS = {1: 40, 20: 8}
-# the 20 ms loops have no FLL and a 5 Hz PLL, which cannot follow a drift, so drift runs use 1 ms dumps only
-DRIFTS = {1: (0.0, 20.0), 20: (0.0,)}
+SETTLE_MS = {1: 300, 5: 500, 20: 1_000}
+WINDOWS = {1: 40, 5: 16, 20: 8}
+# the longer dumps have no FLL and a narrow PLL, which cannot follow a drift, so drift runs use 1 ms dumps only
+DRIFTS = {1: (0.0, 20.0), 5: (0.0,), 20: (0.0,)}
+
+
+def limits(dump_ms, cn0_dbhz):
+    """Allowed error of the mean estimate against the C/N0 at the correlators, in dB."""
+    floor_dbhz = 30.0 if dump_ms < 5 else 25.0
+    if cn0_dbhz >= floor_dbhz:
+        return -1.0, 1.0
+    if dump_ms < 5 and cn0_dbhz >= 25.0:
+        return -1.0, 3.0
+    return None
 
 
 def db(ratio):
     return 10.0 * math.log10(ratio) if ratio > 0 else -math.inf
 
 
-def window_cn0(num, den, scale=256):
-    return 65535 if den <= 0 else min(num * scale // den, 65535)
-
-
 def window_estimates(dumps):
     """Each full window's CN0 in the first form of the specification, as it is now, and in two other forms.
 
-    The first form had no S3 (den = S2 × W - S1²). The quadrature-mean form, which
-    the specification and the model now use, also removes the mean of Q, folded by
-    the sign of I so that data bits cancel. The headroom form does the same
-    with the window's shift one above the first dump's, so that no later dump of
-    the window saturates at 15 bits. The envelope form sums the prompt magnitude m
-    that the CORDIC already gives for the phase discriminator, brought to the
-    window's shift, instead of |Iw|, with S2 the sum of m² and the ratio halved
-    (num × 2^7), because the spread of m holds the noise of one component only.
-    The CORDIC gain cancels in the ratio.
+    Every form goes through the same logarithm and dump-length offset, so all read
+    in dB-Hz as unsigned Q8.8. The first form had no S3 (den = S2 × W - S1²). The
+    quadrature-mean form, which the specification and the model now use, also
+    removes the mean of Q, folded by the sign of I so that data bits cancel. The
+    headroom form does the same with the window's shift one above the first
+    dump's, so that no later dump of the window saturates at 15 bits. The envelope
+    form sums the prompt magnitude m that the CORDIC already gives for the phase
+    discriminator, brought to the window's shift, instead of |Iw|, with S2 the sum
+    of m² and the ratio halved (den doubled), because the spread of m holds the
+    noise of one component only. The CORDIC gain cancels in the ratio.
     """
     estimates = []
     for first in range(0, len(dumps) - WINDOW + 1, WINDOW):
         window = dumps[first:first + WINDOW]
         shift = lpa.norm_shift((window[0].sums[4], window[0].sums[5]))
         values = [window[-1].tick]
+        ms = window[-1].ms
         for form, extra in (("without S3", 0), ("with S3", 0), ("headroom", 1)):
             s1 = s2 = s3 = 0
             for dump in window:
@@ -67,7 +75,7 @@ def window_estimates(dumps):
                 s2 += i_w * i_w + q_w * q_w
                 s3 += q_w if i_w >= 0 else -q_w
             den = s2 * WINDOW - s1 * s1
-            values.append(window_cn0(s1 * s1, den if form == "without S3" else den - s3 * s3))
+            values.append(lpa.cn0_dbhz(s1 * s1, den if form == "without S3" else den - s3 * s3, ms))
         s1 = s2 = 0
         for dump in window:
             s_p = lpa.norm_shift((dump.sums[4], dump.sums[5]))
@@ -75,7 +83,7 @@ def window_estimates(dumps):
             m_w = min((m << s_p) >> shift, (1 << 17) - 1)
             s1 += m_w
             s2 += m_w * m_w
-        values.append(window_cn0(s1 * s1, s2 * WINDOW - s1 * s1, scale=128))
+        values.append(lpa.cn0_dbhz(s1 * s1, 2 * (s2 * WINDOW - s1 * s1), ms))
         estimates.append(tuple(values))
     return estimates
 
@@ -165,8 +173,8 @@ def handoff_trial(task):
     errors = [round(trk.signed32(d.carr_freq) * RATE_HZ / 2**32 - signal.doppler_at(d.tick)) for d in dumps[::50]]
     events = [(k, e) for k, o in enumerate(outcomes) for e in o.events if e in ("lock", "loss", "bitsync")]
     estimates = window_estimates(dumps)
-    windows = [round(db(v / 256 / 1e-3), 1) for _, v, *_ in estimates]
-    folded = [round(db(v / 256 / 1e-3), 1) for _, _, v, *_ in estimates]
+    windows = [round(v / 256, 1) for _, v, *_ in estimates]
+    folded = [round(v / 256, 1) for _, _, v, *_ in estimates]
     first_period = math.floor(signal.code_chips([dumps[0].first_tick])[0] / 1023)
     decision = next((o.bitsync for o in outcomes if o.bitsync is not None), None)
     return dict(error_hz=error_hz, seed=seed, errors=errors, events=events, windows=windows, folded=folded,
@@ -177,19 +185,32 @@ def handoff_trial(task):
 def summary(results, dump_ms, drift, cn0_dbhz, form):
     rows = [r for r in results if r["dump_ms"] == dump_ms and r["drift"] == drift and r["cn0"] == cn0_dbhz]
     values = [v[form] for r in rows for v in r["values"]]
-    dump_s = dump_ms * 1e-3
-    errors = np.array([db(v / 256 / dump_s) - cn0_dbhz for v in values])
+    errors = np.array([v / 256 - cn0_dbhz for v in values])
+    correlators = np.mean([r["input_dbhz"] for r in rows]) - cn0_dbhz
     return dict(windows=len(values), mean=errors.mean(), spread=errors.std(), low=errors.min(), high=errors.max(),
-                input=np.mean([r["input_dbhz"] for r in rows]) - cn0_dbhz, capped=sum(v == 65535 for v in values),
-                losses=sum(r["losses"] for r in rows))
+                input=correlators, against_input=errors.mean() - correlators,
+                capped=sum(v == lpa.CN0_MAX for v in values), losses=sum(r["losses"] for r in rows))
+
+
+def verdict(row, dump_ms, cn0_dbhz):
+    bounds = limits(dump_ms, cn0_dbhz)
+    if bounds is None:
+        return "no limit"
+    if row["windows"] == 0:
+        return "MISS (no windows)"
+    if row["capped"]:
+        return "MISS (saturated)"
+    low, high = bounds
+    return "pass" if low <= row["against_input"] <= high else "MISS"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--cn0", type=float, nargs="+", default=[25.0, 30.0, 35.0, 40.0, 45.0, 50.0])
-    parser.add_argument("--dump-ms", type=int, nargs="+", default=[1, 20])
+    parser.add_argument("--cn0", type=float, nargs="+", default=[25.0, 30.0, 35.0, 40.0, 45.0, 50.0, 55.0])
+    parser.add_argument("--dump-ms", type=int, nargs="+", default=[1, 5, 20], choices=sorted(LOOPS))
     parser.add_argument("--seeds", type=int, default=3)
-    parser.add_argument("--length-ms", type=int, default=0, help="run length, 0 for settling plus 40 windows of 1 ms or 10 of 20 ms dumps")
+    parser.add_argument("--length-ms", type=int, default=0,
+                        help="run length, 0 for the settling time plus 40, 16 or 8 windows at 1, 5 or 20 ms")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--handoff", type=float, nargs="*", default=None,
                         help="instead, acceptance case 6's tracking from these carrier errors in Hz")
@@ -214,18 +235,35 @@ def main():
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(trial, tasks)
     print(f"{len(tasks)} runs of {args.seeds} seeds, windows of {WINDOW} dumps, {time.time() - started:.0f} s")
-    print("Errors in dB against the true C/N0: mean and standard deviation over the windows after settling, "
-          "[lowest, highest] window")
+
+    print("Specified estimator, errors in dB: the C/N0 at the correlators against the truth, the estimate against "
+          "the truth (mean ± standard deviation over the windows after settling, [lowest, highest] window), "
+          "and the mean estimate against the C/N0 at the correlators, which the limit applies to")
+    print("dump  drift    C/N0 windows correlators  estimate                        against   limit          "
+          "verdict            capped losses")
+    misses = 0
+    for dump_ms in args.dump_ms:
+        for drift in DRIFTS[dump_ms]:
+            for cn0 in args.cn0:
+                r = summary(results, dump_ms, drift, cn0, 1)
+                bounds = limits(dump_ms, cn0)
+                limit = f"{bounds[0]:+.0f} to {bounds[1]:+.0f} dB" if bounds else "none"
+                outcome = verdict(r, dump_ms, cn0)
+                misses += outcome.startswith("MISS")
+                print(f"{dump_ms:2d} ms {drift:3.0f} Hz/s {cn0:4.0f} {r['windows']:5d}   {r['input']:+6.2f}      "
+                      f"{r['mean']:+5.2f} ±{r['spread']:4.2f} [{r['low']:+5.1f},{r['high']:+5.1f}]  "
+                      f"{r['against_input']:+6.2f}   {limit:14s} {outcome:18s} {r['capped']:3d} {r['losses']:5d}")
+    print(f"{misses} points outside the limit")
+
+    print("Other forms, mean error against the truth in dB [windows at 65,535]")
     forms = ("without S3 (first form)", "with S3 (specified)", "S3 and headroom", "envelope")
-    print("dump  drift    C/N0 windows input  " + "".join(f"{name:28s}" for name in forms) + "capped losses")
+    print("dump  drift    C/N0  " + "".join(f"{name:26s}" for name in forms))
     for dump_ms in args.dump_ms:
         for drift in DRIFTS[dump_ms]:
             for cn0 in args.cn0:
                 rows = [summary(results, dump_ms, drift, cn0, form) for form in range(len(forms))]
-                text = "".join(f"{r['mean']:+5.2f} ±{r['spread']:4.2f} [{r['low']:+5.1f},{r['high']:+5.1f}]  "
-                               for r in rows)
-                print(f"{dump_ms:2d} ms {drift:3.0f} Hz/s {cn0:4.0f} {rows[0]['windows']:5d} {rows[0]['input']:+6.2f}  "
-                      f"{text}{rows[0]['capped']:3d}/{rows[3]['capped']:<3d} {rows[0]['losses']:3d}")
+                text = "".join(f"{r['mean']:+6.2f} [{r['capped']:3d}]{'':14s}" for r in rows)
+                print(f"{dump_ms:2d} ms {drift:3.0f} Hz/s {cn0:4.0f}  {text}")
     return 0
 
 

@@ -21,7 +21,7 @@ stats-confirm:
 stats-gain:
 	python3 $(MODEL_DIR)/stats.py gain --jobs $(MODEL_JOBS) $(STATS_ARGS)
 
-# C/N0 estimator against the true C/N0 with locked loops (by hand, about 8 minutes on one process);
+# C/N0 estimator against the true C/N0 and the limit, locked loops at 1, 5 and 20 ms (by hand, about 5 minutes on two processes);
 # STATS_ARGS="--handoff 370 31 --seeds 1 --length-ms 700" runs acceptance case 6's tracking instead
 .PHONY: stats-cn0
 stats-cn0:

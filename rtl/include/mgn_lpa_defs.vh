@@ -44,13 +44,17 @@ localparam integer LPA_DLL_MAX = 32767;
 localparam integer LPA_LOCK_W = 15;
 localparam integer LPA_LOCK_START = 16384;
 localparam integer LPA_CN_W = 16;
-localparam integer LPA_CN_FRAC = 8;
 localparam integer LPA_CN_N_W = 9;
 localparam integer LPA_CN_S1_W = 23;
 localparam integer LPA_CN_S2_W = 38;
 localparam integer LPA_CN_S3_W = 24;
 localparam integer LPA_CN_LOG2W_MIN = 2;
 localparam integer LPA_CN_LOG2W_MAX = 8;
+localparam integer LPA_CN_LOG_FRAC = 12;
+localparam integer LPA_CN_DB_SCALE = 12330;
+localparam integer LPA_CN_DB_SCALE_W = 15;
+localparam integer LPA_CN_DB_SHIFT = 16;
+localparam integer LPA_CN_T_W = 13;
 
 // bit sync
 localparam integer LPA_BS_BINS = 20;
@@ -164,7 +168,7 @@ localparam [11:0] LPA_REG_CH_LOCK = 12'h300;
 // register reset values
 localparam [31:0] LPA_PL_CFG_RESET = 32'h1000_0800;
 localparam [31:0] LPA_LOCK_CFG_RESET = 32'h0008_0503;
-localparam [31:0] LPA_CN_CFG_RESET = 32'h0100_0200;
+localparam [31:0] LPA_CN_CFG_RESET = 32'h1E00_2100;
 localparam [31:0] LPA_EPOCH_PERIOD_RESET = 32'd2046;
 localparam [23:0] LPA_HO_MARGIN_RESET = 24'd1000;
 localparam [31:0] LPA_HO_RATIO_RESET = 32'd2788940;

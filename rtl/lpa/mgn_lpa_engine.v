@@ -259,6 +259,7 @@ module mgn_lpa_engine (
       .prompt_i       (eng_pi_q),
       .prompt_q       (eng_pq_q),
       .prompt_shift   (disc_prompt_shift),
+      .dump_ms        (eng_ms_q),
       .window_n_in    (eng_cn_n_q),
       .window_shift_in(eng_cn_shift_q),
       .window_s1_in   (eng_cn_s1_q),

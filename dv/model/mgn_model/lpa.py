@@ -9,6 +9,17 @@ RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE, MODE = range(8)
 QUEUE_DEPTH = 32
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 
+# C/N0 in dB-Hz: round(4096 × log2(1 + (m + 0.5) / 64)) and round(2560 × log10(1000 / T)) for T = 1..20
+LOG2_FRAC = (
+    46, 137, 226, 315, 402, 487, 572, 655, 737, 818, 898, 977, 1054, 1131, 1207, 1282,
+    1355, 1428, 1500, 1572, 1642, 1712, 1780, 1848, 1915, 1982, 2047, 2112, 2177, 2240, 2303, 2365,
+    2427, 2488, 2548, 2608, 2667, 2725, 2783, 2841, 2897, 2954, 3009, 3065, 3119, 3174, 3227, 3280,
+    3333, 3386, 3437, 3489, 3540, 3590, 3640, 3690, 3739, 3788, 3836, 3885, 3932, 3979, 4026, 4073)
+CN_T = (7680, 6909, 6459, 6139, 5891, 5688, 5517, 5368, 5237, 5120,
+        5014, 4917, 4828, 4746, 4669, 4597, 4530, 4467, 4406, 4349)
+DB_PER_LOG2 = 12330
+CN0_MAX = 65535
+
 
 def signed(value, bits):
     value &= (1 << bits) - 1
@@ -35,6 +46,28 @@ def cordic(x0, y0):
         else:
             x, y, z = signed(x - (y >> i), 18), signed(y + (x >> i), 18), z - angle
     return signed(z, 16), x & 0x1FFFF
+
+
+def log2_q12(x):
+    """log2 of a positive integer in 1/4096, from its leading one and the six bits after it."""
+    e = x.bit_length() - 1
+    m = ((x << 6) >> e) - 64
+    return 4096 * e + LOG2_FRAC[m]
+
+
+def dump_offset(ms):
+    """10 log10(1000 / T) in 1/256 dB; the tracking unit sends 1 to 20 ms, anything else counts as 20."""
+    return CN_T[ms - 1] if 1 <= ms <= 20 else CN_T[19]
+
+
+def cn0_dbhz(num, den, ms):
+    """A closed window's CN0: C/N0 in dB-Hz as unsigned Q8.8."""
+    if den <= 0:
+        return CN0_MAX
+    if num == 0:
+        return 0
+    ratio = ((log2_q12(num) - log2_q12(den)) * DB_PER_LOG2 + 32768) >> 16
+    return min(max(ratio + dump_offset(ms), 0), CN0_MAX)
 
 
 def dll_error(m_early, m_late):
@@ -69,8 +102,8 @@ class Settings:
     pl_shift: int = 3
     cn_log2w: int = 5
     bs_min: int = 8
-    cn_on: int = 0x200
-    cn_off: int = 0x100
+    cn_on: int = 0x2100
+    cn_off: int = 0x1E00
 
     @property
     def window(self):
@@ -222,7 +255,7 @@ class LoopAssist:
         if st.cn_count >= window:
             num = st.s1 * st.s1
             den = st.s2 * window - num - st.s3 * st.s3
-            st.cn0 = 65535 if den <= 0 else min(num * 256 // den, 65535)
+            st.cn0 = cn0_dbhz(num, den, ms)
             st.cn_count, st.s1, st.s2, st.s3 = 0, 0, 0, 0
             if st.cn0 >= settings.cn_on:
                 st.clock = True

@@ -231,8 +231,7 @@ def test_pull_in_lock_and_cn0():
     last = dumps[-1]
     hz = trk.signed32(last.carr_freq) * RATE_2M_HZ / 2**32
     assert abs(hz - signal.doppler_at(last.tick)) < 2.0
-    cn0 = 10 * math.log10(assist.state[0].cn0 / 256 / 1e-3)
-    assert abs(cn0 - 45.0) < 2.0
+    assert abs(assist.state[0].cn0 / 256 - 45.0) < 2.0
     assert assist.state[0].plock and assist.state[0].clock
 
 

@@ -1,4 +1,5 @@
 """Loop-assist unit bench: every NCO update, bit-sync decision, status and hand-off against the model."""
+import math
 import random
 from types import SimpleNamespace
 
@@ -10,6 +11,8 @@ from mgn_model import lpa as model
 from mgn_watchdog import start_watchdog
 
 MASK32 = 0xFFFFFFFF
+DUMP_CYCLES = 128
+CLOSE_CYCLES = 158
 CHANNELS = 24
 QUEUE_DEPTH = 32
 
@@ -496,6 +499,130 @@ async def lost_dumps_keep_bit_sync(dut):
     assert await env.read(DROP_COUNT) == 8
 
 
+async def engine_busy(env):
+    """Cycles from a dump's arrival at an empty queue until the engine is idle again."""
+    engine = env.dut.u_engine
+    cycles, started = 1, False
+    while True:
+        await ReadOnly()
+        state = int(engine.eng_state_q.value)
+        if started and state == 0:
+            await RisingEdge(env.dut.clk_core)
+            return cycles
+        started |= state != 0
+        await RisingEdge(env.dut.clk_core)
+        cycles += 1
+        assert cycles < 1000, "engine still busy after 1,000 cycles"
+
+
+def reference_shift(values):
+    """Smallest s in 0 to 17 that brings every value into the 15-bit range."""
+    for shift in range(18):
+        if all(-16384 <= v >> shift <= 16383 for v in values):
+            return shift
+    return 17
+
+
+def reference_window(prompts):
+    """S1, S2 and S3 of one window of (p_i, p_q), with the first dump's shift."""
+    shift = reference_shift(prompts[0])
+    s1 = s2 = s3 = 0
+    for p_i, p_q in prompts:
+        i_w = min(max(p_i >> shift, -16384), 16383)
+        q_w = min(max(p_q >> shift, -16384), 16383)
+        s1 += abs(i_w)
+        s2 += i_w * i_w + q_w * q_w
+        s3 += q_w if i_w >= 0 else -q_w
+    return s1, s2, s3
+
+
+def reference_cn0(num, den, ms):
+    """C/N0 in dB-Hz as unsigned Q8.8, written from the definition in the loop-assist document."""
+    if den <= 0:
+        return 65535
+    if num == 0:
+        return 0
+
+    def log2_q12(x):
+        e = x.bit_length() - 1
+        m = x * 64 // 2**e - 64
+        fraction = math.floor(4096 * math.log2((128 * m + 8192 + 64) / 8192) + 0.5)
+        return 4096 * e + fraction
+
+    length = ms if 1 <= ms <= 20 else 20
+    term = math.floor(2560 * math.log10(1000 / length) + 0.5)
+    r = math.floor((log2_q12(num) - log2_q12(den)) * 12330 / 65536 + 0.5)
+    return min(max(r + term, 0), 65535)
+
+
+@cocotb.test()
+async def cn0_in_db_hz(dut):
+    """Closed C/N0 windows against the definition: den <= 0, num = 0, the clamp at 0, short logarithms,
+    1 and 20 ms dumps, MS fields outside 1 to 20, a 256-dump window near full scale and random windows."""
+    env = Env(dut)
+    await env.start(600000)
+    rng = random.Random(29)
+    cases = []
+
+    def noisy(count, amplitude, sigma, ms):
+        prompts = [(round(rng.choice((-1, 1)) * amplitude + rng.gauss(0, sigma)), round(rng.gauss(0, sigma)))
+                   for _ in range(count)]
+        return prompts, ms
+
+    cases.append(([(1000, 0)] * 4, 1))
+    cases.append(([(0, 100), (0, -50), (0, 30), (0, 7)], 1))
+    cases.append(([(1, 10000), (1, -10000), (1, 10000), (1, -10000)], 1))
+    cases.append(([(5, 0), (5, 0), (5, 0), (6, 0)], 5))
+    cases.append(([(3, 1), (-2, 0), (1, 0), (2, -1)], 2))
+    cases.append(noisy(4, 3000, 300, 1))
+    cases.append(noisy(4, 3000, 300, 20))
+    cases.append(noisy(4, 200, 150, 1))
+    cases.append(noisy(4, 200, 150, 0))
+    cases.append(noisy(4, 200, 150, 25))
+    cases.append(noisy(4, 4e8, 3e6, 20))
+    for _ in range(10):
+        cases.append(noisy(4, rng.choice([10, 300, 5000, 16000, 2e6]), rng.choice([1, 50, 2000, 1e5]),
+                           rng.randrange(1, 21)))
+
+    busy = []
+
+    async def run_window(ch, prompts, ms):
+        for index, (p_i, p_q) in enumerate(prompts):
+            d = make_dump(rng, ch, 0, 1000, 1, ms=ms)
+            d.p_i, d.p_q = clamp32(p_i), clamp32(p_q)
+            await env.dump(d)
+            busy.append((await engine_busy(env), index == len(prompts) - 1))
+            await env.idle(50)
+        s1, s2, s3 = reference_window([(clamp32(i), clamp32(q)) for i, q in prompts])
+        window = len(prompts)
+        num, den = s1 * s1, s2 * window - s1 * s1 - s3 * s3
+        want = reference_cn0(num, den, ms)
+        status = await env.read(CH_STATUS + 4 * ch)
+        assert status >> 16 == want, (f"channel {ch}, {ms} ms, num {num}, den {den}: CN0 {status >> 16} "
+                                      f"against {want}")
+        assert status >> 1 & 1 == int(want >= 0x2100), f"channel {ch}: CLOCK for CN0 {want}"
+        return num, den, want
+
+    await env.write(LOCK_CFG, 0x00080203)
+    seen = []
+    for ch, (prompts, ms) in enumerate(cases[:CHANNELS - 1]):
+        seen.append(await run_window(ch, prompts, ms))
+    assert any(den <= 0 for num, den, _ in seen) and any(num == 0 < den for num, den, _ in seen)
+    assert any(want == 0 and num > 0 < den for num, den, want in seen), "no window clamped at 0"
+    assert any(0 < num < 64 or 0 < den < 64 for num, den, _ in seen), "no logarithm with e < 6"
+
+    # full-scale window: S1 near 2^22, so num near 2^44
+    await env.write(LOCK_CFG, 0x00080803)
+    num, den, want = await run_window(CHANNELS - 1, noisy(256, 16000, 60, 1)[0], 1)
+    assert num >= 2**43 and 0 < want < 65535, f"num {num}, CN0 {want}"
+    dut._log.info("%d windows, CN0 from %d to %d, engine busy for %s cycles per dump", len(seen) + 1,
+                  min(w for _, _, w in seen), want, sorted(set(busy)))
+
+    # the engine's time per dump does not depend on the data
+    assert all(cycles == CLOSE_CYCLES for cycles, closes in busy if closes), "window close not in 158 cycles"
+    assert all(cycles <= DUMP_CYCLES for cycles, closes in busy if not closes), "dump not done in 128 cycles"
+
+
 async def send_job_and_report(env, rng, seq):
     dut = env.dut
     desc = [0] * 32
@@ -665,7 +792,7 @@ async def time_base(dut):
         _, err = await env.access(addr, 1)
         assert err, f"write to read-only 0x{addr:03x} accepted"
     assert await env.read(PL_CFG) == 0x10000800
-    assert await env.read(CN_CFG) == 0x01000200
+    assert await env.read(CN_CFG) == 0x1E002100
     assert await env.read(HO_RATIO) == 2788940
 
 

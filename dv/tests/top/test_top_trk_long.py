@@ -131,10 +131,17 @@ async def acceptance_handoff_to_lock(tb):
         words = watched.words[-1]
         offset = trk.signed32(words[1]) * rate_hz / 2**32 - signal.doppler_at(words[0] - top.t0)
         tb._log.info(f"{(top.now_tick() - got['tick']) / SAMPLES_PER_MS:.0f} ms: {len(watched.dumps)} dumps, carrier "
-                     f"{offset:+.1f} Hz off, CH_STATUS {status:#010x}, C/N0 "
-                     f"{10 * math.log10(max(status >> 16, 1) / 256 / 1e-3):.1f} dB-Hz")
+                     f"{offset:+.1f} Hz off, CH_STATUS {status:#010x}, C/N0 {(status >> 16) / 256:.1f} dB-Hz")
         if lock_tick and decided_tick and status & 1 and top.now_tick() - lock_tick > 70 * SAMPLES_PER_MS:
             break
+
+    # the final status is read once the last dump's loop word is in, so the engine has finished that dump and
+    # the next one is almost a millisecond away
+    count = len(watched.dumps)
+    while len(watched.dumps) == count or ch in top.waiting:
+        assert top.now_tick() < top.t0 + samples - SAMPLES_PER_MS // 2, "no dump left to read the final status after"
+        await top.follow([ch], top.now_tick() + 2_000)
+    status = await top.lpa_read(0x280 + 4 * ch)
     tb._log.info(f"tracking followed for {(top.now_tick() - got['tick']) / SAMPLES_PER_MS:.0f} ms")
 
     # bit-exact chain through the loops, with the bit-sync pulse after the deciding dump
@@ -167,11 +174,13 @@ async def acceptance_handoff_to_lock(tb):
     assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
 
     # lock, C/N0, bit sync
-    status = await top.lpa_read(0x280 + 4 * ch)
-    cn0 = 10 * math.log10(max(status >> 16, 1) / 256 / 1e-3)
+    cn0 = (status >> 16) / 256
+    state = assist.state[ch]
+    flags = dict(plock=bool(status & 1), clock=bool(status >> 1 & 1), cn0=status >> 16)
+    model_flags = dict(plock=state.plock, clock=state.clock, cn0=state.cn0)
     first_period = math.floor(signal.code_chips([expected[0].first_tick - top.t0])[0] / 1023)
     edge = (1 - first_period) % 20
-    to_db = [round(10 * math.log10(max(value, 1) / 256 / 1e-3), 1) for _, value in windows]
+    to_db = [round(value / 256, 1) for _, value in windows]
     settled = [db for (k, _), db in zip(windows, to_db) if lock_dump is not None and k >= lock_dump + 32]
     final = dumps[-1]
     carrier_error = trk.signed32(expected[-1].carr_freq) * rate_hz / 2**32 - signal.doppler_at(final.tick - top.t0)
@@ -183,6 +192,7 @@ async def acceptance_handoff_to_lock(tb):
     tb._log.info(f"bit sync at dump {None if decision is None else decision[0]}, seen "
                  f"{((decided_tick or 0) - got['tick']) / 20460:.0f} ms after the start on epoch "
                  f"{status >> 4 & 0x1F} (data edge at {edge})")
+    assert flags == model_flags, f"CH_STATUS {status:#010x} reads {flags}, model {model_flags}"
     assert status & 1, "no phase lock at the end"
     assert abs(cn0 - CN0_DBHZ) < 2.0, f"C/N0 estimate {cn0:.1f} dB-Hz for a {CN0_DBHZ} dB-Hz signal"
     assert status >> 2 & 1 and status >> 4 & 0x1F == edge, f"bit sync on epoch {status >> 4 & 0x1F}, data edge {edge}"
