@@ -159,12 +159,13 @@ Output
 ~~~~~~
 
 The rounded 8-bit sample of the rate select is the notch input. It leaves
-on the tap (``fe_X_tap_valid``, ``_i``, ``_q``, ``_tick``, ``_gap``) for
-``mgn_icm`` and goes through the four notches to the stream output, a
+on the tap (``fe_X_tap_valid``, ``_i``, ``_q``, ``_tick``, ``_gap``,
+``_flush``) for ``mgn_icm`` and goes through the four notches to the
+stream output, a
 no-back-pressure stream on ``clk_core`` (``fe_X_out_valid``, ``_i``,
 ``_q``, ``_tick``, ``_gap``). The tick and the gap flag pass through the
 notches unchanged, so a sample carries the same gap flag at the tap and at
-the output. The tap also shows the samples that a settings write drops
+the output. The flush flag exists only at the tap (see Gaps and restarts). The tap also shows the samples that a settings write drops
 before the output (see Gaps and restarts). ``fe_X_rate`` and ``fe_X_band`` show the stream's
 current ``CTRL.RATE`` and ``CTRL.BAND``. ``BAND`` is only a label that the
 acquisition jobs check, and it does not change the processing.
@@ -265,6 +266,38 @@ For example, at 4.092 Msps a run that starts with tick 12 gives its first
 output at tick 14 with the gap flag, built from the samples of ticks 12 to
 14 only, and the next output at tick 19.
 
+The flush flag
+~~~~~~~~~~~~~~
+
+Most restarts leave the signal as it was, and only some of them change
+what the stream carries. The tap therefore has a second flag beside the
+gap flag, ``fe_X_tap_flush``, which tells ``mgn_icm`` that the tones it
+found on the stream no longer apply. It is set together with the gap flag
+on the first tap sample after a restart whose causes include any of these:
+
+* the core reset,
+* an entry with the fresh flag (the first entry after a front-end reset),
+* a ``CTRL`` write whose ``RATE`` or ``BAND`` field differs from the value
+  held before the write,
+* an ``IF_FREQ`` write that changes the value.
+
+A ``CTRL`` write that leaves ``RATE`` and ``BAND`` alone (for example one
+that only toggles ``ENABLE``), an ``IF_FREQ`` write of the value already
+held, a missing sample, an overflow and entries while the stream is
+disabled or at ``RATE`` 3 give the gap flag without the flush flag.
+In every other respect the two kinds of restart behave alike, and a
+register write discards the pipeline samples whether it flushes or not.
+
+Causes accumulate until the next tap sample, so when several restarts come
+before it, its flush flag is the OR over all of them. For example, an
+``IF_FREQ`` write with a new value followed two cycles later by a ``CTRL``
+write of the same value gives one gap-flagged tap sample with the flush
+flag, even if the second write discarded the first sample of the new run.
+At 4.092 and 2.046 Msps a flush cause stays pending in the decimators
+as the gap flag does, until the next decimated sample. The flush
+flag is never set without the gap flag, and the stream output, the
+``GAP`` status and ``GAP_COUNT`` do not show it.
+
 Level histograms
 ----------------
 
@@ -335,8 +368,10 @@ input cycle it came from. The checker ``dv/checkers/mgn_fe_chk.sv`` is bound
 to ``mgn_fe`` and asserts the tick phase and spacing of every output, the
 gap events, that a tap gap flag comes only with a tap sample, that every
 output sample left the tap 29 cycles earlier with the same tick and gap
-flag, and the one-cycle register response. ``mgn_lib_chk.sv`` covers
-the FIFO.
+flag, that the tap flush flag comes only with the gap flag, that the first
+gap-flagged tap sample after a register write that changes ``RATE``,
+``BAND`` or ``IF_FREQ`` carries the flush flag, that a pending flush
+always has a pending restart, and the one-cycle register response. ``mgn_lib_chk.sv`` covers the FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -354,25 +389,40 @@ the FIFO.
        copied after the release, ``fe_evt_hist`` count
    * - ``gap_missing_sample``
      - Single and multi-cycle holes in stream A at 4.092 Msps, outputs and
-       gap flags against the model, tap gap flags on the model's gap ticks,
-       ``MISS_COUNT``, ``GAP_COUNT``, ``GAP`` status and its clearing write
+       gap flags against the model, tap gap flags on the model's gap ticks
+       and the flush flag only on the first, ``MISS_COUNT``, ``GAP_COUNT``,
+       ``GAP`` status and its clearing write
    * - ``gap_fe_reset``
      - Front-end reset alone mid-stream, the tick continues from the last
        entry, both streams restart with a gap flag at the output and the
-       tap, register access right after the reset
+       tap, and with the flush flag at the tap, register access right after
+       the reset
    * - ``gap_core_reset``
      - Core reset alone mid-stream, ``fe_tick`` zero in reset, register
        access in the first cycle after it, restart from tick 0 with reset
-       settings
+       settings and the flush flag
    * - ``gap_rate_and_if_change``
      - Four IF writes at 20.46 Msps, a rate write to 4.092 Msps and an IF
        write there. Each starts a new run with a gap flag within 20 ticks,
        no old-setting sample appears after the acknowledge cycle, and the
-       tap flags exactly the first sample of every run.
+       tap flags exactly the first sample of every run, every one with
+       the flush flag.
+   * - ``flush_causes``
+     - Register writes at 20.46 Msps while samples flow: ``CTRL`` and
+       ``IF_FREQ`` writes of the held value, of a new ``IF_FREQ``, ``RATE``
+       or ``BAND``, an ``ENABLE`` toggle, and pairs of writes two cycles
+       apart in both orders. The tap flush flag of each run against the
+       causes of its restart.
+   * - ``flush_in_holes``
+     - Stream A at 4.092 Msps with holes, register writes inside some holes
+       and a second hole shortly after one of them. Outputs, tap gap flags
+       and tap flush flags against the model, which ORs the causes up to
+       the next decimated sample.
    * - ``overflow_drop_count``
      - ``clk_core`` stopped for 40 sample periods, the tick of every output
        against its input cycle, ``DROP_COUNT`` equal to the lost entries,
-       ``OVF`` status, ``OVF_COUNT`` and one ``fe_evt_ovf``
+       ``OVF`` status, ``OVF_COUNT`` and one ``fe_evt_ovf``, and no flush
+       flag on the restart after the overflow
    * - ``registers``
      - Reset values, read-back of every RW field, refused writes to RO
        registers, errors on unmapped offsets, ``TICK_LO``

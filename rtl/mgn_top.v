@@ -172,11 +172,13 @@ module mgn_top (
   wire [          MGN_SAMPLE_W-1:0] fe_a_tap_q;
   wire [            MGN_TICK_W-1:0] fe_a_tap_tick;
   wire                              fe_a_tap_gap;
+  wire                              fe_a_tap_flush;
   wire                              fe_b_tap_valid;
   wire [          MGN_SAMPLE_W-1:0] fe_b_tap_i;
   wire [          MGN_SAMPLE_W-1:0] fe_b_tap_q;
   wire [            MGN_TICK_W-1:0] fe_b_tap_tick;
   wire                              fe_b_tap_gap;
+  wire                              fe_b_tap_flush;
   wire                              icm_irq;
   wire                              snap_rd1_valid;
   wire [            MGN_SNAP_W-1:0] snap_rd1_i;
@@ -384,11 +386,13 @@ module mgn_top (
       .fe_a_tap_q      (fe_a_tap_q),
       .fe_a_tap_tick   (fe_a_tap_tick),
       .fe_a_tap_gap    (fe_a_tap_gap),
+      .fe_a_tap_flush  (fe_a_tap_flush),
       .fe_b_tap_valid  (fe_b_tap_valid),
       .fe_b_tap_i      (fe_b_tap_i),
       .fe_b_tap_q      (fe_b_tap_q),
       .fe_b_tap_tick   (fe_b_tap_tick),
       .fe_b_tap_gap    (fe_b_tap_gap),
+      .fe_b_tap_flush  (fe_b_tap_flush),
       .icm_notch_engage(icm_notch_engage),
       .icm_notch_seed  (icm_notch_seed),
       .icm_tone_freq   (icm_tone_freq),
@@ -712,11 +716,13 @@ module mgn_top (
       .fe_a_tap_q      (fe_a_tap_q),
       .fe_a_tap_tick   (fe_a_tap_tick),
       .fe_a_tap_gap    (fe_a_tap_gap),
+      .fe_a_tap_flush  (fe_a_tap_flush),
       .fe_b_tap_valid  (fe_b_tap_valid),
       .fe_b_tap_i      (fe_b_tap_i),
       .fe_b_tap_q      (fe_b_tap_q),
       .fe_b_tap_tick   (fe_b_tap_tick),
       .fe_b_tap_gap    (fe_b_tap_gap),
+      .fe_b_tap_flush  (fe_b_tap_flush),
       .icm_tone_valid  (icm_tone_valid),
       .icm_tone_freq   (icm_tone_freq),
       .icm_exc_half    (icm_exc_half),

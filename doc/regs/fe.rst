@@ -54,13 +54,15 @@ interference monitor window.
      - 0x1
      - [0] ``ENABLE``. [2:1] ``RATE``: 0 2.046, 1 4.092, 2 20.46 Msps, 3 no
        output. [4:3] ``BAND``: 0 L1, 1 L2, 2 L5. Every write restarts the
-       stream.
+       stream, and a write that changes ``RATE`` or ``BAND`` also empties
+       the stream's tone table in the interference monitor.
    * - ``0x104``
      - ``A_IF_FREQ``
      - RW
      - 0
      - [31:0] IF removed by the mixer, cycles per 20.46 MHz sample × 2^32.
-       Every write restarts the stream.
+       Every write restarts the stream, and a write that changes the value
+       also empties the stream's tone table in the interference monitor.
    * - ``0x108``
      - ``A_DC_CTRL``
      - RW
@@ -116,13 +118,15 @@ interference monitor window.
      - 0x1
      - [0] ``ENABLE``. [2:1] ``RATE``: 0 2.046, 1 4.092, 2 20.46 Msps, 3 no
        output. [4:3] ``BAND``: 0 L1, 1 L2, 2 L5. Every write restarts the
-       stream.
+       stream, and a write that changes ``RATE`` or ``BAND`` also empties
+       the stream's tone table in the interference monitor.
    * - ``0x204``
      - ``B_IF_FREQ``
      - RW
      - 0
      - [31:0] IF removed by the mixer, cycles per 20.46 MHz sample × 2^32.
-       Every write restarts the stream.
+       Every write restarts the stream, and a write that changes the value
+       also empties the stream's tone table in the interference monitor.
    * - ``0x208``
      - ``B_DC_CTRL``
      - RW

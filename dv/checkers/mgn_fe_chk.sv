@@ -1,4 +1,4 @@
-// Front-end invariants: output tick phase and spacing, gap events, register response
+// Front-end invariants: output tick phase and spacing, gap and flush flags, register response
 
 module mgn_fe_stream_chk (
     input logic        clk_core,
@@ -86,9 +86,15 @@ module mgn_fe_chk (
     input logic        fe_a_tap_valid,
     input logic [47:0] fe_a_tap_tick,
     input logic        fe_a_tap_gap,
+    input logic        fe_a_tap_flush,
     input logic        fe_b_tap_valid,
     input logic [47:0] fe_b_tap_tick,
-    input logic        fe_b_tap_gap
+    input logic        fe_b_tap_gap,
+    input logic        fe_b_tap_flush,
+    input logic        a_flush,
+    input logic        b_flush,
+    input logic [ 1:0] flush_pending,
+    input logic [ 1:0] restart_pending
 );
 
   // tap to output through four notches of seven stages and the output register
@@ -124,6 +130,48 @@ module mgn_fe_chk (
   tap_gap_with_sample_b :
   assert property (fe_b_tap_gap |-> fe_b_tap_valid)
   else $error("mgn_fe: gap flag on the stream B tap without a sample");
+
+  // flush flags
+  tap_flush_with_gap_a :
+  assert property (fe_a_tap_flush |-> fe_a_tap_gap)
+  else $error("mgn_fe: flush flag on the stream A tap without the gap flag");
+
+  tap_flush_with_gap_b :
+  assert property (fe_b_tap_flush |-> fe_b_tap_gap)
+  else $error("mgn_fe: flush flag on the stream B tap without the gap flag");
+
+  // A write that changes RATE, BAND or IF discards every sample in flight, so
+  // the next gap-flagged tap sample is the first of the new run.
+  logic flush_owed_a_q;
+  logic flush_owed_b_q;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      flush_owed_a_q <= 1'b0;
+      flush_owed_b_q <= 1'b0;
+    end else begin
+      flush_owed_a_q <= a_flush || (flush_owed_a_q && !(fe_a_tap_valid && fe_a_tap_gap));
+      flush_owed_b_q <= b_flush || (flush_owed_b_q && !(fe_b_tap_valid && fe_b_tap_gap));
+    end
+  end
+
+  write_flush_reaches_tap_a :
+  assert property (flush_owed_a_q && fe_a_tap_valid && fe_a_tap_gap |-> fe_a_tap_flush)
+  else $error("mgn_fe: stream A run after a flushing write starts without the flush flag");
+
+  write_flush_reaches_tap_b :
+  assert property (flush_owed_b_q && fe_b_tap_valid && fe_b_tap_gap |-> fe_b_tap_flush)
+  else $error("mgn_fe: stream B run after a flushing write starts without the flush flag");
+
+  // a pending flush always has a restart to ride on
+  flush_pending_restarts :
+  assert property ((flush_pending & ~restart_pending) == 2'b00)
+  else $error("mgn_fe: flush pending without a restart pending");
+
+  cover_plain_gap_a :
+  cover property (fe_a_tap_gap && !fe_a_tap_flush);
+  cover_flush_a :
+  cover property (fe_a_tap_flush);
 
   // every output sample left the tap exactly ChainDelay cycles before
   output_from_tap_a :
@@ -189,7 +237,13 @@ bind mgn_fe mgn_fe_chk u_fe_chk (
     .fe_a_tap_valid(fe_a_tap_valid),
     .fe_a_tap_tick (fe_a_tap_tick),
     .fe_a_tap_gap  (fe_a_tap_gap),
+    .fe_a_tap_flush(fe_a_tap_flush),
     .fe_b_tap_valid(fe_b_tap_valid),
     .fe_b_tap_tick (fe_b_tap_tick),
-    .fe_b_tap_gap  (fe_b_tap_gap)
+    .fe_b_tap_gap  (fe_b_tap_gap),
+    .fe_b_tap_flush(fe_b_tap_flush),
+    .a_flush       (a_flush),
+    .b_flush       (b_flush),
+    .flush_pending ({u_stream_b.flush_pending_q, u_stream_a.flush_pending_q}),
+    .restart_pending({u_stream_b.restart_pending_q, u_stream_a.restart_pending_q})
 );

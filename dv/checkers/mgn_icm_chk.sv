@@ -24,6 +24,13 @@ module mgn_icm_chk (
     input logic [ 7:0] notch_seed,
     input logic [ 1:0] table_clear,
     input logic [ 1:0] stream_gap,
+    input logic [ 1:0] stream_flush,
+    input logic [ 1:0] tap_flush,
+    input logic        table_ageing,
+    input logic        ageing_stream,
+    input logic        tap_sweep,
+    input logic        sweep_stream,
+    input logic        gap_abort,
     input logic        lag_restart,
     input logic        lag_relaunch
 );
@@ -91,15 +98,38 @@ module mgn_icm_chk (
     end
   endgenerate
 
-  // stream gaps: the table is empty after the gap, and a restart passes
-  // through an idle lag engine before the marked sample is taken
-  gap_empties_table_a :
-  assert property (stream_gap[0] |=> tone_valid[3:0] == 4'd0)
-  else $error("mgn_icm: stream A table holds entries after a gap");
+  // stream gaps: a flush empties the table, a plain gap keeps it, and a
+  // restart passes through an idle lag engine before the marked sample is taken
+  flush_with_gap_a :
+  assert property (tap_flush[0] |-> stream_gap[0])
+  else $error("mgn_icm: stream A tap flush without the gap flag");
 
-  gap_empties_table_b :
-  assert property (stream_gap[1] |=> tone_valid[7:4] == 4'd0)
-  else $error("mgn_icm: stream B table holds entries after a gap");
+  flush_with_gap_b :
+  assert property (tap_flush[1] |-> stream_gap[1])
+  else $error("mgn_icm: stream B tap flush without the gap flag");
+
+  flush_empties_table_a :
+  assert property (stream_flush[0] |=> tone_valid[3:0] == 4'd0)
+  else $error("mgn_icm: stream A table holds entries after a flush");
+
+  flush_empties_table_b :
+  assert property (stream_flush[1] |=> tone_valid[7:4] == 4'd0)
+  else $error("mgn_icm: stream B table holds entries after a flush");
+
+  // ageing and a firmware clear may still drop an entry in that cycle
+  generate
+    for (entry = 0; entry < 8; entry++) begin : g_plain
+      plain_gap_keeps_entry :
+      assert property (stream_gap[entry/4] && !stream_flush[entry/4] && tone_valid[entry] &&
+                       !table_clear[entry/4] && !(table_ageing && ageing_stream == entry / 4)
+                       |=> tone_valid[entry])
+      else $error("mgn_icm: a plain gap invalidated entry %0d", entry);
+    end
+  endgenerate
+
+  plain_gap_keeps_tap_sweep :
+  assert property (tap_sweep && stream_gap[sweep_stream] && !stream_flush[sweep_stream] |-> !gap_abort)
+  else $error("mgn_icm: a plain gap discarded a tap sweep");
 
   restart_idles_lag :
   assert property (lag_restart |=> !lag_busy)
@@ -112,6 +142,8 @@ module mgn_icm_chk (
   // cover points
   cover_gap_restart :
   cover property (lag_restart);
+  cover_plain_gap_with_table :
+  cover property (stream_gap[0] && !stream_flush[0] && tone_valid[3:0] != 4'd0);
   cover_overrun :
   cover property (overrun);
   cover_seed :
@@ -169,6 +201,13 @@ bind mgn_icm mgn_icm_chk u_icm_chk (
     .notch_seed    (icm_notch_seed),
     .table_clear   (cfg_clear),
     .stream_gap    (stream_gap),
+    .stream_flush  (stream_flush),
+    .tap_flush     ({fe_b_tap_valid && fe_b_tap_flush, fe_a_tap_valid && fe_a_tap_flush}),
+    .table_ageing  (u_tone.ageing),
+    .ageing_stream (u_tone.stream_q),
+    .tap_sweep     (!from_snap),
+    .sweep_stream  (stream_q),
+    .gap_abort     (gap_abort),
     .lag_restart   (lag_restart),
     .lag_relaunch  (lag_relaunch)
 );

@@ -41,11 +41,13 @@ module mgn_fe (
     output wire [  7:0] fe_a_tap_q,
     output wire [ 47:0] fe_a_tap_tick,
     output wire         fe_a_tap_gap,
+    output wire         fe_a_tap_flush,
     output wire         fe_b_tap_valid,
     output wire [  7:0] fe_b_tap_i,
     output wire [  7:0] fe_b_tap_q,
     output wire [ 47:0] fe_b_tap_tick,
     output wire         fe_b_tap_gap,
+    output wire         fe_b_tap_flush,
     input  wire [  7:0] icm_notch_engage,
     input  wire [  7:0] icm_notch_seed,
     input  wire [255:0] icm_tone_freq,
@@ -115,6 +117,7 @@ module mgn_fe (
   // tick
   wire                  entry_valid;
   wire                  entry_gap;
+  wire                  entry_fresh;
   wire [MGN_TICK_W-1:0] entry_tick;
   wire [           3:0] entry_phase;
   wire [  SAMPLE_W-1:0] entry_a;
@@ -131,6 +134,7 @@ module mgn_fe (
       .fifo_data     (core_fifo_data),
       .entry_valid   (entry_valid),
       .entry_gap     (entry_gap),
+      .entry_fresh   (entry_fresh),
       .entry_tick    (entry_tick),
       .entry_phase   (entry_phase),
       .entry_a       (entry_a),
@@ -148,6 +152,7 @@ module mgn_fe (
   wire [  3:0] a_dc_shift;
   wire [ 19:0] a_hist_window;
   wire         a_restart;
+  wire         a_flush;
   wire         a_dc_clear;
   wire         a_hist_restart;
   wire         a_hist_release;
@@ -156,6 +161,7 @@ module mgn_fe (
   wire [  3:0] b_dc_shift;
   wire [ 19:0] b_hist_window;
   wire         b_restart;
+  wire         b_flush;
   wire         b_dc_clear;
   wire         b_hist_restart;
   wire         b_hist_release;
@@ -181,6 +187,7 @@ module mgn_fe (
       .rst_n       (core_rst_n),
       .entry_valid (entry_valid),
       .entry_gap   (entry_gap),
+      .entry_fresh (entry_fresh),
       .entry_tick  (entry_tick),
       .entry_phase (entry_phase),
       .entry_sample(entry_a),
@@ -190,6 +197,7 @@ module mgn_fe (
       .cfg_dc_shift(a_dc_shift),
       .cfg_dc_clear(a_dc_clear),
       .cfg_restart (a_restart),
+      .cfg_flush   (a_flush),
       .hist_window (a_hist_window),
       .hist_restart(a_hist_restart),
       .hist_release(a_hist_release),
@@ -198,6 +206,7 @@ module mgn_fe (
       .out_q       (fe_a_tap_q),
       .out_tick    (fe_a_tap_tick),
       .out_gap     (fe_a_tap_gap),
+      .out_flush   (fe_a_tap_flush),
       .miss        (a_miss),
       .dc_i        (a_dc_i),
       .dc_q        (a_dc_q),
@@ -212,6 +221,7 @@ module mgn_fe (
       .rst_n       (core_rst_n),
       .entry_valid (entry_valid),
       .entry_gap   (entry_gap),
+      .entry_fresh (entry_fresh),
       .entry_tick  (entry_tick),
       .entry_phase (entry_phase),
       .entry_sample(entry_b),
@@ -221,6 +231,7 @@ module mgn_fe (
       .cfg_dc_shift(b_dc_shift),
       .cfg_dc_clear(b_dc_clear),
       .cfg_restart (b_restart),
+      .cfg_flush   (b_flush),
       .hist_window (b_hist_window),
       .hist_restart(b_hist_restart),
       .hist_release(b_hist_release),
@@ -229,6 +240,7 @@ module mgn_fe (
       .out_q       (fe_b_tap_q),
       .out_tick    (fe_b_tap_tick),
       .out_gap     (fe_b_tap_gap),
+      .out_flush   (fe_b_tap_flush),
       .miss        (b_miss),
       .dc_i        (b_dc_i),
       .dc_q        (b_dc_q),
@@ -326,6 +338,7 @@ module mgn_fe (
       .a_dc_shift    (a_dc_shift),
       .a_hist_window (a_hist_window),
       .a_restart     (a_restart),
+      .a_flush       (a_flush),
       .a_dc_clear    (a_dc_clear),
       .a_hist_restart(a_hist_restart),
       .a_hist_release(a_hist_release),
@@ -336,6 +349,7 @@ module mgn_fe (
       .b_dc_shift    (b_dc_shift),
       .b_hist_window (b_hist_window),
       .b_restart     (b_restart),
+      .b_flush       (b_flush),
       .b_dc_clear    (b_dc_clear),
       .b_hist_restart(b_hist_restart),
       .b_hist_release(b_hist_release)

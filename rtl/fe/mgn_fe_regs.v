@@ -38,6 +38,7 @@ module mgn_fe_regs (
     output reg  [  3:0] a_dc_shift,
     output reg  [ 19:0] a_hist_window,
     output reg          a_restart,
+    output reg          a_flush,
     output reg          a_dc_clear,
     output reg          a_hist_restart,
     output reg          a_hist_release,
@@ -48,6 +49,7 @@ module mgn_fe_regs (
     output reg  [  3:0] b_dc_shift,
     output reg  [ 19:0] b_hist_window,
     output reg          b_restart,
+    output reg          b_flush,
     output reg          b_dc_clear,
     output reg          b_hist_restart,
     output reg          b_hist_release
@@ -85,6 +87,8 @@ module mgn_fe_regs (
   localparam integer COUNT_W = 32;
   localparam integer HIST_COUNT_W = 20;
   localparam [4:0] CTRL_RESET = 5'b00001;
+  localparam integer CTRL_RATE_LSB = 1;
+  localparam integer CTRL_BAND_MSB = 4;
 
   reg [4:0] a_ctrl_q;
   reg [4:0] b_ctrl_q;
@@ -118,6 +122,13 @@ module mgn_fe_regs (
   wire write_a = write_ok && (page == PAGE_A);
   wire write_b = write_ok && (page == PAGE_B);
 
+  // writes that change the rate, band or IF
+  wire [CTRL_BAND_MSB:CTRL_RATE_LSB] ctrl_fields = ctl_rb_wdata[CTRL_BAND_MSB:CTRL_RATE_LSB];
+  wire a_ctrl_change = (offset == REG_CTRL) && (ctrl_fields != a_ctrl_q[CTRL_BAND_MSB:CTRL_RATE_LSB]);
+  wire b_ctrl_change = (offset == REG_CTRL) && (ctrl_fields != b_ctrl_q[CTRL_BAND_MSB:CTRL_RATE_LSB]);
+  wire a_if_change = (offset == REG_IF_FREQ) && (ctl_rb_wdata != a_if_freq);
+  wire b_if_change = (offset == REG_IF_FREQ) && (ctl_rb_wdata != b_if_freq);
+
   function [COUNT_W-1:0] count_up(input [COUNT_W-1:0] count, input step);
     begin
       count_up = (step && count != {COUNT_W{1'b1}}) ? count + 1'b1 : count;
@@ -132,6 +143,7 @@ module mgn_fe_regs (
       a_dc_shift     <= 4'd0;
       a_hist_window  <= 20'd0;
       a_restart      <= 1'b0;
+      a_flush        <= 1'b0;
       a_dc_clear     <= 1'b0;
       a_hist_restart <= 1'b0;
       b_ctrl_q       <= CTRL_RESET;
@@ -139,13 +151,16 @@ module mgn_fe_regs (
       b_dc_shift     <= 4'd0;
       b_hist_window  <= 20'd0;
       b_restart      <= 1'b0;
+      b_flush        <= 1'b0;
       b_dc_clear     <= 1'b0;
       b_hist_restart <= 1'b0;
     end else begin
       a_restart      <= write_a && ((offset == REG_CTRL) || (offset == REG_IF_FREQ));
+      a_flush        <= write_a && (a_ctrl_change || a_if_change);
       a_dc_clear     <= write_a && (offset == REG_DC_CTRL);
       a_hist_restart <= write_a && (offset == REG_HIST_WIN);
       b_restart      <= write_b && ((offset == REG_CTRL) || (offset == REG_IF_FREQ));
+      b_flush        <= write_b && (b_ctrl_change || b_if_change);
       b_dc_clear     <= write_b && (offset == REG_DC_CTRL);
       b_hist_restart <= write_b && (offset == REG_HIST_WIN);
       if (write_a && offset == REG_CTRL) a_ctrl_q <= ctl_rb_wdata[4:0];

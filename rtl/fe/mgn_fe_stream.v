@@ -2,13 +2,16 @@
 // half-band decimation and the 8-bit output, all on clk_core.
 // A restart (gap, missing sample or settings write) zeroes the NCO phase and
 // the decimator history before the next processed sample, and the first
-// output after it carries the gap flag. The output register is the notch
+// output after it carries the gap flag. Restarts caused by a reset or by a
+// change of rate, band or IF also set the flush flag on that output, and
+// these causes are ORed until it leaves. The output register is the notch
 // input, which mgn_icm also taps.
 module mgn_fe_stream (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         entry_valid,
     input  wire         entry_gap,
+    input  wire         entry_fresh,
     input  wire [ 47:0] entry_tick,
     input  wire [  3:0] entry_phase,
     input  wire [ 10:0] entry_sample,
@@ -18,6 +21,7 @@ module mgn_fe_stream (
     input  wire [  3:0] cfg_dc_shift,
     input  wire         cfg_dc_clear,
     input  wire         cfg_restart,
+    input  wire         cfg_flush,
     input  wire [ 19:0] hist_window,
     input  wire         hist_restart,
     input  wire         hist_release,
@@ -26,6 +30,7 @@ module mgn_fe_stream (
     output reg  [  7:0] out_q,
     output reg  [ 47:0] out_tick,
     output reg          out_gap,
+    output reg          out_flush,
     output wire         miss,
     output wire [ 21:0] dc_i,
     output wire [ 21:0] dc_q,
@@ -105,6 +110,22 @@ module mgn_fe_stream (
     end
   end
 
+  // flush causes, held until a sample carries them into the pipeline
+  reg flush_pending_q;
+  wire flush_in_flight;
+  // A settings write discards the samples in the pipeline. When one of them
+  // carries an earlier flush, the flush moves on to the next run.
+  wire flush_now = flush_pending_q || (entry_valid && entry_fresh) || cfg_flush ||
+      (cfg_restart && flush_in_flight);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending_q <= 1'b1;
+    end else begin
+      flush_pending_q <= flush_now && !sample_take;
+    end
+  end
+
   // decode
   wire [MGN_RAW_W-1:0] code_i = decode_code(raw_i, raw_mode);
   wire [MGN_RAW_W-1:0] code_q = decode_code(raw_q, raw_mode);
@@ -178,6 +199,7 @@ module mgn_fe_stream (
   // stage 1: decoded, DC-free sample and table index
   reg s1_valid;
   reg s1_restart;
+  reg s1_flush;
   reg signed [DC_Y_W-1:0] s1_y_i;
   reg signed [DC_Y_W-1:0] s1_y_q;
   reg [INDEX_W-1:0] s1_index;
@@ -188,9 +210,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s1_valid   <= 1'b0;
       s1_restart <= 1'b0;
+      s1_flush   <= 1'b0;
     end else begin
       s1_valid   <= sample_take;
       s1_restart <= restart_now;
+      s1_flush   <= flush_now;
     end
   end
 
@@ -227,6 +251,7 @@ module mgn_fe_stream (
 
   reg s2_valid;
   reg s2_restart;
+  reg s2_flush;
   reg signed [DC_Y_W-1:0] s2_y_i;
   reg signed [DC_Y_W-1:0] s2_y_q;
   reg signed [TRIG_W-1:0] s2_sin;
@@ -238,9 +263,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s2_valid   <= 1'b0;
       s2_restart <= 1'b0;
+      s2_flush   <= 1'b0;
     end else begin
       s2_valid   <= s1_valid && !cfg_restart;
       s2_restart <= s1_restart;
+      s2_flush   <= s1_flush;
     end
   end
 
@@ -258,6 +285,7 @@ module mgn_fe_stream (
   // stage 3: products
   reg s3_valid;
   reg s3_restart;
+  reg s3_flush;
   reg signed [PROD_W-1:0] s3_i_cos;
   reg signed [PROD_W-1:0] s3_q_sin;
   reg signed [PROD_W-1:0] s3_q_cos;
@@ -269,9 +297,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s3_valid   <= 1'b0;
       s3_restart <= 1'b0;
+      s3_flush   <= 1'b0;
     end else begin
       s3_valid   <= s2_valid && !cfg_restart;
       s3_restart <= s2_restart;
+      s3_flush   <= s2_flush;
     end
   end
 
@@ -294,6 +324,7 @@ module mgn_fe_stream (
 
   reg s4_valid;
   reg s4_restart;
+  reg s4_flush;
   // The rounded mixer output fits 11 bits, and we keep it sign-extended to
   // the CIC width.
   reg signed [CIC_W-1:0] s4_m_i;
@@ -305,9 +336,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s4_valid   <= 1'b0;
       s4_restart <= 1'b0;
+      s4_flush   <= 1'b0;
     end else begin
       s4_valid   <= s3_valid && !cfg_restart;
       s4_restart <= s3_restart;
+      s4_flush   <= s3_flush;
     end
   end
 
@@ -338,6 +371,7 @@ module mgn_fe_stream (
 
   reg s5_valid;
   reg s5_restart;
+  reg s5_flush;
   reg s5_decimate;
   reg signed [CIC_W-1:0] s5_int_i;
   reg signed [CIC_W-1:0] s5_int_q;
@@ -354,9 +388,11 @@ module mgn_fe_stream (
       cic_q_int3_q <= {CIC_W{1'b0}};
       s5_valid    <= 1'b0;
       s5_restart  <= 1'b0;
+      s5_flush    <= 1'b0;
     end else begin
       s5_valid   <= cic_take;
       s5_restart <= s4_restart;
+      s5_flush   <= s4_flush;
       if (cic_take) begin
         cic_i_int1_q <= cic_i_int1_next;
         cic_i_int2_q <= cic_i_int2_next;
@@ -382,6 +418,7 @@ module mgn_fe_stream (
   reg signed [CIC_W-1:0] comb_i_q[0:2];
   reg signed [CIC_W-1:0] comb_q_q[0:2];
   reg cic_gap_q;
+  reg cic_flush_q;
   wire signed [CIC_W-1:0] comb_i_base0 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[0];
   wire signed [CIC_W-1:0] comb_i_base1 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[1];
   wire signed [CIC_W-1:0] comb_i_base2 = s5_restart ? {CIC_W{1'b0}} : comb_i_q[2];
@@ -399,6 +436,7 @@ module mgn_fe_stream (
 
   reg s6_valid;
   reg s6_gap;
+  reg s6_flush;
   reg signed [CIC_W-1:0] s6_cic_i;
   reg signed [CIC_W-1:0] s6_cic_q;
   reg [MGN_TICK_W-1:0] s6_tick;
@@ -413,8 +451,10 @@ module mgn_fe_stream (
       comb_q_q[1] <= {CIC_W{1'b0}};
       comb_q_q[2] <= {CIC_W{1'b0}};
       cic_gap_q   <= 1'b0;
+      cic_flush_q <= 1'b0;
       s6_valid    <= 1'b0;
       s6_gap      <= 1'b0;
+      s6_flush    <= 1'b0;
     end else begin
       s6_valid <= comb_emit;
       if (comb_emit) begin
@@ -425,7 +465,9 @@ module mgn_fe_stream (
         comb_q_q[1] <= comb_q_1;
         comb_q_q[2] <= comb_q_2;
         cic_gap_q   <= 1'b0;
+        cic_flush_q <= 1'b0;
         s6_gap      <= cic_gap_q || s5_restart;
+        s6_flush    <= cic_flush_q || (s5_restart && s5_flush);
       end else if (comb_take && s5_restart) begin
         comb_i_q[0] <= {CIC_W{1'b0}};
         comb_i_q[1] <= {CIC_W{1'b0}};
@@ -434,6 +476,7 @@ module mgn_fe_stream (
         comb_q_q[1] <= {CIC_W{1'b0}};
         comb_q_q[2] <= {CIC_W{1'b0}};
         cic_gap_q   <= 1'b1;
+        cic_flush_q <= cic_flush_q || s5_flush;
       end
     end
   end
@@ -453,9 +496,11 @@ module mgn_fe_stream (
   reg signed [CIC_W-1:0] hb_line_i_q[0:HB_TAPS-1];
   reg signed [CIC_W-1:0] hb_line_q_q[0:HB_TAPS-1];
   reg hb_gap_q;
+  reg hb_flush_q;
 
   reg s7_valid;
   reg s7_gap;
+  reg s7_flush;
   reg [MGN_TICK_W-1:0] s7_tick;
 
   integer tap;
@@ -465,9 +510,11 @@ module mgn_fe_stream (
         hb_line_i_q[tap] <= {CIC_W{1'b0}};
         hb_line_q_q[tap] <= {CIC_W{1'b0}};
       end
-      hb_gap_q <= 1'b0;
-      s7_valid <= 1'b0;
-      s7_gap   <= 1'b0;
+      hb_gap_q   <= 1'b0;
+      hb_flush_q <= 1'b0;
+      s7_valid   <= 1'b0;
+      s7_gap     <= 1'b0;
+      s7_flush   <= 1'b0;
     end else begin
       s7_valid <= hb_take && (s6_phase == PHASE_HB);
       if (hb_take) begin
@@ -478,10 +525,13 @@ module mgn_fe_stream (
           hb_line_q_q[tap] <= s6_gap ? {CIC_W{1'b0}} : hb_line_q_q[tap-1];
         end
         if (s6_phase == PHASE_HB) begin
-          s7_gap   <= hb_gap_q || s6_gap;
-          hb_gap_q <= 1'b0;
+          s7_gap     <= hb_gap_q || s6_gap;
+          s7_flush   <= hb_flush_q || (s6_gap && s6_flush);
+          hb_gap_q   <= 1'b0;
+          hb_flush_q <= 1'b0;
         end else if (s6_gap) begin
-          hb_gap_q <= 1'b1;
+          hb_gap_q   <= 1'b1;
+          hb_flush_q <= hb_flush_q || s6_flush;
         end
       end
     end
@@ -496,6 +546,7 @@ module mgn_fe_stream (
   // symmetric pairs
   reg s8_valid;
   reg s8_gap;
+  reg s8_flush;
   reg signed [HB_PAIR_W-1:0] s8_outer_i;
   reg signed [HB_PAIR_W-1:0] s8_middle_i;
   reg signed [HB_PAIR_W-1:0] s8_inner_i;
@@ -510,9 +561,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s8_valid <= 1'b0;
       s8_gap   <= 1'b0;
+      s8_flush <= 1'b0;
     end else begin
       s8_valid <= s7_valid && !cfg_restart;
       s8_gap   <= s7_gap;
+      s8_flush <= s7_flush;
     end
   end
 
@@ -539,6 +592,7 @@ module mgn_fe_stream (
 
   reg s9_valid;
   reg s9_gap;
+  reg s9_flush;
   reg signed [HB_W-1:0] s9_outer_i;
   reg signed [HB_W-1:0] s9_middle_i;
   reg signed [HB_W-1:0] s9_inner_i;
@@ -553,9 +607,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s9_valid <= 1'b0;
       s9_gap   <= 1'b0;
+      s9_flush <= 1'b0;
     end else begin
       s9_valid <= s8_valid && !cfg_restart;
       s9_gap   <= s8_gap;
+      s9_flush <= s8_flush;
     end
   end
 
@@ -592,6 +648,7 @@ module mgn_fe_stream (
   // tap sum
   reg s10_valid;
   reg s10_gap;
+  reg s10_flush;
   reg signed [HB_W-1:0] s10_hb_i;
   reg signed [HB_W-1:0] s10_hb_q;
   reg [MGN_TICK_W-1:0] s10_tick;
@@ -600,9 +657,11 @@ module mgn_fe_stream (
     if (!rst_n) begin
       s10_valid <= 1'b0;
       s10_gap   <= 1'b0;
+      s10_flush <= 1'b0;
     end else begin
       s10_valid <= s9_valid && !cfg_restart;
       s10_gap   <= s9_gap;
+      s10_flush <= s9_flush;
     end
   end
 
@@ -614,6 +673,12 @@ module mgn_fe_stream (
     end
   end
 
+  // flushes still inside the pipeline
+  assign flush_in_flight = (s1_valid && s1_flush) || (s2_valid && s2_flush) ||
+      (s3_valid && s3_flush) || (s4_valid && s4_flush) || (s5_valid && s5_flush) ||
+      (s6_valid && s6_flush) || (s7_valid && s7_flush) || (s8_valid && s8_flush) ||
+      (s9_valid && s9_flush) || (s10_valid && s10_flush);
+
   // rate select and output register
   wire signed [HB_W-1:0] full_rate_i = {{(HB_W - CIC_W) {s4_m_i[CIC_W-1]}}, s4_m_i};
   wire signed [HB_W-1:0] full_rate_q = {{(HB_W - CIC_W) {s4_m_q[CIC_W-1]}}, s4_m_q};
@@ -621,6 +686,7 @@ module mgn_fe_stream (
   wire signed [HB_W-1:0] cic_rate_q = {{(HB_W - CIC_W) {s6_cic_q[CIC_W-1]}}, s6_cic_q};
   reg select_valid;
   reg select_gap;
+  reg select_flush;
   reg signed [7:0] select_i;
   reg signed [7:0] select_q;
   reg [MGN_TICK_W-1:0] select_tick;
@@ -630,6 +696,7 @@ module mgn_fe_stream (
       MGN_RATE_20M: begin
         select_valid = s4_valid;
         select_gap   = s4_restart;
+        select_flush = s4_restart && s4_flush;
         select_i     = round_sat8(full_rate_i, 2);
         select_q     = round_sat8(full_rate_q, 2);
         select_tick  = s4_tick;
@@ -637,6 +704,7 @@ module mgn_fe_stream (
       MGN_RATE_4M: begin
         select_valid = s6_valid;
         select_gap   = s6_gap;
+        select_flush = s6_flush;
         select_i     = round_sat8(cic_rate_i, 7);
         select_q     = round_sat8(cic_rate_q, 7);
         select_tick  = s6_tick;
@@ -644,6 +712,7 @@ module mgn_fe_stream (
       default: begin
         select_valid = s10_valid && hb_on;
         select_gap   = s10_gap;
+        select_flush = s10_flush;
         select_i     = round_sat8(s10_hb_i, 16);
         select_q     = round_sat8(s10_hb_q, 16);
         select_tick  = s10_tick;
@@ -655,12 +724,14 @@ module mgn_fe_stream (
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_gap   <= 1'b0;
+      out_flush <= 1'b0;
       out_i     <= 8'd0;
       out_q     <= 8'd0;
       out_tick  <= {MGN_TICK_W{1'b0}};
     end else begin
       out_valid <= select_valid && !cfg_restart;
       out_gap   <= select_valid && !cfg_restart && select_gap;
+      out_flush <= select_valid && !cfg_restart && select_flush;
       if (select_valid && !cfg_restart) begin
         out_i    <= select_i;
         out_q    <= select_q;

@@ -11,6 +11,7 @@ module mgn_fe_tick #(
     input  wire [ENTRY_W-1:0] fifo_data,
     output reg                entry_valid,
     output reg                entry_gap,
+    output reg                entry_fresh,
     output reg  [       47:0] entry_tick,
     output reg  [        3:0] entry_phase,
     output reg  [       10:0] entry_a,
@@ -76,6 +77,7 @@ module mgn_fe_tick #(
       tick_next_phase_q <= 4'd0;
       entry_valid       <= 1'b0;
       entry_gap         <= 1'b0;
+      entry_fresh       <= 1'b0;
       entry_tick        <= {MGN_TICK_W{1'b0}};
       entry_phase       <= 4'd0;
       entry_a           <= {SAMPLE_W{1'b0}};
@@ -89,6 +91,7 @@ module mgn_fe_tick #(
         tick_next_q       <= tick_this + 1'b1;
         tick_next_phase_q <= phase_after;
         entry_gap         <= fifo_fresh || (fifo_drops != {MGN_TICK_W{1'b0}});
+        entry_fresh       <= fifo_fresh;
         entry_tick        <= tick_this;
         entry_phase       <= phase_this;
         entry_a           <= fifo_data[ENTRY_A_LSB+:SAMPLE_W];

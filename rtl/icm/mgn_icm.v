@@ -3,8 +3,9 @@
 // the spectrum unit finds up to four peaks and the tone tables take them.
 // Sweeps on a tap follow one another while enabled; a snapshot sweep runs
 // once. A CTRL write, an overrun or a reader error ends a sweep at once.
-// A gap on a stream empties its table, and a tap sweep of that stream that
-// is still collecting starts again with the gap-flagged sample.
+// A gap on a stream restarts a tap sweep of that stream that is still
+// collecting, at the gap-flagged sample. Only a gap with the flush flag
+// empties the stream's table and discards a sweep that has all its samples.
 module mgn_icm (
     input  wire         clk_core,
     input  wire         core_rst_n,
@@ -31,11 +32,13 @@ module mgn_icm (
     input  wire [  7:0] fe_a_tap_q,
     input  wire [ 47:0] fe_a_tap_tick,
     input  wire         fe_a_tap_gap,
+    input  wire         fe_a_tap_flush,
     input  wire         fe_b_tap_valid,
     input  wire [  7:0] fe_b_tap_i,
     input  wire [  7:0] fe_b_tap_q,
     input  wire [ 47:0] fe_b_tap_tick,
     input  wire         fe_b_tap_gap,
+    input  wire         fe_b_tap_flush,
     // tone tables, notches and excision settings
     output wire [  7:0] icm_tone_valid,
     output wire [255:0] icm_tone_freq,
@@ -99,6 +102,7 @@ module mgn_icm (
 
   // stream gaps
   wire [1:0] stream_gap = {fe_b_tap_valid && fe_b_tap_gap, fe_a_tap_valid && fe_a_tap_gap};
+  wire [1:0] stream_flush = stream_gap & {fe_b_tap_flush, fe_a_tap_flush};
   wire gap_in_sweep = (state_q != ST_IDLE) && (state_q != ST_DRAIN) && stream_gap[stream_q];
 
   function [7:0] snap_level(input [1:0] sample);
@@ -124,7 +128,10 @@ module mgn_icm (
   // A gap-flagged tap sample after the first of a sweep goes into the FIFO
   // with a restart mark, and the lag engine starts afresh when it reaches it.
   wire gap_restart = tap_offer && fifo_in_ready && gap_in_sweep && (pushed_q != {COUNT_W{1'b0}});
-  wire gap_abort = gap_in_sweep && (from_snap || !collecting);
+  // A tap sweep that has all its samples took them from one run, so only a
+  // flush ends it. A plain gap lets a snapshot sweep's table update finish.
+  wire gap_abort = gap_in_sweep && (from_snap ?
+      (stream_flush[stream_q] || (state_q != ST_TABLE)) : (stream_flush[stream_q] && !collecting));
 
   wire [ICM_FIFO_W-1:0] fifo_in_data = from_snap ? {1'b0, snap_level(
       snap_rd1_q
@@ -337,7 +344,7 @@ module mgn_icm (
       .match        (cfg_match),
       .age_max      (cfg_age_max),
       .clear        (cfg_clear),
-      .gap_clear    (stream_gap),
+      .flush_clear  (stream_flush),
       .engage_enable(cfg_engage),
       .tone_valid   (icm_tone_valid),
       .tone_freq    (icm_tone_freq),

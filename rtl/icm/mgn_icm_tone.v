@@ -1,8 +1,8 @@
 // Tone tables of both streams. After a sweep the peaks are taken one per
 // cycle, strongest first, and each matches, fills or replaces an entry of
 // the swept stream's table; a last step ages the entries that were left
-// alone. Entry t drives notch t of its stream. A gap on a stream empties its
-// table and stops an update of that table in progress.
+// alone. Entry t drives notch t of its stream. A flush on a stream empties
+// its table and stops an update of that table in progress.
 module mgn_icm_tone (
     input  wire         clk,
     input  wire         rst_n,
@@ -14,7 +14,7 @@ module mgn_icm_tone (
     input  wire [  3:0] match,
     input  wire [  7:0] age_max,
     input  wire [  1:0] clear,
-    input  wire [  1:0] gap_clear,
+    input  wire [  1:0] flush_clear,
     input  wire [  1:0] engage_enable,
     // tables, entry t of stream s at index 4s + t
     output wire [  7:0] tone_valid,
@@ -49,7 +49,7 @@ module mgn_icm_tone (
   reg stream_q;
   reg [3:0] touched_q;
 
-  wire halt = active_q && gap_clear[stream_q];
+  wire halt = active_q && flush_clear[stream_q];
   wire [1:0] peak_index = step_q[1:0];
   wire peak_here = active_q && !halt && (step_q != STEP_AGE) && peak_valid[peak_index];
   wire [BW-1:0] this_bin = peak_bin[BW*peak_index+:BW];
@@ -175,14 +175,14 @@ module mgn_icm_tone (
         end
       end
 
-      // firmware clear and gap clear, after everything else
+      // firmware clear and flush, after everything else
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (clear[entry/MGN_TONES] || gap_clear[entry/MGN_TONES]) valid_q[entry] <= 1'b0;
+        if (clear[entry/MGN_TONES] || flush_clear[entry/MGN_TONES]) valid_q[entry] <= 1'b0;
       end
 
-      // a gap that empties a table reports the entries it dropped
-      if (gap_clear[0] && (tone_valid[MGN_TONES-1:0] != {MGN_TONES{1'b0}})) evt_lost[0] <= 1'b1;
-      if (gap_clear[1] && (tone_valid[ENTRIES-1:MGN_TONES] != {MGN_TONES{1'b0}}))
+      // a flush that empties a table reports the entries it dropped
+      if (flush_clear[0] && (tone_valid[MGN_TONES-1:0] != {MGN_TONES{1'b0}})) evt_lost[0] <= 1'b1;
+      if (flush_clear[1] && (tone_valid[ENTRIES-1:MGN_TONES] != {MGN_TONES{1'b0}}))
         evt_lost[1] <= 1'b1;
     end
   end

@@ -1,4 +1,4 @@
-"""Bit-accurate front-end stream: mode decode, DC removal, mixer, CIC, half-band, ticks and gaps."""
+"""Bit-accurate front-end stream: mode decode, DC removal, mixer, CIC, half-band, ticks, gap and flush flags."""
 import math
 from dataclasses import dataclass
 
@@ -75,6 +75,7 @@ class StreamOut:
     i: np.ndarray
     q: np.ndarray
     gap: np.ndarray
+    flush: np.ndarray = None
 
 
 def process_run(ticks, levels_i, levels_q, rate, if_freq, dc_shift, dc_state):
@@ -93,11 +94,13 @@ def process_run(ticks, levels_i, levels_q, rate, if_freq, dc_shift, dc_state):
     return c_ticks[half], sat8((h_i[half] + 32768) >> 16), sat8((h_q[half] + 32768) >> 16)
 
 
-def run_stream(i_port, q_port, mode, valid, rate, if_freq=0, dc_shift=0, first_tick=0, restarts=()):
+def run_stream(i_port, q_port, mode, valid, rate, if_freq=0, dc_shift=0, first_tick=0, restarts=(),
+               flush_restarts=()):
     """Output of one stream for consecutive FIFO entries starting at first_tick.
 
-    The first entry is taken as fresh (first after a reset), so it restarts the stream.
-    ``restarts`` lists further entry numbers before which a register write restarts it.
+    The first entry is taken as fresh (first after a reset), so it restarts the stream with the
+    flush flag. ``restarts`` lists further entry numbers before which a register write restarts
+    it, and ``flush_restarts`` those before which a write changes RATE, BAND or IF_FREQ.
     """
     valid = np.asarray(valid, dtype=bool)
     count = len(valid)
@@ -105,26 +108,35 @@ def run_stream(i_port, q_port, mode, valid, rate, if_freq=0, dc_shift=0, first_t
     levels_i = decode(i_port, mode)
     levels_q = decode(q_port, mode)
     breaks = np.zeros(count + 1, dtype=bool)
-    breaks[0] = True
+    flushes = np.zeros(count + 1, dtype=bool)
+    breaks[0] = flushes[0] = True
     for entry in restarts:
         breaks[entry] = True
+    for entry in flush_restarts:
+        breaks[entry] = flushes[entry] = True
     breaks[:count] |= ~valid
     breaks[1:count] |= ~valid[:-1]
 
+    # flush causes add up until a run gives its first output
     dc_state = DcState()
     pieces = []
     start = 0
+    pending = False
     for entry in range(1, count + 1):
         if entry == count or breaks[entry]:
+            pending |= bool(flushes[start])
             keep = np.nonzero(valid[start:entry])[0] + start
             if len(keep):
                 t, out_i, out_q = process_run(ticks[keep], levels_i[keep], levels_q[keep], rate, if_freq, dc_shift, dc_state)
                 gap = np.zeros(len(t), dtype=np.int64)
+                flush = np.zeros(len(t), dtype=np.int64)
                 if len(t):
                     gap[0] = 1
-                pieces.append((t, out_i, out_q, gap))
+                    flush[0] = int(pending)
+                    pending = False
+                pieces.append((t, out_i, out_q, gap, flush))
             start = entry
     if not pieces:
         empty = np.zeros(0, dtype=np.int64)
-        return StreamOut(empty, empty, empty, empty)
-    return StreamOut(*(np.concatenate([piece[k] for piece in pieces]) for k in range(4)))
+        return StreamOut(empty, empty, empty, empty, empty)
+    return StreamOut(*(np.concatenate([piece[k] for piece in pieces]) for k in range(5)))

@@ -408,7 +408,7 @@ def first_detection(x_re, x_im, starts, log2k, threshold, tone_bin, match=MATCH_
 # gaps of the tap
 
 def empty_table(table):
-    """Gap on the table's stream: every entry invalid; returns whether LOST is set."""
+    """Flush gap on the table's stream: every entry invalid; returns whether LOST is set."""
     lost = any(entry.valid for entry in table.entries)
     table.clear()
     return lost
@@ -420,6 +420,7 @@ class SweepResult:
     sweep: Sweep
     new: bool
     lost: bool
+    counted: bool = True
 
 
 @dataclass
@@ -427,14 +428,18 @@ class GapEvent:
     index: int
     lost: bool
     discarded: str
+    flush: bool = False
+    other: bool = False
 
 
 class TapSweeps:
     """Back-to-back tap sweeps of one stream with the gap rule.
 
-    The spectrum and table update of a sweep are taken to last ``processing`` samples,
-    which the model only estimates, so sweep starts are exact only up to the first
-    sweep that follows a completed one.
+    A gap with the flush flag empties the stream's table, and a plain gap keeps it. A gap of
+    either kind restarts a sweep of the source that is still taking samples, but only a flush
+    gap ends one that has all its samples. The spectrum and table update of a sweep are taken
+    to last ``processing`` samples, which the model only estimates, so sweep starts are exact
+    only up to the first sweep that follows a completed one.
     """
 
     def __init__(self, log2k, threshold=THRESH_RESET, tables=None, source=0, processing=None):
@@ -447,35 +452,50 @@ class TapSweeps:
         self.results = []
         self.gaps = []
 
-    def run(self, x_re, x_im, gap, other_gap=None):
-        """Walk the source's tap samples; gap and other_gap flag each sample of this and the other stream."""
+    def run(self, x_re, x_im, gap, other_gap=None, flush=None, other_flush=None):
+        """Walk the source's tap samples.
+
+        gap and flush flag each sample of the source stream, other_gap and other_flush the
+        sample of the other stream that arrives with it. Missing flush flags are taken as clear.
+        """
         x_re = np.asarray(x_re, dtype=np.int64)
         x_im = np.asarray(x_im, dtype=np.int64)
-        gap = np.asarray(gap, dtype=bool)
-        other_gap = np.zeros(len(gap), dtype=bool) if other_gap is None else np.asarray(other_gap, dtype=bool)
+        count = len(x_re)
+
+        def flags(values):
+            return np.zeros(count, dtype=bool) if values is None else np.asarray(values, dtype=bool)
+
+        gap, other_gap, flush, other_flush = flags(gap), flags(other_gap), flags(flush), flags(other_flush)
         table = self.tables[self.source]
         other = self.tables[1 - self.source]
         start = 0
         busy_until = None
         index = 0
-        while index < len(x_re):
+        while index < count:
             if other_gap[index]:
-                self.gaps.append(GapEvent(index, empty_table(other), "none"))
+                lost = empty_table(other) if other_flush[index] else False
+                self.gaps.append(GapEvent(index, lost, "none", bool(other_flush[index]), True))
 
             # gap on the source
             if gap[index]:
-                lost = empty_table(table)
+                lost = empty_table(table) if flush[index] else False
                 if busy_until is not None:
-                    # The sweep after the discarded one takes the gap sample as its sample 0, as a
-                    # sweep started by a CTRL write in that cycle would.
-                    discarded = "finishing"
-                    busy_until = None
+                    if flush[index]:
+                        # The sweep after the discarded one takes the gap sample as its sample 0, as a
+                        # sweep started by a CTRL write in that cycle would.
+                        discarded = "finishing"
+                        busy_until = None
+                        self.results[-1].counted = False
+                        start = index
+                    else:
+                        discarded = "none"
                 elif index > start:
                     discarded = "restarted"
+                    start = index
                 else:
                     discarded = "none"
-                self.gaps.append(GapEvent(index, lost, discarded))
-                start = index
+                    start = index
+                self.gaps.append(GapEvent(index, lost, discarded, bool(flush[index])))
 
             # sweep in processing
             if busy_until is not None:

@@ -44,6 +44,30 @@ def test_missing_sample_restarts():
     assert 20 not in out.tick
 
 
+def test_flush_on_fresh_entry_and_changing_writes_only():
+    count = 60
+    ones = np.ones(count, dtype=np.int64)
+    valid = ones.copy()
+    valid[20] = 0
+    out = fe.run_stream(ones, ones, 3 * ones, valid, fe.RATE_20M, restarts=[30], flush_restarts=[40])
+    assert list(out.tick[out.gap == 1]) == [0, 21, 30, 40]
+    assert list(out.tick[out.flush == 1]) == [0, 40]
+    assert not (out.flush & ~out.gap).any()
+
+
+def test_flush_causes_add_up_until_next_output():
+    count = 60
+    ones = np.ones(count, dtype=np.int64)
+    valid = ones.copy()
+    valid[22] = 0
+    # at 4.092 Msps the run of ticks 20 and 21 gives no output, so its flush cause waits for tick 24
+    out = fe.run_stream(ones, ones, 3 * ones, valid, fe.RATE_4M, flush_restarts=[20])
+    assert list(out.tick[out.gap == 1]) == [4, 24]
+    assert list(out.tick[out.flush == 1]) == [4, 24]
+    out = fe.run_stream(ones, ones, 3 * ones, valid, fe.RATE_4M, restarts=[20])
+    assert list(out.tick[out.flush == 1]) == [4]
+
+
 def test_window_start():
     assert snap.window_start(1234, 1239, 0) == 0
     assert snap.window_start(1240, 1239, 0) == 1

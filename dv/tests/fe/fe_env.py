@@ -87,6 +87,7 @@ class FeEnv:
         self.core_edges = 0
         self.taps = {"a": [], "b": []}
         self.tap_gap_ticks = {"a": [], "b": []}
+        self.tap_flush_ticks = {"a": [], "b": []}
 
     # clocks and resets
 
@@ -188,6 +189,8 @@ class FeEnv:
                                               signed(getattr(dut, f"fe_{stream}_tap_q").value, 8)))
                     if int(getattr(dut, f"fe_{stream}_tap_gap").value):
                         self.tap_gap_ticks[stream].append(int(getattr(dut, f"fe_{stream}_tap_tick").value))
+                    if int(getattr(dut, f"fe_{stream}_tap_flush").value):
+                        self.tap_flush_ticks[stream].append(int(getattr(dut, f"fe_{stream}_tap_tick").value))
             for stream in ("a", "b"):
                 if int(getattr(dut, f"fe_{stream}_out_valid").value):
                     self.outputs[stream].append(fe_ref.Output(
@@ -204,6 +207,7 @@ class FeEnv:
         self.output_times = {"a": [], "b": []}
         self.taps = {"a": [], "b": []}
         self.tap_gap_ticks = {"a": [], "b": []}
+        self.tap_flush_ticks = {"a": [], "b": []}
 
     # register bus, driven between clk_core edges
 

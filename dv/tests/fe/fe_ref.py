@@ -47,6 +47,7 @@ class Entry:
     raw_q: int = 0
     mode: int = 3
     break_before: bool = False
+    flush_before: bool = False
 
 
 @dataclass
@@ -55,6 +56,7 @@ class Output:
     i: int
     q: int
     gap: int
+    flush: int = 0
 
 
 @dataclass
@@ -70,6 +72,8 @@ class StreamModel:
     mixed: list = field(default_factory=list)
     cic: list = field(default_factory=list)
     gap_pending: bool = False
+    flush_cause: bool = True
+    flush_pending: bool = False
 
     def dc(self, value, acc):
         if self.dc_shift == 0:
@@ -81,6 +85,9 @@ class StreamModel:
         """Returns an Output or None."""
         if entry.break_before:
             self.restart = True
+        if entry.flush_before:
+            self.restart = True
+            self.flush_cause = True
         processed = entry.valid and self.enabled and self.rate != RATE_OFF
         if not processed:
             self.restart = True
@@ -91,6 +98,8 @@ class StreamModel:
             self.mixed = []
             self.cic = []
             self.gap_pending = True
+            self.flush_pending = self.flush_pending or self.flush_cause
+            self.flush_cause = False
         level_i = level(entry.raw_i, entry.mode)
         level_q = level(entry.raw_q, entry.mode)
         y_i, self.acc_i = self.dc(level_i, self.acc_i)
@@ -118,8 +127,10 @@ class StreamModel:
 
     def emit(self, tick, value_i, value_q):
         gap = int(self.gap_pending)
+        flush = int(self.flush_pending)
         self.gap_pending = False
-        return Output(tick, sat8(value_i), sat8(value_q), gap)
+        self.flush_pending = False
+        return Output(tick, sat8(value_i), sat8(value_q), gap, flush)
 
     def run(self, entries):
         return [out for out in (self.step(entry) for entry in entries) if out is not None]

@@ -206,6 +206,12 @@ def check_tap_gaps(env, stream, ticks):
     got = env.tap_gap_ticks[stream]
     assert got == ticks, f"stream {stream}: tap gap flags at ticks {got[:8]}, expected {ticks[:8]}"
 
+
+def check_tap_flushes(env, stream, ticks):
+    """The flush flags on the notch input fall exactly on the given ticks."""
+    got = env.tap_flush_ticks[stream]
+    assert got == ticks, f"stream {stream}: tap flush flags at ticks {got[:8]}, expected {ticks[:8]}"
+
 @cocotb.test()
 @watchdog(20_000, clock="clk_fe")
 async def gap_missing_sample(dut):
@@ -235,6 +241,10 @@ async def gap_missing_sample(dut):
     assert gaps >= 10, f"only {gaps} gap flags"
     check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
     check_tap_gaps(env, "b", [out.tick for out in expected_b if out.gap])
+    # only the first run follows a reset and settings writes, the holes flush nothing
+    check_tap_flushes(env, "a", [expected[0].tick])
+    check_tap_flushes(env, "b", [expected_b[0].tick])
+    assert [out.tick for out in expected if out.flush] == [expected[0].tick]
 
     # freeze the entry stream so that both miss counts are read at the same tick
     dut.fe_rst_n.value = 0
@@ -283,13 +293,16 @@ async def gap_fe_reset(dut):
     # stream A is modelled over the same entries, with the break where the reset fell
     entries = entries_from(samples_a[:before], tick_offset)
     after = entries_from(samples_a[first_after:first_after + len(runs_b[1])], tick_offset + before)
-    after[0].break_before = True
+    after[0].flush_before = True
     model = fe_ref.StreamModel(fe_ref.RATE_2M, int(dut.u_regs.a_if_freq.value))
     expected = model.run(entries + after)
     compare("stream A", env.outputs["a"], expected)
     assert [out.gap for out in env.outputs["a"]].count(1) == 2
     check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
     check_tap_gaps(env, "b", [runs_b[0][0].tick, runs_b[1][0].tick])
+    check_tap_flushes(env, "a", [out.tick for out in expected if out.flush])
+    check_tap_flushes(env, "b", [runs_b[0][0].tick, runs_b[1][0].tick])
+    assert len(env.tap_flush_ticks["a"]) == 2
     assert env.events["gap_a"] == 2 and env.events["gap_b"] == 2
 
 
@@ -339,6 +352,8 @@ async def gap_core_reset(dut):
             fe_ref.StreamModel(fe_ref.RATE_2M).run(entries_from(samples_a[start:], 0))[:len(env.outputs["a"])])
     assert count_b >= 90 and len(env.outputs["a"]) == count_b
     assert await env.read(STREAM_BASE["b"] + GAP_COUNT) == 1
+    check_tap_flushes(env, "a", [env.outputs["a"][0].tick])
+    check_tap_flushes(env, "b", [9])
 
 
 @cocotb.test()
@@ -399,6 +414,142 @@ async def gap_rate_and_if_change(dut):
     assert env.events["gap_a"] == len(plan) + 1
     # the notch input flags the first sample of every run, the samples dropped behind it carry none
     check_tap_gaps(env, "a", [run[0].tick for run in runs])
+    # every write changed the IF or the rate
+    check_tap_flushes(env, "a", [run[0].tick for run in runs])
+
+
+async def write_pair(env, stream, first, second):
+    """Two register writes to one stream, the second requested two cycles after the first."""
+    base = STREAM_BASE[stream]
+    await env.write(base + first[0], first[1])
+    await env.write(base + second[0], second[1])
+
+
+@cocotb.test()
+@watchdog(30_000, clock="clk_fe")
+async def flush_causes(dut):
+    """Only writes that change RATE, BAND or IF_FREQ flush, and causes that meet before the next tap sample are ORed."""
+    rng = seeded(110)
+    env = FeEnv(dut)
+    await env.start()
+    freq = rng.randrange(1 << 32)
+    other = (freq + 1 + rng.randrange((1 << 32) - 1)) & 0xFFFFFFFF
+    third = (other + 1 + rng.randrange((1 << 32) - 1)) & 0xFFFFFFFF
+    await env.configure("a", fe_ref.RATE_20M, freq=freq)
+    await env.configure("b", fe_ref.RATE_20M)
+    env.clear_outputs()
+    env.queue(random_samples(rng, 3600), counter_samples(0, 3600))
+    same_ctrl = ctrl_word(1, fe_ref.RATE_20M)
+    band_ctrl = ctrl_word(1, fe_ref.RATE_20M, band=1)
+    # (writes, flush expected on the first tap sample of the run they start)
+    plan = [
+        ([(IF_FREQ, freq)], False),
+        ([(IF_FREQ, other)], True),
+        ([(CTRL, same_ctrl)], False),
+        ([(CTRL, band_ctrl)], True),
+        ([(CTRL, band_ctrl)], False),
+        ([(CTRL, ctrl_word(0, fe_ref.RATE_20M, band=1)), (CTRL, band_ctrl)], False),
+        ([(IF_FREQ, third), (CTRL, band_ctrl)], True),
+        ([(CTRL, band_ctrl), (IF_FREQ, freq)], True),
+        ([(CTRL, band_ctrl), (IF_FREQ, freq)], False),
+        ([(CTRL, same_ctrl), (CTRL, same_ctrl)], True),
+        ([(IF_FREQ, other), (IF_FREQ, freq)], True),
+    ]
+    for writes, _ in plan:
+        for _ in range(280 + rng.randrange(5)):
+            await FallingEdge(dut.clk_fe)
+        await Timer(rng.randrange(CORE_PERIOD_PS), unit="ps")
+        if len(writes) == 1:
+            await env.write(STREAM_BASE["a"] + writes[0][0], writes[0][1])
+        else:
+            await write_pair(env, "a", *writes)
+    await env.wait_fed(20)
+
+    runs = split_runs(env.outputs["a"])
+    assert len(runs) == len(plan) + 1, f"stream A has {len(runs)} runs for {len(plan)} restarts"
+    check_tap_gaps(env, "a", [run[0].tick for run in runs])
+    wanted = [runs[0][0].tick] + [run[0].tick for run, (_, flush) in zip(runs[1:], plan) if flush]
+    check_tap_flushes(env, "a", wanted)
+    check_tap_flushes(env, "b", [env.outputs["b"][0].tick])
+    assert await env.read(STREAM_BASE["a"] + GAP_COUNT) >= len(plan) + 1
+
+
+@cocotb.test()
+@watchdog(20_000, clock="clk_fe")
+async def flush_in_holes(dut):
+    """Writes inside holes of a 4.092 Msps stream: flags against the model, which ORs causes up to the next output."""
+    rng = seeded(120)
+    env = FeEnv(dut)
+    await env.start()
+    freqs = [rng.randrange(1 << 32) for _ in range(3)]
+    await env.configure("a", fe_ref.RATE_4M, freq=freqs[0], dc_shift=5)
+    await env.configure("b", fe_ref.RATE_20M)
+    band = [0]
+
+    def band_toggle():
+        band[0] ^= 1
+        return [(CTRL, ctrl_word(1, fe_ref.RATE_4M, band=band[0]))]
+
+    def same_ctrl():
+        return [(CTRL, ctrl_word(1, fe_ref.RATE_4M, band=band[0]))]
+
+    # (first sample after the hole, writes in the hole, flush, new IF, one more missing sample after)
+    events = [(200, same_ctrl, False, None, False),
+              (300, lambda: [(IF_FREQ, freqs[1])], True, freqs[1], False),
+              (400, lambda: [(IF_FREQ, freqs[1])], False, None, False)]
+    # One sample, then a missing one. The restart after it is plain, and at four of the five
+    # tick phases it comes before the run's first output, so the flush has to wait for it.
+    for position in (500, 601, 702, 803, 904):
+        events.append((position, band_toggle, True, None, True))
+    events += [(1100, lambda: same_ctrl() + [(IF_FREQ, freqs[1])], False, None, False),
+               (1200, lambda: [(IF_FREQ, freqs[2])] + same_ctrl(), True, freqs[2], False)]
+    # The holes are long enough for the notch chain to drain before the writes, which
+    # would otherwise drop the samples still inside it at the stream output.
+    samples_a = random_samples(rng, 1400)
+    for position, _, _, _, extra in events:
+        for n in range(position - 30, position):
+            samples_a[n].valid = 0
+        if extra:
+            samples_a[position + 1].valid = 0
+    samples_b = counter_samples(0, 1400)
+    first = env.queue(samples_a, samples_b)
+    for position, writes, _, _, _ in events:
+        while env.cycle < first + position - 8:
+            await FallingEdge(dut.clk_fe)
+        for offset, value in writes():
+            await env.write(STREAM_BASE["a"] + offset, value)
+    await env.wait_fed(20)
+
+    first_tick = first_tick_of(env.outputs["b"])
+    entries = entries_from(samples_a, first_tick)
+    model = fe_ref.StreamModel(fe_ref.RATE_4M, freqs[0], 5)
+    by_position = {position: (flush, freq) for position, _, flush, freq, _ in events}
+    expected = []
+    for n, entry in enumerate(entries):
+        if n in by_position:
+            flush, freq = by_position[n]
+            entry.break_before = True
+            entry.flush_before = flush
+            if freq is not None:
+                model.freq = freq
+        out = model.step(entry)
+        if out is not None:
+            expected.append(out)
+    compare("stream A", env.outputs["a"], expected)
+    check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
+    check_tap_flushes(env, "a", [out.tick for out in expected if out.flush])
+    check_tap_flushes(env, "b", [env.outputs["b"][0].tick])
+    # the flush of a hole and the plain restart after it met before an output at least once
+    carried = 0
+    for position, _, flush, _, extra in events:
+        if extra:
+            ticks = [out.tick for out in expected if first_tick + position <= out.tick < first_tick + position + 12]
+            assert ticks, f"no output after the hole at {position}"
+            carried += ticks[0] > first_tick + position + 1
+    assert carried == 4, f"the flush met a later restart before an output {carried} times, not 4"
+    flushes = sum(out.flush for out in expected)
+    dut._log.info("%d outputs, %d gaps, %d flushes, %d flushes carried over a plain restart",
+                  len(expected), sum(out.gap for out in expected), flushes, carried)
 
 
 # overflow
@@ -438,7 +589,12 @@ async def overflow_drop_count(dut):
     entries = [entry for n, entry in enumerate(entries) if n not in skipped]
     entries[skipped[0]].break_before = True
     model = fe_ref.StreamModel(fe_ref.RATE_4M, int(dut.u_regs.a_if_freq.value))
-    compare("stream A", env.outputs["a"], model.run(entries))
+    expected = model.run(entries)
+    compare("stream A", env.outputs["a"], expected)
+    # an overflow restarts both streams without a flush
+    check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
+    check_tap_flushes(env, "a", [expected[0].tick])
+    check_tap_flushes(env, "b", [env.outputs["b"][0].tick])
     dut._log.info("%d entries dropped", len(skipped))
 
 

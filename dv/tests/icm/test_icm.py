@@ -26,7 +26,8 @@ TONE_BASE = {0: 0x100, 1: 0x140}
 NEW_A, LOST_A, NEW_B, LOST_B, SWEEP, SNAP_ERR, OVERRUN = (1 << n for n in range(7))
 INPUTS = ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "snap_rd1_valid", "snap_rd1_i",
           "snap_rd1_q", "snap_rd1_last", "snap_rd1_err", "fe_a_tap_valid", "fe_a_tap_i", "fe_a_tap_q",
-          "fe_a_tap_gap", "fe_b_tap_valid", "fe_b_tap_i", "fe_b_tap_q", "fe_b_tap_gap", "fe_notch_freq", "tb_tone_sel", "tb_tone_valid",
+          "fe_a_tap_gap", "fe_a_tap_flush", "fe_b_tap_valid", "fe_b_tap_i", "fe_b_tap_q", "fe_b_tap_gap",
+          "fe_b_tap_flush", "fe_notch_freq", "tb_tone_sel", "tb_tone_valid",
           "tb_tone_freq", "ctl_job_start", "ctl_job_desc", "exc_bin", "ctl_rpt_idx")
 K = 1024
 SWEEP_LEN = 1024 + 64 * (K + 16)
@@ -41,7 +42,7 @@ class Env:
         self.dut = dut
         self.seeds = []
         self.sent = 0
-        self.gap_request = set()
+        self.gap_request = {}
         self.gaps_sent = []
 
     async def start(self):
@@ -124,19 +125,22 @@ async def tap_driver(env, stream, xi, xq, spacing, firsts, gaps=None):
     """Offers one tap sample every spacing cycles and notes the sample index each sweep starts with.
 
     gaps maps a sample index to the streams whose tap carries a gap-flagged sample in that cycle,
-    and env.gap_request does the same for the next sample. env.sent counts the samples offered.
+    each with its flush flag, and env.gap_request does the same for the next sample. env.sent
+    counts the samples offered.
     """
     dut = env.dut
     env.sent = 0
     for n in range(len(xi)):
         await FallingEdge(dut.clk_core)
-        flagged = set((gaps or {}).get(n, ())) | env.gap_request
-        env.gap_request = set()
+        flagged = dict((gaps or {}).get(n, {}))
+        flagged.update(env.gap_request)
+        env.gap_request = {}
         if flagged:
-            env.gaps_sent.append((n, sorted(flagged)))
-        for name in {stream} | flagged:
+            env.gaps_sent.append((n, sorted(flagged.items())))
+        for name in {stream} | set(flagged):
             getattr(dut, f"fe_{name}_tap_valid").value = 1
             getattr(dut, f"fe_{name}_tap_gap").value = int(name in flagged)
+            getattr(dut, f"fe_{name}_tap_flush").value = int(flagged.get(name, False))
             getattr(dut, f"fe_{name}_tap_i").value = xi[n] & 0xFF
             getattr(dut, f"fe_{name}_tap_q").value = xq[n] & 0xFF
         await RisingEdge(dut.clk_core)
@@ -146,6 +150,7 @@ async def tap_driver(env, stream, xi, xq, spacing, firsts, gaps=None):
         for name in ("a", "b"):
             getattr(dut, f"fe_{name}_tap_valid").value = 0
             getattr(dut, f"fe_{name}_tap_gap").value = 0
+            getattr(dut, f"fe_{name}_tap_flush").value = 0
         env.sent = n + 1
         for _ in range(spacing - 2):
             await FallingEdge(dut.clk_core)
@@ -219,7 +224,10 @@ async def sweeps_and_tables(dut):
 
 
 async def snapshot_reader(env, xi, xq, error_at=None):
-    """Answers one request of reader 1 with 2-bit samples, random stalls, and last or an error."""
+    """Answers one request of reader 1 with 2-bit samples, random stalls, and last or an error.
+
+    A cancel ends the answer early; env.delivered counts the samples taken.
+    """
     dut = env.dut
     rng = random.Random(5)
     while not int(dut.icm_rd_req.value):
@@ -227,6 +235,7 @@ async def snapshot_reader(env, xi, xq, error_at=None):
     tick = int(dut.icm_rd_tick.value)
     length = int(dut.icm_rd_len.value)
     env.request = (tick, length)
+    env.delivered = 0
     n = 0
     while n < length:
         await FallingEdge(dut.clk_core)
@@ -244,6 +253,9 @@ async def snapshot_reader(env, xi, xq, error_at=None):
         await RisingEdge(dut.clk_core)
         if offer and int(dut.icm_rd_ready.value):
             n += 1
+            env.delivered = n
+        if int(dut.icm_rd_cancel.value):
+            break
     await FallingEdge(dut.clk_core)
     dut.snap_rd1_valid.value = 0
     dut.snap_rd1_last.value = 0
@@ -491,8 +503,8 @@ async def ctrl_write_meets_table_update(dut):
 @cocotb.test()
 @watchdog(1_600_000)
 async def gap_clears_and_restarts(dut):
-    """A gap on the swept stream empties its table and restarts the sweep at the gap-flagged sample;
-    a gap on the other stream leaves the sweep alone; a gap in the spectrum phase discards the sweep."""
+    """A flush gap on the swept stream empties its table and restarts the sweep at the gap-flagged sample;
+    a flush gap on the other stream leaves the sweep alone; one in the spectrum phase discards the sweep."""
     rng = random.Random(61 + cocotb.RANDOM_SEED)
     env = Env(dut)
     await env.start()
@@ -505,7 +517,7 @@ async def gap_clears_and_restarts(dut):
     total = gap_a + 2 * SWEEP_LEN + 30000
     xi, xq = tone_signal(rng, total, [(30, (75 + 0.3) / 1024)], 20)
     firsts = []
-    cocotb.start_soon(tap_driver(env, "a", xi, xq, 2, firsts, gaps={gap_b: ("b",), gap_a: ("a",)}))
+    cocotb.start_soon(tap_driver(env, "a", xi, xq, 2, firsts, gaps={gap_b: {"b": True}, gap_a: {"a": True}}))
     await env.write(CTRL, ctrl_word(1, 0))
 
     # first sweep fills the table
@@ -548,7 +560,7 @@ async def gap_clears_and_restarts(dut):
     else:
         raise AssertionError("the third sweep never reached its spectrum phase")
     await env.write(STATUS, 0x7F)
-    env.gap_request = {"a"}
+    env.gap_request = {"a": True}
     while env.gap_request:
         await FallingEdge(dut.clk_core)
     for _ in range(30_000):
@@ -559,3 +571,165 @@ async def gap_clears_and_restarts(dut):
     assert await env.read(SWEEP_COUNT) == 2, "the discarded sweep was counted"
     assert (await env.read(SWEEP_INFO)) >> 20 & 1, "no new sweep after the discarded one"
     await env.write(CTRL, 0)
+
+
+@cocotb.test()
+@watchdog(1_800_000)
+async def plain_gap_keeps_table(dut):
+    """A plain gap keeps the table and the engaged notches and restarts only a collecting sweep;
+    a sweep with all its samples still updates the table; a flush gap then empties it."""
+    rng = random.Random(71 + cocotb.RANDOM_SEED)
+    env = Env(dut)
+    await env.start()
+    thresh = 1 << 20
+    await env.write(THRESH, thresh)
+    await env.write(TONE_CFG, 0x0201)
+    await env.write(NOTCH_CFG, 0xC6 | 3 << 16)
+    gap_b = SWEEP_LEN + 25000
+    gap_a = SWEEP_LEN + 35000
+    total = gap_a + 2 * SWEEP_LEN + 60000
+    xi, xq = tone_signal(rng, total, [(30, (75 + 0.3) / 1024), (20, -(310 + 0.2) / 1024)], 20)
+    firsts = []
+    cocotb.start_soon(tap_driver(env, "a", xi, xq, 2, firsts, gaps={gap_b: {"b": True}, gap_a: {"a": False}}))
+    await env.write(CTRL, ctrl_word(1, 0))
+
+    # first sweep fills the table
+    await env.wait_sweeps(1)
+    s, count, top = icm_ref.sweep(xi[firsts[0]:], xq[firsts[0]:], K, thresh)
+    table = icm_ref.ToneTable()
+    seeded, _, _ = table.update(top, 1, 2)
+    assert len(seeded) >= 2, f"the first sweep seeded {seeded}, model peaks {top}"
+    await env.check_table(0, table)
+    engaged = sum(1 << t for t in seeded)
+    assert int(dut.icm_notch_engage.value) == engaged
+    await env.write(STATUS, 0x7F)
+    env.seeds.clear()
+
+    # a flush gap on B leaves stream A alone
+    while env.sent <= gap_b + 4:
+        await FallingEdge(dut.clk_core)
+    await env.check_table(0, table)
+    assert int(dut.icm_notch_engage.value) == engaged, "a gap on B changed the A notches"
+    assert int(dut.u_icm.state_q.value) == 2 and int(dut.u_icm.pushed_q.value) > gap_b - firsts[1], \
+        "a gap on B disturbed the A sweep"
+
+    # a plain gap on A keeps the table, the notches and the status, and restarts the sweep
+    while env.sent <= gap_a + 4:
+        await FallingEdge(dut.clk_core)
+    assert firsts[1] < gap_b, f"second sweep started at sample {firsts[1]}, after the gaps"
+    assert int(dut.u_icm.pushed_q.value) < 16, "the sweep did not restart at the plain gap"
+    await env.check_table(0, table)
+    assert int(dut.icm_notch_engage.value) == engaged, "a plain gap disengaged notches"
+    assert not env.seeds, f"seeds sent after a plain gap: {env.seeds}"
+    assert await env.read(STATUS) == 0, "a plain gap set status"
+    assert await env.read(SWEEP_COUNT) == 1
+
+    # the restarted sweep takes the samples from the gap-flagged one on and updates the kept table
+    await env.wait_sweeps(2)
+    s, count, top = icm_ref.sweep(xi[gap_a:], xq[gap_a:], K, thresh)
+    seeded, new, lost = table.update(top, 1, 2)
+    dut._log.info("sweep restarted at sample %d: shift %d, %d peaks %s, seeded %s", gap_a, s, count, top, seeded)
+    info = await env.read(SWEEP_INFO)
+    assert (info & 0x1F, (info >> 8) & 7) == (s, count), f"SWEEP_INFO {info:#x}, model shift {s}, {count} peaks"
+    await env.check_table(0, table)
+    status = await env.read(STATUS)
+    assert bool(status & NEW_A) == new and bool(status & LOST_A) == lost, f"STATUS {status:#x}, new {new}, lost {lost}"
+    assert sum(mask for mask, _ in env.seeds) == sum(1 << t for t in seeded), f"seeds {env.seeds}, model {seeded}"
+    await env.write(STATUS, 0x7F)
+
+    # a plain gap while the third sweep is in its spectrum phase lets it finish
+    for _ in range(400_000):
+        await FallingEdge(dut.clk_core)
+        if int(dut.u_icm.state_q.value) == 3:
+            break
+    else:
+        raise AssertionError("the third sweep never reached its spectrum phase")
+    third = firsts[2]
+    env.gap_request = {"a": False}
+    while env.gap_request:
+        await FallingEdge(dut.clk_core)
+    await FallingEdge(dut.clk_core)
+    assert int(dut.u_icm.state_q.value) == 3, "a plain gap ended the spectrum phase"
+    await env.wait_sweeps(3)
+    s, count, top = icm_ref.sweep(xi[third:], xq[third:], K, thresh)
+    seeded, new, lost = table.update(top, 1, 2)
+    dut._log.info("third sweep from sample %d: shift %d, %d peaks %s", third, s, count, top)
+    info = await env.read(SWEEP_INFO)
+    assert (info & 0x1F, (info >> 8) & 7) == (s, count), f"SWEEP_INFO {info:#x}, model shift {s}, {count} peaks"
+    await env.check_table(0, table)
+    assert await env.read(SWEEP_COUNT) == 3
+    status = await env.read(STATUS)
+    assert status & SWEEP and bool(status & LOST_A) == lost, f"STATUS {status:#x}"
+    await env.write(STATUS, 0x7F)
+
+    # a flush gap empties the table
+    env.gap_request = {"a": True}
+    while env.gap_request:
+        await FallingEdge(dut.clk_core)
+    for _ in range(4):
+        await FallingEdge(dut.clk_core)
+    await env.check_table(0, icm_ref.ToneTable())
+    assert int(dut.icm_notch_engage.value) == 0, "notches still engaged after a flush gap"
+    status = await env.read(STATUS)
+    assert status & LOST_A, f"STATUS {status:#x} after the flush gap"
+    await env.write(CTRL, 0)
+
+
+@cocotb.test()
+@watchdog(900_000)
+async def plain_gap_restarts_snapshot_sweep(dut):
+    """A plain gap on the snapshot sweep's stream cancels and repeats the window request and keeps the table."""
+    rng = random.Random(83 + cocotb.RANDOM_SEED)
+    env = Env(dut)
+    await env.start()
+    thresh = 1 << 22
+    await env.write(THRESH, thresh)
+    await env.write(NOTCH_CFG, 0xC6 | 1 << 16)
+    fi, fq = tone_signal(rng, SWEEP_LEN, [(1.5, (140 + 0.3) / 1024)], 1.0)
+    codes_i = [snap_code(v) for v in fi]
+    codes_q = [snap_code(v) for v in fq]
+    levels_i = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_i]
+    levels_q = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_q]
+
+    # a first snapshot sweep fills the A table
+    cocotb.start_soon(snapshot_reader(env, codes_i, codes_q))
+    await env.write(CTRL, ctrl_word(1, 2, snap_stream=0))
+    await env.wait_sweeps(1)
+    s, count, top = icm_ref.sweep(levels_i, levels_q, K, thresh)
+    table = icm_ref.ToneTable()
+    seeded, _, _ = table.update(top, 1, 2)
+    assert seeded, f"the snapshot sweep seeded no entry, model peaks {top}"
+    await env.check_table(0, table)
+    engaged = sum(1 << t for t in seeded)
+    assert int(dut.icm_notch_engage.value) == engaged
+    await env.write(STATUS, 0x7F)
+    env.seeds.clear()
+
+    # a second sweep meets a plain gap on A while it reads its window
+    env.delivered = 0
+    reader = cocotb.start_soon(snapshot_reader(env, codes_i, codes_q))
+    await env.write(CTRL, ctrl_word(1, 2, snap_stream=0))
+    while env.delivered < 5000:
+        await FallingEdge(dut.clk_core)
+    dut.fe_a_tap_valid.value = 1
+    dut.fe_a_tap_gap.value = 1
+    await FallingEdge(dut.clk_core)
+    dut.fe_a_tap_valid.value = 0
+    dut.fe_a_tap_gap.value = 0
+    await reader
+    assert env.delivered < SWEEP_LEN, "the window was not cancelled at the gap"
+    cocotb.start_soon(snapshot_reader(env, codes_i, codes_q))
+    await env.check_table(0, table)
+    assert int(dut.icm_notch_engage.value) == engaged, "a plain gap disengaged notches"
+    status = await env.read(STATUS)
+    assert status == 0, f"STATUS {status:#x} after a plain gap"
+    assert (await env.read(CTRL)) & 1, "ENABLE cleared by the gap"
+
+    # the repeated request reads the whole window and matches the kept entries
+    await env.wait_sweeps(2)
+    seeded, new, lost = table.update(top, 1, 2)
+    await env.check_table(0, table)
+    assert not seeded and not env.seeds, f"seeds after the repeated sweep: {env.seeds}"
+    status = await env.read(STATUS)
+    assert status & SWEEP and not status & (NEW_A | LOST_A), f"STATUS {status:#x}"
+    assert (await env.read(CTRL)) & 1 == 0, "ENABLE still set after the snapshot sweep"

@@ -85,7 +85,7 @@ async def tap_sweep_and_notch_tracking(tb):
 
 @cocotb.test()
 async def gap_mid_sweep_empties_table_and_restarts(tb):
-    """A missing sample in the second tap sweep: table emptied with LOST_A, sweep restarted at the gap sample."""
+    """A missing sample in the second tap sweep: a plain gap keeps the table, sweep restarted at the gap sample."""
     env = TopEnv(tb)
     stream = top_jobs.StreamSetup(env)
     await env.start()
@@ -99,14 +99,15 @@ async def gap_mid_sweep_empties_table_and_restarts(tb):
     await env.write("icm", "CTRL", top_tones.ctrl_word(True, top_tones.SOURCE_TAP_A))
     await stream.play_samples(played)
 
-    # model: the first tap sample after the lead-in and the one after the missing sample carry the gap flag
+    # model: the first tap sample after the lead-in and the one after the missing sample carry the gap flag,
+    # and only the first, after the reset and the rate write, the flush flag
     tap_i, tap_q = top_tones.tap_samples(played)
     flags = np.zeros(len(tap_i), dtype=bool)
     flags[[0, gap]] = True
     model = model_icm.TapSweeps(top_tones.LOG2K, top_tones.TAP_THRESH)
-    model.run(tap_i, tap_q, flags)
+    model.run(tap_i, tap_q, flags, flush=np.arange(len(tap_i)) == 0)
     assert [r.start for r in model.results] == [0, gap], f"model sweeps start at {[r.start for r in model.results]}"
-    assert [(g.index, g.lost, g.discarded) for g in model.gaps] == [(0, False, "none"), (gap, True, "restarted")]
+    assert [(g.index, g.lost, g.discarded) for g in model.gaps] == [(0, False, "none"), (gap, False, "restarted")]
     first, restarted = model.results
     table = model_icm.ToneTable()
     table.update(first.sweep.peaks)
@@ -124,7 +125,7 @@ async def gap_mid_sweep_empties_table_and_restarts(tb):
 
     # gap in the second sweep
     await env.wait_for(lambda: env.player.played - top_jobs.LEAD_IN > gap + 1000, timeout_cycles=6 * SWEEP)
-    lost = model_icm.empty_table(table)
+    lost = model.gaps[1].lost
     status = await env.read("icm", "STATUS")
     if (status >> 1 & 1) != int(lost):
         problems.append(f"after the gap STATUS.LOST_A is {status >> 1 & 1}, model {int(lost)}")

@@ -1,18 +1,31 @@
 """Interference monitor helpers of the top bench: sweeps, tone tables and their model."""
+import copy
+
 import numpy as np
+from cocotb.triggers import First, RisingEdge, Timer
 
 import top_fe
 import top_jobs
 from mgn_model import gen as model_gen
 from mgn_model import icm as model_icm
+from mgn_model import notch as model_notch
+from top_env import CORE_PERIOD_PS
 
 SOURCE_TAP_A = 0
+SOURCE_TAP_B = 1
 SOURCE_SNAP = 2
 SOURCE_NONE = 3
 LOG2K = 10
 # snapshot levels are +-1 and +-3, so sweeps of them want a threshold far below the reset value
 SNAP_THRESH = 1 << 16
 TAP_THRESH = 1 << 22
+
+STATUS_NEW_A = 1 << 0
+STATUS_LOST_A = 1 << 1
+STATUS_NEW_B = 1 << 2
+STATUS_LOST_B = 1 << 3
+STATUS_SWEEP = 1 << 4
+IRQ_ICM = 1 << 10
 
 
 def ctrl_word(enable, source, log2k=LOG2K, snap_stream=0):
@@ -23,8 +36,8 @@ def tone_cfg(match=1, age_max=2):
     return match | age_max << 8
 
 
-def notch_cfg(shift=6, step=12, engage_a=False, freeze_a=False):
-    return shift | step << 4 | int(engage_a) << 16 | int(freeze_a) << 18
+def notch_cfg(shift=6, step=12, engage_a=False, freeze_a=False, engage_b=False, freeze_b=False):
+    return shift | step << 4 | int(engage_a) << 16 | int(engage_b) << 17 | int(freeze_a) << 18 | int(freeze_b) << 19
 
 
 def tone_words(table):
@@ -82,19 +95,27 @@ def continued_signature(start, i_codes, q_codes):
     return signature
 
 
-async def check_sweep(env, expected, table, source, reader=None):
-    """SWEEP_INFO, the stream A table and reader 1's window against the model."""
+def sweep_info(expected, source):
+    return expected.shift | len(expected.peaks) << 8 | source << 16
+
+
+def table_problems(seen, table, stream="A"):
+    problems = []
+    for t, (got, want) in enumerate(zip(seen, tone_words(table))):
+        if got != want:
+            problems.append(f"{stream} entry {t}: design freq 0x{got[0]:08x} power {got[1]} info 0x{got[2]:x}, "
+                            f"model freq 0x{want[0]:08x} power {want[1]} info 0x{want[2]:x}")
+    return problems
+
+
+async def check_sweep(env, expected, table, source, reader=None, stream="A"):
+    """SWEEP_INFO, the stream's table and reader 1's window against the model."""
     problems = []
     info = await env.read("icm", "SWEEP_INFO")
-    model_info = expected.shift | len(expected.peaks) << 8 | source << 16
+    model_info = sweep_info(expected, source)
     if info & 0x3071F != model_info:
         problems.append(f"SWEEP_INFO 0x{info:x}, model 0x{model_info:x} (peaks {expected.peaks})")
-    seen = await read_table(env)
-    model = tone_words(table)
-    for t, (got, want) in enumerate(zip(seen, model)):
-        if got != want:
-            problems.append(f"A entry {t}: design freq 0x{got[0]:08x} power {got[1]} info 0x{got[2]:x}, "
-                            f"model freq 0x{want[0]:08x} power {want[1]} info 0x{want[2]:x}")
+    problems += table_problems(await read_table(env, stream), table, stream)
     if reader is not None:
         count, signature, length, window = reader
         if count != length or signature != window:
@@ -137,3 +158,68 @@ def played_front_end(stream, count, seed, bits=4):
 
 
 RATE = top_jobs.RATE_20M
+
+
+# interrupt-driven sweeps
+
+async def enable_sweep_irq(env):
+    await env.write("icm", "IRQ_EN", STATUS_SWEEP)
+    await env.write("ctl", "IRQ_ENABLE", IRQ_ICM)
+
+
+async def wait_irq(tb, timeout_cycles):
+    """True once irq is high, False after timeout_cycles without it."""
+    if int(tb.irq.value):
+        return True
+    deadline = Timer(timeout_cycles * CORE_PERIOD_PS, "ps")
+    return await First(RisingEdge(tb.irq), deadline) is not deadline
+
+
+async def clear_icm_status(env):
+    await env.write("icm", "STATUS", 0x7F)
+    await env.write("ctl", "IRQ_STATUS", 0x3FF)
+
+
+def find_sweep_start(tap_i, tap_q, candidates, words, info, table, source, log2k=LOG2K, thresh=TAP_THRESH):
+    """First candidate start whose model sweep gives the design's table words and SWEEP_INFO.
+
+    Returns (start, sweep, updated copy of table, new, lost), or None when no candidate fits.
+    """
+    length = model_icm.sweep_length(log2k)
+    for start in candidates:
+        if start < 0 or start + length > len(tap_i):
+            continue
+        found = model_icm.sweep(tap_i[start:start + length], tap_q[start:start + length], log2k, thresh)
+        if info & 0x3071F != sweep_info(found, source):
+            continue
+        trial = copy.deepcopy(table)
+        new, lost, _ = trial.update(found.peaks)
+        if tone_words(trial) == words:
+            return start, found, trial, new, lost
+    return None
+
+
+def nearest_first(estimate, span):
+    return sorted(range(estimate - span, estimate + span + 1), key=lambda n: (abs(n - estimate), n))
+
+
+# stream output through the snapshot
+
+def notch_events(table, index):
+    """Seed and engage of every valid entry's notch before tap sample index."""
+    return {index: [call for t, entry in enumerate(table.entries) if entry.valid
+                    for call in (("seed", t, entry.freq), ("engage", t, True))]}
+
+
+def output_codes(out_i, out_q, threshold):
+    return model_gen.snap_quantize(np.asarray(out_i), threshold), model_gen.snap_quantize(np.asarray(out_q), threshold)
+
+
+def code_tone_power(i_codes, q_codes, freq):
+    """Tone power in snapshot levels (+-1, +-3) at freq, cycles per sample."""
+    return model_notch.tone_power(model_gen.snap_level(i_codes), model_gen.snap_level(q_codes), freq)
+
+
+def slice_samples(played, first, last=None):
+    return model_gen.FrontEndSamples(played.i[first:last], played.q[first:last], played.mode[first:last],
+                                     played.valid[first:last])
