@@ -5,18 +5,22 @@ We prove with SymbiYosys the properties of the block that simulation
 reaches rarely:
 
 * snapshot replay never returns a sample that capture has not written or
-  has already overwritten, at 20.46 Msps (the jobs for 4.092 and
-  2.046 Msps exist but have not given an answer),
+  has already overwritten, at each of the three stream rates,
+* a replay reader that is never held up ends its read within one cycle per
+  sample plus a fixed setup time, and a cancel ends a read in the next
+  cycle,
 * the control unit never loses, duplicates or reorders a job, a grid dump
   or a report, and its abort wait ends after 65,536 cycles whatever the
   units do,
 * the loop-assist dump queue hands every accepted dump to the engine once,
   in order and with the right lost mark,
 * the loop-assist engine makes at most one NCO update per dump, for the
-  dump's own channel and generation.
+  dump's own channel and generation,
+* a finished run gets its report, and a queued job its start, within a
+  fixed number of cycles when the slave answers in time, and every chain
+  unit goes idle within a few cycles of an abort.
 
-A bounded search also looks for the report bound after a job's run. Each
-proof runs on a small harness in ``dv/formal`` that instantiates the
+Each proof runs on a small harness in ``dv/formal`` that instantiates the
 unchanged RTL, leaves every input free apart from the assumptions listed
 below, and states the properties as plain clocked assertions. The same
 properties exist as concurrent SVA in the bound checkers, so every
@@ -25,11 +29,13 @@ simulation run checks them too.
 Running the proofs
 ------------------
 
-``make formal`` runs every job of the table but the two marked by hand,
-and fails unless each one ends with its expected result. A failed, undecided (induction counterexample), timed
-out (30 minutes for the snapshot jobs, 15 for the others) or errored proof
-fails the target, and so does a reach job that finds no witness or breaks
-the wrong assertion. Work directories go to ``build/formal/<sby>_<task>``,
+``make formal`` runs every job of the tables but those marked by hand,
+and fails unless each one ends with its expected result. A failed,
+undecided (induction counterexample), timed out (25 minutes of wall time
+for each snapshot proof part, 10 for the snapshot cover, 15 for the two
+snapshot covers by hand and for the others)
+or errored proof fails the target, and so does a reach job that finds no
+witness or breaks the wrong assertion. Work directories go to ``build/formal/<sby>_<task>``,
 and each job's log sits next to its directory. The jobs are independent,
 so ``make -j4 formal`` runs them side by side.
 
@@ -43,31 +49,38 @@ so ``make -j4 formal`` runs them side by side.
      - Depth
      - Result
      - Time
-   * - ``snap_replay:prove``
-     - Replay against capture at 20.46 Msps (two assertions, 14 helpers
-       and 8 for each reader)
+   * - ``snap_replay:<part>_<rate>`` (42 jobs)
+     - Replay against capture at 20.46, 4.092 and 2.046 Msps, in 14 parts
+       per rate (see `Proof in parts`_)
      - smtbmc, Bitwuzla
-     - k-induction, k = 2
+     - k-induction, k = 1 or 2
      - proved
-     - 8.7 min (3.0 min)
-   * - ``snap_replay:prove_4m`` (by hand)
-     - The same at 4.092 Msps
-     - smtbmc, Bitwuzla
-     - k-induction, k = 2
-     - base case passes, induction step unfinished
-     - stopped after 31 min (11.3 min)
-   * - ``snap_replay:prove_2m`` (by hand)
-     - The same at 2.046 Msps
-     - smtbmc, Bitwuzla
-     - k-induction, k = 2
-     - base case passes, induction step unfinished
-     - stopped after 31 min (11.5 min)
+     - 16.4 min (9.8 min) in all
    * - ``snap_replay:cover``
      - Both readers read the watched word, reader 0 waits for capture
      - smtbmc, Bitwuzla
      - 14 cycles
      - reached at cycle 12
-     - 60 s (16 s)
+     - 30 s (25 s)
+   * - ``snap_replay:cover_4m``, ``cover_2m`` (by hand)
+     - The same at 4.092 and 2.046 Msps
+     - smtbmc, Bitwuzla
+     - 40 cycles
+     - reached at cycle 31
+     - 9.4 min (8.5 min) each
+   * - ``snap_bound:prove``
+     - A reader that is not held up ends its read in time, a cancel ends
+       it at once (two assertions, 19 helpers)
+     - smtbmc, Bitwuzla
+     - k-induction, k = 3
+     - proved
+     - 5 s (3 s)
+   * - ``snap_bound:cover``
+     - The last sample of a clean read, an error at the bound, a cancel
+     - smtbmc, Bitwuzla
+     - 48 cycles
+     - reached at cycles 10, 12 and 4
+     - 4 s (3 s)
    * - ``ctl_order:prove``
      - Job, report and burst ordering (10 assertions, 15 helpers)
      - smtbmc, Bitwuzla
@@ -119,8 +132,9 @@ so ``make -j4 formal`` runs them side by side.
      - 145 s
 
 Times are wall clock from single runs on the shared 8-core machine while
-its load average stood between 25 and 35, with the processor time of the
-solvers in brackets where it was recorded. On an idle machine a job takes
+its load average stood between 25 and 35 (about 22 for the snapshot jobs,
+run two at a time), with the processor time of the solvers in brackets
+where it was recorded. On an idle machine a job takes
 about its processor time.
 
 Snapshot replay
@@ -146,28 +160,15 @@ assumptions are:
 
 * reset is asserted in the first cycle only,
 * stream ticks stay at or below 2^47 − 1, so no tick sum wraps,
-* both streams run at the rate of the job: 20.46 Msps (R = 1) in
-  ``snap_replay:prove``, 4.092 Msps (R = 5) in ``snap_replay:prove_4m``
-  and 2.046 Msps (R = 10) in ``snap_replay:prove_2m``.
+* both streams run at the rate of the job: 20.46 Msps (R = 1) in the
+  jobs ending in ``_20m``, 4.092 Msps (R = 5) in ``_4m`` and 2.046 Msps
+  (R = 10) in ``_2m``.
 
 The rate is fixed for a whole run, because the helpers then multiply
 sample numbers by a constant. A run with a free rate per stream did not
 finish its induction step in 10 minutes. In the block a rate change raises
 the stream's gap flag and so starts a new session, which means each
-session has one rate and would be covered by the run of that rate.
-
-Only the run at 20.46 Msps has an answer. At 4.092 and 2.046 Msps the
-base case passes and the induction step was still running when we
-stopped it, after up to 31 minutes of wall time and 11 minutes of
-processor time, with Bitwuzla and with Yices, and with the divider helper
-written both with variable and with constant shifts. These two jobs
-are left out of ``make formal`` and run by hand (``make
-formal-snap_replay-prove_4m``, ``make formal-snap_replay-prove_2m``). At
-R = 1 the reader skips the divider, so the helpers that the slower rates
-add (``inv_reader_taken``, ``inv_reader_radix``, ``inv_reader_count`` and
-``inv_reader_finish``) are the likely cost. A job per reader, each with
-only its own reader's helpers, gave no answer in 11 minutes (4 minutes of
-processor time) either.
+session has one rate and is covered by the jobs of that rate.
 
 Property
 ~~~~~~~~
@@ -203,7 +204,8 @@ Induction helpers
 
 Plain induction fails on unreachable states such as a write pointer that
 does not match ``LAST_TICK``, so the harness asserts a few invariants that
-hold in every reachable state. They are proved along with the property.
+hold in every reachable state. They are proved in their own jobs (see
+`Proof in parts`_).
 To relate ticks to addresses at any R, the harness counts sample numbers
 in the session next to the RTL: the first sample of the next word to
 commit, the next sample to be taken and, per reader, the dividend the
@@ -229,13 +231,15 @@ and a word address is that number divided by eight.
    * - ``inv_unwrapped``, ``inv_wrapped``, ``inv_oldest``
      - Before the first lap the newest word is at most word 32,766 and the
        oldest held tick is T0, after it the oldest held tick is
-       ``LAST_TICK`` − 262,143 R
+       ``LAST_TICK`` − 262,143 R, and it is never below T0
    * - ``inv_pending``
      - A word in the write stage is the one that follows ``LAST_TICK``,
        at the address its sample number gives
-   * - ``inv_filling``
-     - The word being filled starts one word after the pending one, and
-       its pointer, lane and expected tick match the next sample number
+   * - ``inv_fill_count``, ``inv_fill_expect``, ``inv_fill_first``
+     - The word being filled starts one word after the pending one, its
+       pointer and lane match the next sample number, the expected tick is
+       T0 plus R times that number, and the tick of its lane 0 is the
+       expected tick less R times the lane
    * - ``inv_watch``
      - If W is held, its shadow tick is exactly where the newest write and
        the address distance put it
@@ -253,19 +257,239 @@ and a word address is that number divided by eight.
      - At R = 1 the dividend is the start offset itself, and in run the
        issue tick is T0 plus R times the next sample number, whose low 18
        bits are the word address and lane
+   * - ``lemma_last_exact``, ``lemma_reader_exact``
+     - ``LAST_TICK`` + R is T0 plus R times the number of committed samples,
+       and an issue tick at or above T0 is T0 plus R times the reader's
+       sample number, both as plain integers (no wrap at 2^48)
+   * - ``lemma_reader_scale``
+     - R times the sample distance (committed samples − 1 − the reader's
+       sample number) is the difference of the two multiples
+   * - ``lemma_reader_distance``
+     - In run, ``LAST_TICK`` less the issue tick is R times the sample
+       distance
+   * - ``lemma_rd0_on_watch``, ``lemma_rd1_on_watch``
+     - A granted read of W has a sample distance of 8 times W's distance
+       in words from the newest word, plus 7, less the reader's lane
+
+Proof in parts
+~~~~~~~~~~~~~~
+
+With all helpers in one job, the induction step at 4.092 and 2.046 Msps
+gave no answer in 31 minutes. Taken apart, every helper is proved in
+seconds on its own. What the solvers cannot do quickly is compare two
+multiples of R. For example, concluding n ≤ c − 1 from
+T0 + 5n ≤ T0 + 5(c − 1) at 48 bits takes Bitwuzla or Yices about 20 seconds
+alone, and inside the step it did not finish. A multiple of a single
+variable compared with constants takes them well under a second. At
+R = 1 there is no multiple, which is why that rate always closed.
+
+The proof is therefore split into jobs that together make up one
+induction, and a stack of lemmas on top of it:
+
+1. Invariant parts ``cap_a`` to ``cap_e`` and ``rd_a`` to ``rd_d``. Each
+   job asserts a few helpers and assumes all helpers as they stood two
+   cycles back (``invariants_earlier``). A clocked assertion looks at the
+   state before the current cycle, so the assumption covers the state
+   just before the one checked, and never that state itself. Each job
+   thus shows that its helpers hold in the next state whenever all helpers
+   hold now, and the jobs together are the ordinary induction step.
+2. ``exact`` assumes every helper in the same state and proves
+   ``lemma_last_exact`` and ``lemma_reader_exact``.
+3. ``scale`` proves ``scale_linear`` on ``mgn_snap_formal_scale``, a small
+   harness with the same expressions and widths and free inputs, so it
+   holds for any values. ``lemma_reader_scale`` is the same equation on
+   the replay harness, and the jobs above assume it.
+4. ``distance`` assumes the exact and scale lemmas and the step helpers
+   and proves ``lemma_reader_distance``.
+5. ``onword`` assumes the helpers and the lemmas above and proves
+   ``lemma_rd0_on_watch`` and ``lemma_rd1_on_watch``. Here the read check
+   compares R times one distance with constants, which is quick.
+6. ``replay`` assumes all of the above and proves the two replay
+   assertions, which are then a matter of R times a lane.
+
+A lemma may be assumed in the same state by the jobs above it because no
+job below it assumes it. Each rate has its own 14 jobs.
+
+A window whose start tick lies within R − 1 ticks of 2^48 gets a first
+tick that wraps to a value below T0. ``lemma_reader_exact`` therefore
+holds only for issue ticks at or above T0, which is enough because no read
+below the oldest held tick passes the read check and that tick is never
+below T0.
+
+.. list-table:: Processor time of the replay jobs in seconds (``make formal``)
+   :header-rows: 1
+   :widths: 14 44 8 11 11 12
+
+   * - Part
+     - Asserts
+     - k
+     - 20.46 Msps
+     - 4.092 Msps
+     - 2.046 Msps
+   * - ``cap_a``
+     - ``inv_step``, ``inv_t0_range``, ``inv_unwrapped``, ``inv_wrapped``,
+       ``inv_oldest``, ``inv_fill_count``, ``inv_fill_first``,
+       ``inv_unwritten``, ``inv_rate_*``
+     - 2
+     - 9
+     - 9
+     - 6
+   * - ``cap_b``
+     - ``inv_numbers``, ``inv_last``
+     - 2
+     - 8
+     - 31
+     - 27
+   * - ``cap_c``
+     - ``inv_pending``
+     - 2
+     - 6
+     - 10
+     - 9
+   * - ``cap_d``
+     - ``inv_watch``
+     - 2
+     - 8
+     - 8
+     - 7
+   * - ``cap_e``
+     - ``inv_fill_expect``
+     - 2
+     - 7
+     - 12
+     - 8
+   * - ``rd_a``
+     - ``inv_reader_step``, ``_offset``, ``_plain``, ``_taken``,
+       ``_count`` and ``_finish`` of both readers
+     - 2
+     - 13
+     - 14
+     - 10
+   * - ``rd_b``
+     - ``inv_reader_radix`` of both readers
+     - 2
+     - 6
+     - 25
+     - 21
+   * - ``rd_c``
+     - ``inv_reader_issue`` of reader 0
+     - 2
+     - 8
+     - 12
+     - 12
+   * - ``rd_d``
+     - ``inv_reader_issue`` of reader 1
+     - 2
+     - 9
+     - 13
+     - 17
+   * - ``exact``
+     - ``lemma_last_exact``, ``lemma_reader_exact``
+     - 2
+     - 11
+     - 15
+     - 17
+   * - ``distance``
+     - ``lemma_reader_distance``
+     - 1
+     - 35
+     - 20
+     - 19
+   * - ``onword``
+     - ``lemma_rd0_on_watch``, ``lemma_rd1_on_watch``
+     - 2
+     - 14
+     - 16
+     - 13
+   * - ``replay``
+     - ``rd0_reads_written_sample``, ``rd1_reads_written_sample``
+     - 2
+     - 14
+     - 20
+     - 29
+   * - ``scale``
+     - ``scale_linear``
+     - 1
+     - 0
+     - 20
+     - 17
+   * - Total
+     -
+     -
+     - 148
+     - 225
+     - 212
+
+At 4.092 and 2.046 Msps a reader needs 28 cycles from its request to its
+first read, so the covers of these rates search 40 cycles and take
+8.5 minutes of processor time each. They are left out of ``make formal``
+to keep its processor time down and run by hand (``make
+formal-snap_replay-cover_4m``, ``make formal-snap_replay-cover_2m``).
+Both reach a read of W by each reader and a wait of reader 0 at cycle 31.
 
 Not proved
 ~~~~~~~~~~
 
-* Rates of 4.092 and 2.046 Msps (R = 5 and 10), whose jobs gave no
-  answer, and a trace with sessions at two rates. The readers' windows at
-  these rates are covered by simulation and by the bound checker.
+* A trace with sessions at two rates, because each job fixes the rate of
+  both streams.
 * The data path from the RAM to the reader output (the read pipeline, the
   two-word buffer and the lane order). The RAM data is free, so the proof
   says nothing about which bits come out.
-* Error codes and their timing, ``snap_rdK_last``, one-shot mode events
-  and the register window.
+* Error codes, ``snap_rdK_last``, one-shot mode events and the register
+  window. The timing of the end of a read is proved on its own below.
 * A 48-bit tick wrap, which the assumption above excludes.
+
+Replay reader bounds
+--------------------
+
+``mgn_snap_formal_bound`` instantiates one ``mgn_snap_reader``, the
+smallest piece that holds the whole read sequence. All of its inputs are
+free: requests with any tick and length, cancels, ready, bank grants, RAM
+data and every capture output. The assumptions are that reset is asserted
+in the first cycle only and that the capture step is 1, 5 or 10 ticks,
+which are the only steps capture produces (``inv_step`` above). The step
+is free otherwise, so one job covers all three rates.
+
+We call a read *held up* in a cycle when it waits for capture (the read
+check finds its word not yet written, or setup waits for the first sample
+of a re-armed session), loses its bank, or offers a sample that is not
+taken. The harness counts the cycles since the request was taken and
+marks a read that was held up at least once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Meaning
+   * - ``read_ends_in_time``
+     - A read of L samples that was never held up is idle again at most
+       L + 32 cycles after its request at R = 5 or 10, and L + 9 at R = 1.
+       This covers a normal end after ``snap_rdK_last`` as well as an end
+       by an error pulse.
+   * - ``cancel_ends_read``
+     - In the cycle after a cancel the reader is idle, offers no sample and
+       gives no error.
+
+For example, at 4.092 Msps a window of 100 samples requested in cycle 0
+is in setup in cycle 1, divides in cycles 3 to 26, issues its first read
+in cycle 28, delivers its first sample in cycle 31 and its last in cycle
+130, and is idle in cycle 131, that is L + 31. At R = 1 the divider takes
+one cycle, so the first read goes out in cycle 5 and the read is idle in
+cycle L + 8. An error found while fetching a later word can end the read
+one cycle later than its normal end, because the error pulse follows the
+last delivered sample. ``cover_late_error`` reaches an error exactly
+there, so the bound is tight.
+
+The helpers tie the state to the cycle count of a clean read (1 in setup,
+2 in the offset state, 3 plus the step count in the divider and so on),
+keep the sample count of the words in flight and in the buffer equal to
+the difference of the two remaining counts, and give the minimum number
+of samples the head word must still hold when the next word is one, two
+or three cycles away, so that a clean read delivers one sample per cycle
+from its first sample on. ``snap_bound:prove`` closes at k = 3.
+``snap_bound:cover`` reaches the last sample of a clean read, an error
+at the bound and a cancel of a clean read.
 
 Control ordering
 ----------------
@@ -372,26 +596,19 @@ Progress after the wait
 
 Once the abort wait ends, the queue goes through drain, ring room, report
 feed and the wait for the report's responses. None of these states looks
-at an idle flag: drain waits for the writer to empty, ring room for
-``RING_ROOM`` and a free holding store, the feed for the writer to take 32
-words and the last state for the writer to empty again. So a unit that
-never goes idle delays the report by the 65,536 cycles proved above and
-no more, and the report is written as soon as the slave and the ring
-allow it. This step is read from the RTL, not proved.
+at an idle flag, so a unit that never goes idle delays the report by the
+65,536 cycles proved above and no more. How long the report then takes is
+proved in parts under `Progress within a bound`_.
 
-A proof of an end-to-end bound from the end of a run to the report, under
-a slave whose stalls and response waits last at most one cycle, was tried
-at ``ABORT_WAIT_W`` = 2 and did not finish. The first job cannot leave its
-run before cycle 72 (32 cycles to copy the descriptor in, 34 to read it
-back), so a bounded search from reset needs well over 170 cycles. abc
-bmc3 reached cycle 175 in 9 minutes and then spent 15 minutes on cycle 176
-without an answer. abc pdr gave no answer in 4 minutes, nor did a bounded
-search from any state that satisfies the ordering invariants (19 cycles in
-3 minutes), nor one on the writer alone for the drain of a stream (cycle
-71 in 2 minutes). These times are from the shared machine under heavy
-load. Searches with lower bounds found jobs still without their report
-75 cycles after the run at ``ABORT_WAIT_W`` = 2, so the bound there is
-above 74 cycles.
+We first tried one search from a job's start to its report, under a slave
+whose stalls and response waits last at most one cycle, at
+``ABORT_WAIT_W`` = 2. The first job cannot leave its run before cycle 72
+(32 cycles to copy the descriptor in, 34 to read it back), so a bounded
+search from reset needs well over 170 cycles. abc bmc3 reached cycle 175 in
+9 minutes and then spent 15 minutes on cycle 176 without an answer. abc
+pdr gave no answer in 4 minutes, nor did a bounded search from any state
+that satisfies the ordering invariants (19 cycles in 3 minutes), nor one
+on the writer alone for the drain of a stream (cycle 71 in 2 minutes).
 
 Not proved
 ~~~~~~~~~~
@@ -401,9 +618,8 @@ Not proved
 * The data words themselves. Report contents, dump data and their order in
   memory are checked by simulation.
 * The flush of queued jobs, beyond what the ordering properties cover.
-* A bound from the end of a run to its report (see above), and progress
-  before it: the wait of a queued job for idle units, ring room and the
-  jobs ahead of it, and the run itself.
+* The run itself, from ``ctl_job_start`` to ``pk_done``, which depends on
+  every chain unit and the snapshot.
 * The sequence numbers wrap after 2^32 jobs. The proof allows this, and
   ``report_in_order`` only requires that a report's job was pushed.
 
@@ -527,11 +743,297 @@ taken at a small size. A harness around one lane (``mgn_trk_lane``) would
 need a model of the shared seek engine and the code generator slices, and
 is not written.
 
+Progress within a bound
+-----------------------
+
+A job's way from the queue to its report is too long for one search, so we
+prove it in parts, each with the others as assumptions. The control unit
+is taken at its real size. The chain units have no size parameters, so
+they are taken whole, with every RAM replaced by the free-data stand-in
+and every input free apart from the assumptions below. Each harness counts
+cycles in a phase and asserts that the count stays within the bound, and
+the same counter with the same bound sits in the unit's checker.
+
+Control unit
+~~~~~~~~~~~~
+
+``mgn_ctl_progress_formal`` wires ``mgn_ctl_queue`` and ``mgn_ctl_axi`` as
+``mgn_ctl_formal`` does and keeps its assumptions. It adds a slave that
+answers in time and firmware that keeps up:
+
+* ``m_axi_awready`` is high by the fourth cycle of ``m_axi_awvalid``
+  (at most 3 cycles of stall), and ``m_axi_wready`` by the fourth cycle of
+  ``m_axi_wvalid``,
+* the oldest written burst gets ``m_axi_bvalid`` within 8 cycles of its
+  last beat or of the response before it, and no response comes for a
+  burst that is not written,
+* ``RING_ROOM`` and a free holding store are always there.
+
+The ordering invariants of ``ctl_order:prove`` (writer empty while the
+queue is idle, loading, checking or waiting for ring room, the load
+pipeline in order, at most 16 jobs) and two writer invariants of
+``ctl_drain:prove`` (at most four bursts in flight, an offered address
+counted among them) are taken as assumptions here, since the environments
+of those proofs contain this one.
+
+The drain of the writer is proved on ``mgn_ctl_axi`` alone
+(``mgn_ctl_drain_formal``). Once a stream is closed by its last word or by
+``ctl_wr_end`` and nothing more enters, ``ctl_wr_drained`` rises within
+203 cycles. The proof weighs the remaining work: 4 cycles for each word in
+the FIFO, 13 for each burst still to be planned (counted by cutting the
+pending words at 16 beats and 4 KiB boundaries, at most three), 4 for an
+offered address and 8 for each burst in flight, less the stall counters.
+This weight drops by at least one in every cycle before the drain, and it
+is at most 4 × 32 + 13 × 3 + 4 + 8 × 4 = 203. The queue harness takes
+from it only a fact about the writer: in the drain state ``ctl_wr_drained``
+stays low for at most 204 cycles in a row (the stream closes in the
+state's first cycle at the latest), and in the wait state for at most 203.
+The harness proves that both states feed the writer nothing, which the
+drain proof needs, and that they are left as soon as the writer has
+drained. A first version assumed the lengths of the two states directly.
+A queue changed to wait in the drain state for idle units still passed it,
+so we moved the assumption to the writer, and that change now fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Assertion
+     - Meaning
+     - Bound
+   * - ``drain_bounded``
+     - A closed stream drains
+     - 203 cycles
+   * - ``report_bounded``
+     - ``ctl_rpt_ok`` or ``ctl_rpt_fail`` after the run ends (the later of
+       ``pk_done`` and ``gpc_done``, or the end of the abort wait)
+     - 443 cycles
+   * - ``dispatch_bounded``
+     - ``ctl_job_start`` after the queue is idle with a job queued and every
+       unit idle (one idle cycle, 34 of descriptor read and one of checks)
+     - 36 cycles
+   * - ``queue_wait_bounded``
+     - The head job leaves the queue while no job runs and every unit is
+       idle, including the report of the job before it
+     - 479 cycles
+
+The report bound is 205 cycles of drain, one of ring room, 32 of feed and
+204 of wait, plus the cycle of the pulse. A job refused by a stream
+mismatch or marked by a flush takes the same path from the check state.
+The queue bound adds to the 442 cycles in the report states the idle
+cycle, 34 cycles of load and two cycles of abort state. Together with the abort wait this means that a job
+in the queue never waits forever while the engine is idle. It waits for
+the job ahead of it to run, which the chain units decide, and then for at
+most 479 cycles.
+
+``ctl_progress:reach`` runs the same harness with one push in cycle 2,
+idle units and immediate ``pk_done`` and ``gpc_done``, and asserts that no
+report is ever written. abc bmc3 breaks this at cycle 126, so the
+assumptions leave the normal path of a job open.
+
+Chain units
+~~~~~~~~~~~
+
+Each unit harness (``mgn_<unit>_prog_formal``) starts a job only while the
+unit is idle and never aborts in the same cycle. After ``ctl_job_abort``
+the unit must show idle within the bound below, unless a new job starts.
+Register accesses, upstream data and every descriptor field stay free,
+with one exception: in ``mgn_det`` a register write may start a debug read
+of the grid whenever the scan is idle, which holds the unit for three
+cycles, so the det harness allows no register request during the wait.
+The det and wipe harnesses also assert that their dump FIFO and update
+queue hold at most 8 words, which induction does not see alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 18 14 18
+
+   * - Unit
+     - Idle after ``ctl_job_abort``
+     - Engine
+     - Depth
+     - Bound tight
+   * - ``mgn_cgen``
+     - next cycle
+     - smtbmc, Yices
+     - k = 4
+     - yes
+   * - ``mgn_wipe``
+     - within 9 cycles (update queue drains)
+     - smtbmc, Yices
+     - k = 13
+     - not known
+   * - ``mgn_fft``
+     - within 2 cycles
+     - smtbmc, Yices
+     - k = 6
+     - yes
+   * - ``mgn_det``
+     - within 10 cycles (dump FIFO drains)
+     - smtbmc, Yices
+     - k = 4
+     - not known
+   * - ``mgn_pk``
+     - next cycle
+     - smtbmc, Yices
+     - k = 4
+     - yes
+   * - ``mgn_gpc``
+     - within 7 cycles (fixed abort count of 5)
+     - smtbmc, Yices
+     - k = 10
+     - yes
+
+A bound is tight where one cycle less failed with a trace from reset, or
+where it is the next cycle. For ``mgn_wipe`` a bound of 8 cycles failed
+only in the induction step, which may start from an unreachable state,
+and for ``mgn_det`` no shorter bound was tried.
+
+Only ``mgn_det``, ``mgn_pk`` and ``mgn_gpc`` have a job-level done. We count
+each from the event that lets it happen, because the time from the start
+depends on the whole chain:
+
+* ``mgn_gpc`` from ``det_done``, one job at a time and no taps after
+  ``det_done``. A job without confirmation raises ``gpc_done`` exactly 2
+  cycles later (``gpc_prog:follow``). For the smallest GPCDD job (M = 2,
+  one candidate) we state 4,096 cycles, with up to 512 taps still in the
+  FIFO, but ``gpc_prog:done`` has no answer (see `Undecided`_).
+* ``mgn_pk`` from ``det_done``, which must follow ``det_acc_done`` once per
+  job. We state 256 cycles. ``pk_prog:done`` has no answer either. A first
+  run with 121 cycles failed with a trace in which ``det_done`` comes 16
+  cycles after the start, while the reference tick is still being
+  computed, and ``pk_done`` follows more than 121 cycles later. That is a
+  bound too small for such an early ``det_done``, not a fault, because in
+  a real job the grid takes far longer than the tick.
+* ``mgn_det`` from the last frame (``fft_out_eof`` with ``fft_out_last``)
+  at the smallest grid: N = 256, one rotation, one sub-offset, one plane,
+  no segments and no dump, with ``pk_zone_req`` within 6 cycles of
+  ``det_acc_done`` as ``mgn_pk`` gives it and no register requests. We
+  state 4,096 cycles, but ``det_prog:done`` has no answer.
+
+The wipe, transform and code generator units have no done of their own.
+They go idle when the next unit has taken their last block, which the
+chain's own order decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 14 12 12 14
+
+   * - Job
+     - Property
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``ctl_drain:prove``
+     - ``drain_bounded`` and 14 helpers
+     - smtbmc, Bitwuzla
+     - k = 2
+     - proved
+     - 64 s (38 s)
+   * - ``ctl_progress:prove``
+     - Report, dispatch and queue bounds, 25 helpers
+     - smtbmc, Yices
+     - k = 2
+     - proved
+     - 3 s (2 s)
+   * - ``ctl_progress:reach``
+     - A job reaches its report
+     - abc bmc3
+     - up to 160 cycles
+     - witness at cycle 126
+     - 221 s (94 s)
+   * - ``<unit>_prog:abort``
+     - Abort bound of each unit (six jobs)
+     - smtbmc, Yices
+     - as above
+     - proved
+     - 2 to 14 s each (28 s in all)
+   * - ``gpc_prog:follow``
+     - ``gpc_done`` 2 cycles after ``det_done``
+     - smtbmc, Yices
+     - k = 4
+     - proved
+     - 5 s (3 s)
+   * - ``gpc_prog:done`` (by hand)
+     - ``gpc_done`` within 4,096 cycles, smallest GPCDD job
+     - abc pdr
+     - unbounded
+     - no answer
+     - stopped after 15 min
+   * - ``pk_prog:done`` (by hand)
+     - ``pk_done`` within 256 cycles of ``det_done``
+     - abc pdr
+     - unbounded
+     - no answer
+     - stopped after 10 min
+   * - ``det_prog:done`` (by hand)
+     - ``det_done`` within 4,096 cycles of the last frame, smallest grid
+     - abc pdr
+     - unbounded
+     - no answer
+     - stopped after 10 min
+
+Undecided
+~~~~~~~~~
+
+The three done bounds below gave no answer in one attempt each, so they
+are stated but not proved. Their jobs are left out of ``make formal`` and
+run by hand (``make formal-gpc_prog-done``, ``make formal-pk_prog-done``,
+``make formal-det_prog-done``). Their twins still run in every
+simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Job
+     - Best result
+   * - ``gpc_prog:done``
+     - abc pdr reached frame 674 without a counterexample and without an
+       invariant, stopped at 15 minutes. A bound of 11 cycles fails with a
+       trace at cycle 17, and a bound of 2,053 cycles gave no answer in 10
+       minutes.
+   * - ``pk_prog:done``
+     - With 121 cycles abc pdr found the trace described above at cycle
+       140 (12 minutes). With 256 cycles it reached frame 168 in 10 minutes
+       without a counterexample, which is too short to reach the bound.
+   * - ``det_prog:done``
+     - abc pdr reached frame 306 in 10 minutes without a counterexample
+       and without an invariant. The trace to the bound needs a whole job
+       of 256 points first, so a bounded search from reset was not tried.
+
+Also undecided: whether the wipe and det abort bounds are tight. The run
+itself, from ``ctl_job_start`` to ``pk_done``, is not bounded at all,
+because it depends on the snapshot and on every unit's data, and the
+queue wait above starts only once the job ahead has finished.
+
+Checker twins
+~~~~~~~~~~~~~
+
+Every bound above has a twin of the same name in the unit's checker, so
+each simulation checks it too. ``mgn_ctl_progress_chk`` (in
+``mgn_ctl_chk.sv``) counts the writer's drain and the same three phases.
+It checks a phase only
+while the slave keeps to the limits above and ``RING_ROOM`` and the
+holding store are free, because a slower slave or a full ring stretches
+the phase legally. ``mgn_<unit>_abort_chk`` holds ``abort_bounded`` for
+each chain unit, and the det twin ends its check at a register request as
+the proof does. ``mgn_gpc_done_chk`` holds ``follow_done_bounded`` and
+``done_bounded``, the latter only for a GPCDD job with M = 2 and one
+candidate and no tap after ``det_done``.
+``mgn_pk_done_chk`` holds the stated 256-cycle bound of ``pk_prog:done``,
+counted from a ``det_done`` that follows ``det_acc_done``, and
+``mgn_det_done_chk`` the stated bound of ``det_prog:done`` for a job at the
+smallest grid, ending its check at a register request or a zone request
+later than 6 cycles. These three twins check bounds that are not proved.
+
 Seeded bugs
 -----------
 
 To see that the proofs can fail, we ran them on copies of the RTL with one
-change each. Every change but the last made the proof fail.
+change each. Every change but the burst issue at four in flight made the
+proof fail.
 
 .. list-table::
    :header-rows: 1
@@ -539,8 +1041,17 @@ change each. Every change but the last made the proof fail.
 
    * - Change
      - Outcome
-   * - Reader lapped check lets a tick one below the oldest through
-     - ``rd1_reads_written_sample`` fails in the induction step
+   * - Reader lapped check lets a tick one below the oldest through (run
+       at 4.092 Msps)
+     - ``snap_replay:onword_4m`` fails (``lemma_rd0_on_watch`` in the
+       induction step). ``replay_4m`` assumes that lemma and still passes.
+   * - A cancel is ignored while the divider runs
+     - ``snap_bound:prove`` fails (``cancel_ends_read`` in the induction
+       step)
+   * - A reader keeps one word fetched or in flight instead of two
+     - ``snap_bound:prove`` fails (``time_gaps`` in the induction step),
+       and a 50-cycle search with the helpers removed breaks
+       ``read_ends_in_time`` at cycle 13
    * - Page room one beat too large
      - ``no_page_cross`` fails
    * - Queue leaves the drain state without waiting for the writer
@@ -563,6 +1074,12 @@ change each. Every change but the last made the proof fail.
      - ``lpa_queue:prove`` fails (``inv_head``, ``inv_ram``)
    * - The engine handles a stale dump instead of dropping it
      - ``lpa_engine:prove`` fails (``inv_in_hand``)
+   * - The drain state also waits for idle units
+     - ``ctl_progress:prove`` fails (``inv_drain_max``)
+   * - The planner keeps the last word of a closed stream when it is alone
+     - ``ctl_drain:prove`` fails (``inv_work``)
+   * - The abort count of ``mgn_gpc`` one higher
+     - ``gpc_prog:abort`` fails in the induction step
 
 Checker correspondence
 ----------------------
@@ -570,7 +1087,17 @@ Checker correspondence
 The snapshot assertions ``rd0_reads_written_sample`` and
 ``rd1_reads_written_sample`` exist under the same names in
 ``dv/checkers/mgn_snap_chk.sv``, where the check of the held ticks takes
-the session's step, so they cover every rate. ``mgn_ctl_chk.sv`` holds
+the session's step, so they cover every rate. The same file holds
+``cancel_ends_read`` in ``mgn_snap_rd_chk``, bound to both readers with
+the cancel each one sees (``wipe_rd_cancel`` or ``ctl_job_abort`` for
+reader 0, ``icm_rd_cancel`` or ``RD1_CMD.CANCEL`` for reader 1), and
+``read_ends_in_time`` in ``mgn_snap_rd_bound_chk``, which is bound into
+every ``mgn_snap_reader`` and keeps the same count, mark and bound as the
+harness. Both pass in ``make test-snap`` (seeds 1 and 2). To see that the
+bench reaches them, we ran seed 1 once on a copy of the checker with the
+bound two cycles lower and the cancel check moved into the cancel cycle.
+The bound then failed on nine clean reads (of 40 to 8,000 samples) and the
+cancel check on two cancels. ``mgn_ctl_chk.sv`` holds
 ``a_seq_matches_pushes``, ``a_report_in_order``, ``a_jobs_conserved``,
 ``a_report_after_dump``, ``a_flight_max``, ``a_aw_fields``,
 ``a_no_page_cross``, ``a_w_after_aw`` and ``a_wlast_position``, which match

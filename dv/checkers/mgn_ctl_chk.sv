@@ -274,3 +274,160 @@ bind mgn_ctl mgn_ctl_abort_chk #(
     .core_rst_n(core_rst_n),
     .sq_state  (u_queue.sq_state_q)
 );
+
+// Report, dispatch and queue-wait bounds, the concurrent twins of ctl_progress:prove.
+// A phase is only checked while the slave and the firmware keep to the
+// proof's limits, because a slower slave or a full ring stretches it legally.
+module mgn_ctl_progress_chk #(
+    parameter int AwStall = 3,
+    parameter int WStall = 3,
+    parameter int BWait = 7,
+    parameter int DrainBound = 203,
+    parameter int ReportBound = 442,
+    parameter int DispatchBound = 36,
+    parameter int QueueBound = 479
+) (
+    input logic       clk_core,
+    input logic       core_rst_n,
+    input logic [3:0] sq_state,
+    input logic [4:0] queue_count,
+    input logic       all_idle,
+    input logic       queue_pop,
+    input logic       ring_room,
+    input logic       held_free,
+    input logic       wr_start,
+    input logic       wr_end,
+    input logic       wr_last_in,
+    input logic       wr_in,
+    input logic       wr_drained,
+    input logic       m_axi_awvalid,
+    input logic       m_axi_awready,
+    input logic       m_axi_wvalid,
+    input logic       m_axi_wready,
+    input logic       m_axi_wlast,
+    input logic       m_axi_bvalid,
+    input logic       m_axi_bready
+);
+
+  localparam logic [3:0] SqIdle = 4'd0;
+  localparam logic [3:0] SqLoad = 4'd1;
+  localparam logic [3:0] SqCheck = 4'd2;
+  localparam logic [3:0] SqRun = 4'd3;
+  localparam logic [3:0] SqDrain = 4'd5;
+  localparam logic [3:0] SqRoom = 4'd6;
+  localparam logic [3:0] SqFeed = 4'd7;
+  localparam logic [3:0] SqWait = 4'd8;
+
+  int aw_stall_q;
+  int w_stall_q;
+  int b_wait_q;
+  int written_q;
+  int drain_cycles_q;
+  int report_cycles_q;
+  int dispatch_cycles_q;
+  int queue_cycles_q;
+  logic closed_q;
+  logic drain_excused_q;
+  logic report_excused_q;
+  logic dispatch_excused_q;
+  logic queue_excused_q;
+
+  wire b_done = m_axi_bvalid && m_axi_bready;
+  wire slave_ok = aw_stall_q <= AwStall && w_stall_q <= WStall && b_wait_q <= BWait;
+  wire env_ok = slave_ok && ring_room && held_free;
+  wire report_phase = sq_state inside {SqDrain, SqRoom, SqFeed, SqWait};
+  wire dispatch_phase = all_idle && ((sq_state == SqIdle && queue_count != 5'd0) ||
+      sq_state == SqLoad || sq_state == SqCheck);
+  wire queue_phase = all_idle && queue_count != 5'd0 && sq_state != SqRun && !queue_pop;
+
+  // slave timing
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      aw_stall_q <= 0;
+      w_stall_q  <= 0;
+      b_wait_q   <= 0;
+      written_q  <= 0;
+    end else begin
+      aw_stall_q <= (m_axi_awvalid && !m_axi_awready) ? aw_stall_q + 1 : 0;
+      w_stall_q  <= (m_axi_wvalid && !m_axi_wready) ? w_stall_q + 1 : 0;
+      b_wait_q   <= (written_q != 0 && !b_done) ? b_wait_q + 1 : 0;
+      written_q  <= written_q + int'(m_axi_wvalid && m_axi_wready && m_axi_wlast) - int'(b_done);
+    end
+  end
+
+  // drain of a closed writer stream
+  wire drain_phase = closed_q && !wr_drained;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      closed_q        <= 1'b0;
+      drain_cycles_q  <= 0;
+      drain_excused_q <= 1'b0;
+    end else begin
+      if (wr_start) closed_q <= 1'b0;
+      else if (wr_end || wr_last_in) closed_q <= 1'b1;
+      drain_cycles_q  <= drain_phase ? drain_cycles_q + 1 : 0;
+      drain_excused_q <= drain_phase && (drain_excused_q || !slave_ok || wr_in || wr_start);
+    end
+  end
+
+  // phase counters
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      report_cycles_q    <= 0;
+      dispatch_cycles_q  <= 0;
+      queue_cycles_q     <= 0;
+      report_excused_q   <= 1'b0;
+      dispatch_excused_q <= 1'b0;
+      queue_excused_q    <= 1'b0;
+    end else begin
+      report_cycles_q    <= report_phase ? report_cycles_q + 1 : 0;
+      dispatch_cycles_q  <= dispatch_phase ? dispatch_cycles_q + 1 : 0;
+      queue_cycles_q     <= queue_phase ? queue_cycles_q + 1 : 0;
+      report_excused_q   <= report_phase && (report_excused_q || !env_ok);
+      dispatch_excused_q <= dispatch_phase && (dispatch_excused_q || !env_ok);
+      queue_excused_q    <= queue_phase && (queue_excused_q || !env_ok);
+    end
+  end
+
+  drain_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      drain_excused_q || !slave_ok || drain_cycles_q <= DrainBound)
+  else $error("mgn_ctl: writer still busy %0d cycles after its stream closed", drain_cycles_q);
+  report_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      report_excused_q || !env_ok || report_cycles_q <= ReportBound)
+  else $error("mgn_ctl: report %0d cycles after the end of the run", report_cycles_q);
+  dispatch_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      dispatch_excused_q || !env_ok || dispatch_cycles_q <= DispatchBound)
+  else $error("mgn_ctl: queued job waited %0d cycles to start", dispatch_cycles_q);
+  queue_wait_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      queue_excused_q || !env_ok || queue_cycles_q <= QueueBound)
+  else $error("mgn_ctl: head job held %0d cycles by an idle engine", queue_cycles_q);
+
+endmodule
+
+bind mgn_ctl mgn_ctl_progress_chk u_mgn_ctl_progress_chk (
+    .clk_core     (clk_core),
+    .core_rst_n   (core_rst_n),
+    .sq_state     (u_queue.sq_state_q),
+    .queue_count  (ctl_queue_count),
+    .all_idle     (snap_idle & cgen_idle & wipe_idle & fft_idle & det_idle & pk_idle & gpc_idle),
+    .queue_pop    (u_queue.pop),
+    .ring_room    (ctl_ring_room),
+    .held_free    (ctl_held_free),
+    .wr_start     (ctl_wr_start),
+    .wr_end       (ctl_wr_end),
+    .wr_last_in   (ctl_wr_valid && ctl_wr_ready && ctl_wr_last),
+    .wr_in        (ctl_wr_valid && ctl_wr_ready),
+    .wr_drained   (ctl_wr_drained),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready)
+);

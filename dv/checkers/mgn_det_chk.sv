@@ -138,3 +138,125 @@ bind mgn_det mgn_det_chk u_mgn_det_chk (
     .seg_write     (u_grid.u_seg.access_p[9]),
     .seg_store_en  (u_grid.seg_sum_en || u_grid.seg_prev_en)
 );
+
+// Abort bound, the concurrent twin of det_prog:abort. After ctl_job_abort the
+// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+// A register request may start a debug read that holds the scan for three
+// cycles, so one during the wait ends the check, as in the proof.
+module mgn_det_abort_chk #(
+    parameter int AbortBound = 9
+) (
+    input logic clk_core,
+    input logic core_rst_n,
+    input logic ctl_job_start,
+    input logic ctl_job_abort,
+    input logic ctl_rb_req,
+    input logic unit_idle
+);
+
+  logic aborting_q;
+  int   abort_cycles_q;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      aborting_q     <= 1'b0;
+      abort_cycles_q <= 0;
+    end else if (ctl_job_abort) begin
+      aborting_q     <= 1'b1;
+      abort_cycles_q <= 0;
+    end else if (ctl_job_start || unit_idle || ctl_rb_req) begin
+      aborting_q <= 1'b0;
+    end else if (aborting_q) begin
+      abort_cycles_q <= abort_cycles_q + 1;
+    end
+  end
+
+  abort_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      !aborting_q || abort_cycles_q <= AbortBound)
+  else $error("mgn_det: still busy %0d cycles after an abort", abort_cycles_q + 1);
+
+endmodule
+
+bind mgn_det mgn_det_abort_chk u_mgn_det_abort_chk (
+    .clk_core     (clk_core),
+    .core_rst_n   (core_rst_n),
+    .ctl_job_start(ctl_job_start),
+    .ctl_job_abort(ctl_job_abort),
+    .ctl_rb_req   (ctl_rb_req),
+    .unit_idle    (det_idle)
+);
+
+// Done bound, the concurrent twin of det_prog:done. At the smallest grid
+// (N = 256, one rotation, one sub-offset, one plane, no segments, no dump)
+// det_done follows the last frame within DoneBound + 1 cycles. A late zone
+// request from mgn_pk or a register request ends the check, as the proof
+// assumes neither.
+module mgn_det_done_chk #(
+    parameter int DoneBound = 4095,
+    parameter int ZoneWait  = 6
+) (
+    input logic clk_core,
+    input logic core_rst_n,
+    input logic ctl_job_start,
+    input logic ctl_job_abort,
+    input logic ctl_rb_req,
+    input logic last_frame_end,
+    input logic det_acc_done,
+    input logic pk_zone_req,
+    input logic det_done,
+    input logic smallest
+);
+
+  logic last_seen_q;
+  logic acc_seen_q;
+  logic zone_asked_q;
+  logic excused_q;
+  int   zone_wait_q;
+  int   done_cycles_q;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_seen_q   <= 1'b0;
+      acc_seen_q    <= 1'b0;
+      zone_asked_q  <= 1'b0;
+      excused_q     <= 1'b0;
+      zone_wait_q   <= 0;
+      done_cycles_q <= 0;
+    end else if (ctl_job_start || ctl_job_abort || det_done) begin
+      last_seen_q   <= 1'b0;
+      acc_seen_q    <= 1'b0;
+      zone_asked_q  <= 1'b0;
+      excused_q     <= 1'b0;
+      zone_wait_q   <= 0;
+      done_cycles_q <= 0;
+    end else begin
+      if (last_frame_end) last_seen_q <= 1'b1;
+      if (last_seen_q) done_cycles_q <= done_cycles_q + 1;
+      if (det_acc_done) acc_seen_q <= 1'b1;
+      if (pk_zone_req) zone_asked_q <= 1'b1;
+      if (acc_seen_q && !zone_asked_q && !pk_zone_req) zone_wait_q <= zone_wait_q + 1;
+      if (ctl_rb_req || zone_wait_q > ZoneWait) excused_q <= 1'b1;
+    end
+  end
+
+  done_bounded :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      !last_seen_q || !smallest || excused_q || done_cycles_q <= DoneBound)
+  else $error("mgn_det: no det_done %0d cycles after the last frame", done_cycles_q + 1);
+
+endmodule
+
+bind mgn_det mgn_det_done_chk u_mgn_det_done_chk (
+    .clk_core(clk_core),
+    .core_rst_n(core_rst_n),
+    .ctl_job_start(ctl_job_start),
+    .ctl_job_abort(ctl_job_abort),
+    .ctl_rb_req(ctl_rb_req),
+    .last_frame_end(in_last_eof),
+    .det_acc_done(det_acc_done),
+    .pk_zone_req(pk_zone_req),
+    .det_done(det_done),
+    .smallest      (cfg_point_mask == 13'd255 && cfg_nrot == 8'd1 && cfg_nsub == 4'd1 &&
+                    cfg_planes == 7'd1 && cfg_segments == 8'd0 && !cfg_dump)
+);

@@ -1,9 +1,10 @@
 // Snapshot invariants: no read ahead of capture or of a lapped word, no lost capture write,
-// reader stream rules
+// reader stream rules, the end-of-read and cancel bounds
 
 module mgn_snap_rd_chk (
     input logic       clk_core,
     input logic       core_rst_n,
+    input logic       busy,
     input logic       valid,
     input logic       ready,
     input logic       cancel,
@@ -30,6 +31,79 @@ module mgn_snap_rd_chk (
   nothing_after_last :
   assert property (valid && ready && last |=> !valid && err == 2'd0)
   else $error("mgn_snap: reader went on after the last sample");
+
+  cancel_ends_read :
+  assert property (cancel |=> !busy && !valid && err == 2'd0)
+  else $error("mgn_snap: reader still busy the cycle after a cancel");
+
+endmodule
+
+// End-of-read bound of one reader, bound into mgn_snap_reader. A read that
+// is never held up from outside (capture behind, bank lost, consumer not
+// ready) is idle again within L + 32 cycles of its request, or L + 9 at a
+// step of one tick.
+module mgn_snap_rd_bound_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        req,
+    input logic [23:0] req_len,
+    input logic        cancel,
+    input logic        busy,
+    input logic        waiting,
+    input logic        rd_want,
+    input logic        rd_grant,
+    input logic        out_valid,
+    input logic        out_ready,
+    input logic        cap_running,
+    input logic        cap_session,
+    input logic        cap_rearm_wait,
+    input logic [ 2:0] rd_state,
+    input logic [ 3:0] rd_step,
+    input logic [23:0] rd_len
+);
+
+  localparam logic [2:0] StSetup = 3'd1;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic        accept;
+  logic        stall;
+  logic        tracking_q;
+  logic        clean_q;
+  logic [25:0] elapsed_q;
+  logic [25:0] end_bound;
+
+  assign accept = !busy && req && req_len != 24'd0 && !cancel;
+  assign stall = waiting || (rd_want && !rd_grant) || (out_valid && !out_ready) ||
+      (rd_state == StSetup && cap_running && !(cap_session && !cap_rearm_wait));
+  assign end_bound = 26'(rd_len) + ((rd_step == 4'd1) ? 26'd9 : 26'd32);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      clean_q    <= 1'b0;
+      elapsed_q  <= '0;
+    end else if (accept) begin
+      tracking_q <= 1'b1;
+      clean_q    <= 1'b1;
+      elapsed_q  <= 26'd1;
+    end else begin
+      if (!busy) tracking_q <= 1'b0;
+      if (busy && stall) clean_q <= 1'b0;
+      if (elapsed_q != '1) elapsed_q <= elapsed_q + 26'd1;
+    end
+  end
+
+  read_ends_in_time :
+  assert property (tracking_q && clean_q && busy |-> elapsed_q < end_bound)
+  else
+    $error(
+        "mgn_snap: reader busy %0d cycles after a request of %0d samples it was never held up in",
+        elapsed_q,
+        rd_len
+    );
 
 endmodule
 
@@ -153,6 +227,7 @@ bind mgn_snap mgn_snap_chk u_mgn_snap_chk (
 bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd0_chk (
     .clk_core  (clk_core),
     .core_rst_n(core_rst_n),
+    .busy      (rd0_busy),
     .valid     (snap_rd0_valid),
     .ready     (wipe_rd_ready),
     .cancel    (wipe_rd_cancel || ctl_job_abort),
@@ -165,6 +240,7 @@ bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd0_chk (
 bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd1_chk (
     .clk_core  (clk_core),
     .core_rst_n(core_rst_n),
+    .busy      (rd1_busy),
     .valid     (snap_rd1_valid),
     .ready     (rd1_ready),
     .cancel    (icm_rd_cancel || reg_rd1_cancel),
@@ -172,4 +248,24 @@ bind mgn_snap mgn_snap_rd_chk u_mgn_snap_rd1_chk (
     .sample_q  (snap_rd1_q),
     .last      (snap_rd1_last),
     .err       (snap_rd1_err)
+);
+
+bind mgn_snap_reader mgn_snap_rd_bound_chk u_mgn_snap_rd_bound_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .req           (req),
+    .req_len       (req_len),
+    .cancel        (cancel),
+    .busy          (busy),
+    .waiting       (waiting),
+    .rd_want       (rd_want),
+    .rd_grant      (rd_grant),
+    .out_valid     (out_valid),
+    .out_ready     (out_ready),
+    .cap_running   (cap_running),
+    .cap_session   (cap_session),
+    .cap_rearm_wait(cap_rearm_wait),
+    .rd_state      (rd_state_q),
+    .rd_step       (rd_step_q),
+    .rd_len        (rd_len_q)
 );

@@ -3,11 +3,25 @@
 
 FORMAL_DIR   := $(CURDIR)/dv/formal
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_JOBS  := snap_replay:prove snap_replay:cover \
+# Snapshot replay is proved per rate in parts (dv/formal/snap_replay.sby).
+SNAP_PARTS := cap_a cap_b cap_c cap_d cap_e rd_a rd_b rd_c rd_d exact distance onword replay scale
+SNAP_RATES := 20m 4m 2m
+SNAP_JOBS  := $(foreach rate,$(SNAP_RATES),$(foreach part,$(SNAP_PARTS),snap_replay:$(part)_$(rate))) \
+              snap_replay:cover snap_bound:prove snap_bound:cover
+
+FORMAL_JOBS  := $(SNAP_JOBS) \
                 ctl_order:prove ctl_order:abort_wait ctl_order:reach_report ctl_order:reach_flight \
                 lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover
-# by hand: snapshot replay at 4.092 and 2.046 Msps, whose induction has given no answer yet
-FORMAL_HAND_JOBS := snap_replay:prove_4m snap_replay:prove_2m
+# progress within a bound: the control unit's report, dispatch and queue
+# wait, and each chain unit's abort and done
+FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \
+                cgen_prog:abort wipe_prog:abort fft_prog:abort det_prog:abort pk_prog:abort \
+                gpc_prog:abort gpc_prog:follow
+FORMAL_JOBS += $(FORMAL_PROGRESS_JOBS)
+# by hand: the replay covers at 4.092 and 2.046 Msps, 8.5 minutes of processor time each
+FORMAL_HAND_JOBS := snap_replay:cover_4m snap_replay:cover_2m
+# by hand: the done bounds of det, pk and the smallest GPCDD job, which gave no answer
+FORMAL_HAND_JOBS += gpc_prog:done pk_prog:done det_prog:done
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
 # A reach job asserts that its witness trace cannot happen, so it must fail
@@ -16,6 +30,8 @@ FORMAL_EXPECT_ctl_order_reach_report := FAIL
 FORMAL_WITNESS_ctl_order_reach_report := mgn_ctl_formal.no_report_after_error
 FORMAL_EXPECT_ctl_order_reach_flight := FAIL
 FORMAL_WITNESS_ctl_order_reach_flight := mgn_ctl_formal.never_four_in_flight
+FORMAL_EXPECT_ctl_progress_reach := FAIL
+FORMAL_WITNESS_ctl_progress_reach := mgn_ctl_progress_formal.never_reported
 
 .PHONY: formal $(FORMAL_TARGETS)
 

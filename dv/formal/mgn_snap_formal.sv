@@ -260,44 +260,68 @@ module mgn_snap_formal (
       fill_end[TICK_W+3:TICK_W] == 4'd0;
   wire last_ok = cap_last <= TICK_CEILING && commit_num_q >= 48'd8 &&
       cap_last == next_commit - {44'd0, step};
-  wire oldest_ok = cap_wrapped ? (cap_oldest == cap_last - ticks(step, LAP_SPAN)) :
-      (cap_oldest == cap_t0);
+  wire oldest_ok = cap_oldest >= cap_t0 &&
+      (cap_wrapped ? (cap_oldest == cap_last - ticks(step, LAP_SPAN)) : (cap_oldest == cap_t0));
   wire pending_ok = cap_wr_first_tick == next_commit &&
       cap_wr_last_tick == next_commit + ticks(step, 48'd7) &&
       cap_wr_addr == commit_num_q[NUM_W-1:3] && cap_wr_last_tick <= TICK_CEILING;
-  wire filling_ok = fill_num_q == fill_first_num + {45'd0, cap_lane} &&
-      cap_expect == cap_t0 + ticks(step, fill_num_q) &&
-      {cap_ptr, cap_lane} == fill_num_q[NUM_W-1:0] &&
-      (cap_lane == 3'd0 || cap_first == cap_t0 + ticks(step, fill_first_num)) &&
+  wire fill_count_ok = fill_num_q == fill_first_num + {45'd0, cap_lane} &&
+      {cap_ptr, cap_lane} == fill_num_q[NUM_W-1:0];
+  wire fill_expect_ok = cap_expect == cap_t0 + ticks(step, fill_num_q) &&
       cap_expect <= TICK_CEILING + {44'd0, step};
+  wire fill_first_ok = cap_lane == 3'd0 || cap_first == cap_expect - ticks(step, {45'd0, cap_lane});
   wire watch_ok = watch_valid_q && watch_first_q == watch_expect;
+  wire capture_filling = cap_running && !cap_need_start;
+
+  wire ok_step = step_ok;
+  wire ok_t0_range = cap_t0 <= TICK_CEILING;
+  wire ok_numbers = numbers_ok;
+  wire ok_last = !cap_written || last_ok;
+  wire ok_unwrapped = cap_wrapped || !cap_written || last_num <= LAST_BEFORE_LAP;
+  wire ok_wrapped = !cap_wrapped || (cap_written && last_num >= LAP_SPAN);
+  wire ok_oldest = oldest_ok;
+  wire ok_pending = !cap_wr_en || pending_ok;
+  wire ok_fill_count = !capture_filling || fill_count_ok;
+  wire ok_fill_expect = !capture_filling || fill_expect_ok;
+  wire ok_fill_first = !capture_filling || fill_first_ok;
+  wire ok_watch = !watch_held || watch_ok;
+  wire ok_unwritten = cap_written || commit_num_q == 48'd0;
+`ifdef SNAP_RATE
+  wire ok_rate_step = step == `SNAP_STEP || (!u_snap.u_capture.cap_session_q && !cap_written &&
+      !cap_wr_en && !capture_filling);
+  wire ok_rate_reader0 = u_snap.u_reader0.rd_state_q <= 3'd1 ||
+      u_snap.u_reader0.rd_state_q == 3'd5 || u_snap.u_reader0.rd_step_q == `SNAP_STEP;
+  wire ok_rate_reader1 = u_snap.u_reader1.rd_state_q <= 3'd1 ||
+      u_snap.u_reader1.rd_state_q == 3'd5 || u_snap.u_reader1.rd_step_q == `SNAP_STEP;
+`else
+  wire ok_rate_step = 1'b1;
+  wire ok_rate_reader0 = 1'b1;
+  wire ok_rate_reader1 = 1'b1;
+`endif
 
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-      inv_step : assert (step_ok);
-      inv_t0_range : assert (cap_t0 <= TICK_CEILING);
-      inv_numbers : assert (numbers_ok);
-      inv_last : assert (!cap_written || last_ok);
-      inv_unwrapped : assert (cap_wrapped || !cap_written || last_num <= LAST_BEFORE_LAP);
-      inv_wrapped : assert (!cap_wrapped || (cap_written && last_num >= LAP_SPAN));
-      inv_oldest : assert (oldest_ok);
-      inv_pending : assert (!cap_wr_en || pending_ok);
-      inv_filling : assert (!cap_running || cap_need_start || filling_ok);
-      inv_watch : assert (!watch_held || watch_ok);
-      inv_unwritten : assert (cap_written || commit_num_q == 48'd0);
-`ifdef SNAP_RATE
-      inv_rate_step :
-      assert (step == `SNAP_STEP || (!u_snap.u_capture.cap_session_q && !cap_written &&
-                                     !cap_wr_en && (!cap_running || cap_need_start)));
-      inv_rate_reader0 : assert (u_snap.u_reader0.rd_state_q <= 3'd1 ||
-                                 u_snap.u_reader0.rd_state_q == 3'd5 ||
-                                 u_snap.u_reader0.rd_step_q == `SNAP_STEP);
-      inv_rate_reader1 : assert (u_snap.u_reader1.rd_state_q <= 3'd1 ||
-                                 u_snap.u_reader1.rd_state_q == 3'd5 ||
-                                 u_snap.u_reader1.rd_step_q == `SNAP_STEP);
-`endif
+      inv_step : assert (ok_step);
+      inv_t0_range : assert (ok_t0_range);
+      inv_numbers : assert (ok_numbers);
+      inv_last : assert (ok_last);
+      inv_unwrapped : assert (ok_unwrapped);
+      inv_wrapped : assert (ok_wrapped);
+      inv_oldest : assert (ok_oldest);
+      inv_pending : assert (ok_pending);
+      inv_fill_count : assert (ok_fill_count);
+      inv_fill_expect : assert (ok_fill_expect);
+      inv_fill_first : assert (ok_fill_first);
+      inv_watch : assert (ok_watch);
+      inv_unwritten : assert (ok_unwritten);
+      inv_rate_step : assert (ok_rate_step);
+      inv_rate_reader0 : assert (ok_rate_reader0);
+      inv_rate_reader1 : assert (ok_rate_reader1);
     end
   end
+
+  wire reader0_ok;
+  wire reader1_ok;
 
   mgn_snap_formal_reader u_reader0_inv (
       .clk_core    (clk_core),
@@ -321,7 +345,11 @@ module mgn_snap_formal (
       .issue_span  (u_snap.u_reader0.issue_span),
       .issue_tick  (u_snap.u_reader0.issue_tick_q),
       .issue_addr  (u_snap.u_reader0.issue_addr_q),
-      .issue_lane  (u_snap.u_reader0.issue_lane_q)
+      .issue_lane  (u_snap.u_reader0.issue_lane_q),
+      .cap_written (cap_written),
+      .cap_last    (cap_last),
+      .commit_num  (commit_num_q),
+      .reader_ok   (reader0_ok)
   );
 
   mgn_snap_formal_reader u_reader1_inv (
@@ -346,8 +374,54 @@ module mgn_snap_formal (
       .issue_span  (u_snap.u_reader1.issue_span),
       .issue_tick  (u_snap.u_reader1.issue_tick_q),
       .issue_addr  (u_snap.u_reader1.issue_addr_q),
-      .issue_lane  (u_snap.u_reader1.issue_lane_q)
+      .issue_lane  (u_snap.u_reader1.issue_lane_q),
+      .cap_written (cap_written),
+      .cap_last    (cap_last),
+      .commit_num  (commit_num_q),
+      .reader_ok   (reader1_ok)
   );
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      lemma_last_exact : assert (!cap_written || {4'd0, cap_last} + {48'd0, step} == commit_end);
+    end
+  end
+
+  // A granted read of W is as many samples behind the newest sample as
+  // lane 7 of W, less its own lane.
+  wire [TICK_W+3:0] rd0_watch_distance = {34'd0, watch_back, 3'd7} -
+      {49'd0, u_snap.u_reader0.issue_lane_q};
+  wire [TICK_W+3:0] rd1_watch_distance = {34'd0, watch_back, 3'd7} -
+      {49'd0, u_snap.u_reader1.issue_lane_q};
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      lemma_rd0_on_watch :
+      assert (!rd0_on_watch || u_reader0_inv.sample_distance == rd0_watch_distance);
+      lemma_rd1_on_watch :
+      assert (!rd1_on_watch || u_reader1_inv.sample_distance == rd1_watch_distance);
+    end
+  end
+
+  // The invariants are proved in parts, one job per part. Every job assumes
+  // all of them as they stood two cycles back, which is the state before the
+  // one a clocked assertion checks, so the parts together form one induction
+  // and no part leans on another in the state it proves.
+  wire invariants_ok = !core_rst_n || (ok_step && ok_t0_range && ok_numbers && ok_last &&
+      ok_unwrapped && ok_wrapped && ok_oldest && ok_pending && ok_fill_count && ok_fill_expect &&
+      ok_fill_first && ok_watch && ok_unwritten && ok_rate_step && ok_rate_reader0 &&
+      ok_rate_reader1 && reader0_ok && reader1_ok);
+  reg invariants_ok_q;
+  reg invariants_ok_qq;
+
+  always @(posedge clk_core) begin
+    invariants_ok_q  <= invariants_ok;
+    invariants_ok_qq <= invariants_ok_q;
+  end
+
+  always @(*) begin
+    invariants_earlier : assume (invariants_ok_qq);
+  end
 
   // reachability
   always @(posedge clk_core) begin

@@ -1,27 +1,31 @@
 // Reader invariants for the snapshot induction run, at any tick step
 module mgn_snap_formal_reader (
-    input wire        clk_core,
-    input wire        core_rst_n,
-    input wire [47:0] cap_t0,
-    input wire        cap_start,
-    input wire [ 3:0] cap_step,
-    input wire [ 2:0] rd_state,
-    input wire        rd_restart,
-    input wire [ 3:0] rd_step,
-    input wire [47:0] rd_start,
-    input wire [48:0] setup_diff,
-    input wire [47:0] div_dividend,
-    input wire        div_low_bit,
-    input wire [ 2:0] div_rem,
-    input wire [17:0] div_quot,
-    input wire [ 4:0] div_count,
-    input wire [ 1:0] div_digit,
-    input wire [48:0] setup_sum,
-    input wire        issue_fire,
-    input wire [ 3:0] issue_span,
-    input wire [47:0] issue_tick,
-    input wire [14:0] issue_addr,
-    input wire [ 2:0] issue_lane
+    input  wire        clk_core,
+    input  wire        core_rst_n,
+    input  wire [47:0] cap_t0,
+    input  wire        cap_start,
+    input  wire [ 3:0] cap_step,
+    input  wire [ 2:0] rd_state,
+    input  wire        rd_restart,
+    input  wire [ 3:0] rd_step,
+    input  wire [47:0] rd_start,
+    input  wire [48:0] setup_diff,
+    input  wire [47:0] div_dividend,
+    input  wire        div_low_bit,
+    input  wire [ 2:0] div_rem,
+    input  wire [17:0] div_quot,
+    input  wire [ 4:0] div_count,
+    input  wire [ 1:0] div_digit,
+    input  wire [48:0] setup_sum,
+    input  wire        issue_fire,
+    input  wire [ 3:0] issue_span,
+    input  wire [47:0] issue_tick,
+    input  wire [14:0] issue_addr,
+    input  wire [ 2:0] issue_lane,
+    input  wire        cap_written,
+    input  wire [47:0] cap_last,
+    input  wire [47:0] commit_num,
+    output wire        reader_ok
 );
 
   localparam integer TICK_W = 48;
@@ -124,21 +128,75 @@ module mgn_snap_formal_reader (
   wire issue_ok = rd_step == cap_step && issue_tick == cap_t0 + ticks(rd_step, number_q) &&
       number_q[17:0] == {issue_addr, issue_lane} && number_span[TICK_W+3:TICK_W] == 4'd0;
 
+  wire divider_on = (rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session;
+  wire ok_reader_step = step_ok;
+  wire ok_reader_offset = !(rd_state == ST_OFFSET && same_session) || offset_ok;
+  wire ok_reader_taken = !divider_on || taken_ok;
+  wire ok_reader_plain = !(divider_on && rd_step == 4'd1) || plain_ok;
+  wire ok_reader_radix = !(divider_on && rd_step != 4'd1) || radix_ok;
+  wire ok_reader_count = rd_state != ST_DIVIDE || div_count <= 5'd23;
+  wire ok_reader_finish = !(rd_state == ST_FINISH && rd_step != 4'd1) || div_count == 5'd24;
+  wire ok_reader_issue = !(rd_state == ST_RUN && same_session) || issue_ok;
+
+  assign reader_ok = ok_reader_step && ok_reader_offset && ok_reader_taken && ok_reader_plain &&
+      ok_reader_radix && ok_reader_count && ok_reader_finish && ok_reader_issue;
+
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-      inv_reader_step : assert (step_ok);
-      inv_reader_offset : assert (!(rd_state == ST_OFFSET && same_session) || offset_ok);
-      inv_reader_taken :
-      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session) || taken_ok);
-      inv_reader_plain :
-      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session &&
-                rd_step == 4'd1) || plain_ok);
-      inv_reader_radix :
-      assert (!((rd_state == ST_DIVIDE || rd_state == ST_FINISH) && same_session &&
-                rd_step != 4'd1) || radix_ok);
-      inv_reader_count : assert (rd_state != ST_DIVIDE || div_count <= 5'd23);
-      inv_reader_finish : assert (!(rd_state == ST_FINISH && rd_step != 4'd1) || div_count == 5'd24);
-      inv_reader_issue : assert (!(rd_state == ST_RUN && same_session) || issue_ok);
+      inv_reader_step : assert (ok_reader_step);
+      inv_reader_offset : assert (ok_reader_offset);
+      inv_reader_taken : assert (ok_reader_taken);
+      inv_reader_plain : assert (ok_reader_plain);
+      inv_reader_radix : assert (ok_reader_radix);
+      inv_reader_count : assert (ok_reader_count);
+      inv_reader_finish : assert (ok_reader_finish);
+      inv_reader_issue : assert (ok_reader_issue);
+    end
+  end
+
+  // Distance to the newest written sample, in ticks and in samples. It follows
+  // from the issue and capture invariants within one state, and it hands the
+  // replay proof a multiple of one variable, where comparing two multiples of
+  // R took the solvers minutes. A window that starts within R - 1 ticks of
+  // the top of the tick range wraps its first tick below T0, so the lemma
+  // holds only for ticks at or above T0, which are the only ones read.
+  wire [TICK_W+3:0] tick_distance = {4'd0, cap_last} - {4'd0, issue_tick};
+  wire [TICK_W+3:0] sample_distance = {4'd0, commit_num} - 52'd1 - {4'd0, number_q};
+  reg  [TICK_W+3:0] scaled_distance;
+
+  always @(*) begin
+`ifdef SNAP_STEP
+    scaled_distance = sample_distance * `SNAP_STEP;
+`else
+    case (rd_step)
+      4'd10: scaled_distance = (sample_distance << 3) + (sample_distance << 1);
+      4'd5: scaled_distance = (sample_distance << 2) + sample_distance;
+      default: scaled_distance = sample_distance;
+    endcase
+`endif
+  end
+
+  wire in_window = rd_state == ST_RUN && same_session && issue_tick >= cap_t0;
+
+  // R times a difference is the difference of the multiples. This holds for
+  // any values and has its own job, so the other jobs may assume it. With
+  // the multiples written as in the exact lemmas, the distance lemma then
+  // needs no multiplier reasoning of its own.
+  wire [TICK_W+3:0] commit_span = wide_ticks(rd_step, commit_num);
+`ifdef SNAP_STEP
+  wire [TICK_W+3:0] step_wide = {48'd0, `SNAP_STEP};
+`else
+  wire [TICK_W+3:0] step_wide = {48'd0, rd_step};
+`endif
+  wire scale_linear = scaled_distance == commit_span - step_wide - number_span;
+
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      lemma_reader_scale : assert (scale_linear);
+      lemma_reader_exact :
+      assert (!in_window || {4'd0, issue_tick} == {4'd0, cap_t0} + number_span);
+      lemma_reader_distance :
+      assert (!(in_window && cap_written) || tick_distance == scaled_distance);
     end
   end
 
