@@ -1,17 +1,17 @@
 # Mindelo-GNSS baseband: lint, elaboration check and tests.
 #   make lint     Verilator -Wall and slang on every shipped file list
 #   make elab     synthesis front end reads the design; no latch, loop or bad net
-#   make test     the model's own tests, then every cocotb bench on its fixed seeds
+#   make test     the model's own tests, every unit bench on its fixed seeds, the top-level register and reset runs
 #   make stats    statistical targets on the bit-accurate model (by hand, about 20 min)
 #   make acceptance  acceptance case 1 on the bit-accurate model (by hand, about 3 min)
 #   make acceptance-l2c  acceptance case 4 on the bit-accurate model (by hand, about 12 min)
 #   make synth    full-design synthesis at the slow corner (by hand)
 #   make gls      simulation of the synthesized netlist from X: reset and one C/A job (by hand)
 #   make pnr      unit layouts with equivalence checks and their summary table (by hand)
-#   make test-<bench>   one bench (dv/tests/<bench>/)
-#   make mutants  planted one-line faults, each must be caught by its test
+#   make test-<bench>   one bench (dv/tests/<bench>/); make test-top runs every top-level module in the simulator
+#   make mutants  planted one-line faults, each must be caught by its test (one make job per row)
 #   make formal   SymbiYosys proofs of snapshot replay and job ordering
-#   make -j6 coverage-top  line and branch coverage of the top bench under Verilator
+#   make -j6 coverage-top  every top-level module under Verilator with assertions, line and branch coverage
 #   make ci       lint, elab, then coverage, tests, mutants and formal side by side, as CI runs them
 
 SHELL := /bin/bash
@@ -47,7 +47,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) coverage-top test mutants formal
-	@python3 dv/tests/common/summarize.py $(BUILD)/sim
+	@python3 dv/tests/common/summarize.py $(BUILD)/sim $(COVERAGE_TOP_DIR)
 
 # bench and seed targets
 define bench_template
@@ -61,7 +61,7 @@ test-$(1)-seed$(2):
 endef
 $(foreach b,$(BENCHES),$(eval $(call bench_template,$(b))))
 
-test: test-top model-test $(addprefix test-,$(filter-out top,$(BENCHES)))
+test: test-top-seed1 model-test $(addprefix test-,$(filter-out top,$(BENCHES)))
 	@python3 dv/tests/common/summarize.py $(BUILD)/sim
 
 # lint
@@ -78,7 +78,14 @@ lint:
 clean:
 	rm -rf $(BUILD)
 
-# deliberate one-line faults (dv/mutants/mutants.csv), each run on a copy of the tree
-.PHONY: mutants
-mutants:
-	python3 dv/mutants/run.py --jobs 3 --timeout 1800
+# Deliberate one-line faults (dv/mutants/mutants.csv), each row a make job on its own copy of the tree.
+# A row's own run never fails make, so that every row runs, and the summary fails on any row that was
+# not killed, proved or waived, or that left no outcome.
+MUTANT_IDS := $(shell python3 dv/mutants/run.py --list)
+MUTANT_TIMEOUT := 1800
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	python3 dv/mutants/run.py --summary
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	-python3 dv/mutants/run.py --ids $* --record --make-jobs 1 --timeout $(MUTANT_TIMEOUT)

@@ -7,12 +7,17 @@ longer matches, or a wall-clock time-out is reported as such and never
 counts as a kill. Rows marked equivalent are proved again with the
 equivalence checker (tools/mutant_equiv.py) instead of being simulated, and
 waived rows are listed with their reason.
+
+The test column is a make command line for the copy, a target and
+optionally TESTCASES=a,b to run only the tests that kill the row. In CI
+every row is a make job of its own (--record), and --summary judges them.
 """
 import argparse
 import concurrent.futures
 import csv
 import os
 import pathlib
+import shlex
 import shutil
 import signal
 import subprocess
@@ -79,7 +84,8 @@ def simulate(row, timeout, make_jobs):
         return "line-gone"
     path.write_text(mutated)
 
-    returncode, log, expired = run_limited(["make", f"-j{make_jobs}", "-C", str(copy), row["test"]], ROOT, timeout)
+    command = ["make", f"-j{make_jobs}", "-C", str(copy)] + shlex.split(row["test"])
+    returncode, log, expired = run_limited(command, ROOT, timeout)
     (WORK / f"{row['id']}.log").write_text(log)
     if expired or "simulator exit code 124" in log:
         return "timeout"
@@ -137,39 +143,13 @@ def run_one(row, timeout, make_jobs):
     return row["id"], simulate(row, timeout, make_jobs)
 
 
-def main() -> int:
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--units", nargs="*", help="only these units")
-    parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--make-jobs", type=int, default=2,
-                        help="parallel make jobs of one row, for targets that run several simulations")
-    parser.add_argument("--table-order", action="store_true",
-                        help="run the rows in table order instead of the top-level rows first")
-    args = parser.parse_args()
-    with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle))
-    if args.units:
-        rows = [r for r in rows if r["unit"] in args.units]
-    if args.ids:
-        rows = [r for r in rows if r["id"] in args.ids]
+def outcome_path(ident):
+    return WORK / f"{ident}.outcome"
+
+
+def summarize(rows, outcomes):
+    """Print each row's outcome and the closing line; return the exit code."""
     waivers = [r["id"] for r in rows if r["result"].strip().startswith("waived")]
-    if not rows:
-        print("no mutants to run")
-        return 1
-    WORK.mkdir(parents=True, exist_ok=True)
-
-    # Rows against top-level groups take the longest, so they start first and
-    # do not hold the end of a run.
-    if not args.table_order:
-        rows.sort(key=lambda r: not r["test"].startswith("test-top"))
-
-    outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, outcome in pool.map(lambda r: run_one(r, args.timeout, args.make_jobs), rows):
-            outcomes[ident] = outcome
-            print(f"{ident}: {outcome}", flush=True)
 
     # the table allows two waivers at most, so a third one fails every row it covers
     if len(waivers) > MAX_WAIVERS:
@@ -180,6 +160,64 @@ def main() -> int:
     passed = sum(1 for o in outcomes.values() if o in PASSING)
     print(f"{passed} passed, {len(outcomes) - passed} failed")
     return 0 if passed == len(outcomes) else 1
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="only these units")
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--make-jobs", type=int, default=2,
+                        help="parallel make jobs of one row, for targets that run several simulations")
+    parser.add_argument("--table-order", action="store_true",
+                        help="run the rows in table order instead of the top-level rows first")
+    parser.add_argument("--list", action="store_true", help="print the row ids and stop")
+    parser.add_argument("--record", action="store_true",
+                        help="write each outcome to build/mutants/<id>.outcome, for --summary")
+    parser.add_argument("--summary", action="store_true",
+                        help="judge the outcomes recorded by earlier --record runs instead of running rows")
+    args = parser.parse_args()
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle))
+    if args.units:
+        rows = [r for r in rows if r["unit"] in args.units]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    if not rows:
+        print("no mutants to run")
+        return 1
+    # Rows against top-level targets take the longest, so they start first and
+    # do not hold the end of a run.
+    if not args.table_order:
+        rows.sort(key=lambda r: not r["test"].startswith("test-top"))
+
+    if args.list:
+        print(" ".join(r["id"] for r in rows))
+        return 0
+    WORK.mkdir(parents=True, exist_ok=True)
+
+    # A row without a recorded outcome did not run, which fails it.
+    if args.summary:
+        outcomes = {}
+        for row in rows:
+            path = outcome_path(row["id"])
+            outcomes[row["id"]] = path.read_text().strip() if path.is_file() else "not-run"
+            print(f"{row['id']}: {outcomes[row['id']]}")
+        return summarize(rows, outcomes)
+
+    if args.record:
+        for row in rows:
+            outcome_path(row["id"]).unlink(missing_ok=True)
+
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, outcome in pool.map(lambda r: run_one(r, args.timeout, args.make_jobs), rows):
+            outcomes[ident] = outcome
+            print(f"{ident}: {outcome}", flush=True)
+            if args.record:
+                outcome_path(ident).write_text(outcome + "\n")
+    return summarize(rows, outcomes)
 
 
 if __name__ == "__main__":

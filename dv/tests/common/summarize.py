@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Add up every bench's results file and print one closing line."""
+"""Add up every results file under the given folders and print one closing line."""
 import sys
 import pathlib
 import xml.etree.ElementTree as ET
 
 total_pass = total_fail = total_skip = 0
-for path in sorted(pathlib.Path(sys.argv[1]).rglob("results.xml")):
+paths = sorted(path for folder in sys.argv[1:] for path in pathlib.Path(folder).rglob("results.xml"))
+for path in paths:
     root = ET.parse(path).getroot()
     for case in root.findall(".//testcase"):
         if case.find("failure") is not None or case.find("error") is not None:

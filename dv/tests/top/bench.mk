@@ -7,19 +7,25 @@ top_DUT := mgn_top
 top_MODULES := test_top_regs,test_top_reset
 top_SEEDS := 1
 top_TIMEOUT := 3000
-top_ALL_MODULES := test_top_regs,test_top_reset,test_top_queue,test_top_jobs,test_top_corners,test_top_perf,test_top_review,test_top_frontend,test_top_errors,test_top_scaling,test_top_trk,test_top_gpc,test_top_mcdd,test_top_icm,test_top_icm_tones,test_top_segmented,test_top_l2c
-# longest first, so that the coverage run does not end on one long module
-top_COVER_MODULES := test_top_icm,test_top_icm_tones,test_top_gpc,test_top_mcdd,test_top_trk,test_top_segmented,test_top_review,test_top_jobs,test_top_corners,test_top_perf,test_top_frontend,test_top_errors,test_top_scaling,test_top_l2c,test_top_queue,test_top_regs,test_top_reset
 
-# The other module groups are separate simulations so that they run side by side, the longest first.
+# Every top-level module runs once in CI, in the coverage run under Verilator with the bound checkers'
+# assertions on (coverage.mk). The simulator's own CI run is test-top-seed1, the register and reset
+# modules. A module also runs alone in the simulator as test-top-<group>, and make test-top runs them all.
+#
 # A group runs test_top_<group>, with dashes as underscores, unless top_GROUP_<group> names its module.
-TOP_GROUPS := icm-sweeps icm-tones gpcdd mcdd trk segmented review jobs corners perf frontend errors \
+# New modules go into TOP_GROUPS, longest first, so that the coverage run does not end on a long one.
+TOP_GROUPS := icm-sweeps icm-tones icm-restart gpcdd mcdd trk trk-cn0 segmented review jobs corners perf frontend errors \
               scaling l2c queue
 top_GROUP_icm-sweeps := test_top_icm
 top_GROUP_gpcdd := test_top_gpc
+top_group_module = $(or $(top_GROUP_$(1)),test_top_$(subst -,_,$(1)))
+
+top_COVER_MODULES := $(subst $(space),$(comma),$(strip $(foreach group,$(TOP_GROUPS),$(call top_group_module,$(group))) \
+                       test_top_regs test_top_reset))
+
 .PHONY: $(addprefix test-top-,$(TOP_GROUPS)) test-top-icm test-top-gpc
 test-top: $(addprefix test-top-,$(TOP_GROUPS))
-$(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := $(or $(top_GROUP_$(group)),test_top_$(subst -,_,$(group)))))
+$(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): top_MODULES := $(call top_group_module,$(group))))
 $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,$$(BUILD)/sim/top/$(group))))
 
 # The interference and confirmation tests, each as one target.

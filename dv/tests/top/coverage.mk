@@ -9,6 +9,7 @@ COVERAGE_EXCLUDE ?= rtl/fft/mgn_fft_twiddle_rom.v,rtl/pk/mgn_pk_log2_rom.v,rtl/f
 top_COVER_MODULES ?= $(top_MODULES)
 # random short-code jobs in the coverage run (the simulator's own run keeps one)
 COVERAGE_RANDOM_JOBS ?= 30
+COVERAGE_BUILD_JOBS ?= $(shell nproc)
 
 COVERAGE_ARGS = --root $(CURDIR) --build-dir $(COVERAGE_TOP_DIR) --files $(top_FILES) --toplevel $(top_TOP) \
   --env MGN_RANDOM_JOBS=$(COVERAGE_RANDOM_JOBS)
@@ -16,6 +17,7 @@ COVERAGE_ARGS = --root $(CURDIR) --build-dir $(COVERAGE_TOP_DIR) --files $(top_F
 # One make job per module on a shared build, so that a parallel make shares its cores between these
 # runs and the rest of CI. Modules start in the order of top_COVER_MODULES, the longest first.
 comma := ,
+space := $(subst ,, )
 COVERAGE_RUNS = $(addprefix coverage-top-run-,$(subst $(comma), ,$(top_COVER_MODULES)))
 
 # The module list is set by the bench after this file is read, hence the second expansion.
@@ -26,7 +28,8 @@ coverage-top: $$(COVERAGE_RUNS)
 	  --exclude $(COVERAGE_EXCLUDE) --min $(COVERAGE_MIN)
 
 coverage-top-build:
-	python3 dv/tests/top/coverage.py $(COVERAGE_ARGS) --modules $(top_COVER_MODULES) --build-only
+	python3 dv/tests/top/coverage.py $(COVERAGE_ARGS) --modules $(top_COVER_MODULES) --build-only \
+	  --build-jobs $(COVERAGE_BUILD_JOBS)
 
 # A module that fails or crashes leaves no results or no coverage data, and the report step fails on that.
 coverage-top-run-%: coverage-top-build

@@ -129,14 +129,16 @@ def main():
         sys.path.insert(0, str(root / folder))
 
     import cocotb_tools.runner
-    from cocotb_tools.runner import get_runner
+
+    from mgn_verilator import TestbenchPublicVerilator
 
     if args.build_jobs:
         cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.build_jobs
-    runner = get_runner("verilator")
+    runner = TestbenchPublicVerilator()
     if not args.skip_build and not args.report_only:
         runner.build(
-            build_args=["-f", args.files, "--coverage-line", "--coverage-user", "--timing", "--assert",
+            build_args=["-f", args.files, str(pathlib.Path(__file__).with_name("coverage_public.vlt")),
+                        "--coverage-line", "--coverage-user", "--timing", "--assert",
                         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
                         "--x-initial", "unique", "+define+MGN_TB_COCOTB_CLOCKS",
                         # Split the C++ so that the coverage tables do not make single files
