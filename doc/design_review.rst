@@ -197,3 +197,43 @@ Second reading
      - A report is issued only when the previous report's responses are
        back and the holding registers are free; firmware frees them.
      - ``test_ctl_jobs.report_errors_held``, ``test_top_queue.report_write_error_is_held``
+
+Review of the tracking and interference results
+-----------------------------------------------
+
+A later review of the tracking, loop-assist and interference results found
+two faults in behaviour that the earlier tests had accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A data channel moves to 20 ms dumps after bit sync. ``CN0`` was the
+       per-dump signal-to-noise ratio in Q8.8 and saturated at 65,535,
+       which is 41.1 dB-Hz at 20 ms, so every open-sky satellite read the
+       same and ``CN_ON``/``CN_OFF`` meant a different C/N0 for each dump
+       length.
+     - serious
+     - ``CN0`` is the C/N0 estimate in dB-Hz (unsigned Q8.8), taken as a
+       difference of two table logarithms plus a dump-length term, with no
+       divider. The thresholds are compared in the same unit.
+     - ``test_lpa.cn0_in_db_hz``, ``test_top_trk_cn0.cn0_in_db_hz_and_clock``
+       (20 ms dumps at 50 dB-Hz, ``CLOCK`` both ways), ``make stats-cn0``
+   * - T2
+     - A single missing sample, an overflow or a ``CTRL`` write that
+       changed nothing emptied the stream's tone table, so its notches let
+       a strong tone through for 13 to 52 ms until the next sweep ended.
+     - serious
+     - The tap carries a flush flag beside the gap flag. Only a reset or a
+       change of ``RATE``, ``BAND`` or ``IF_FREQ`` sets it and empties the
+       table. A plain gap keeps the table and the engaged notches and only
+       restarts a sweep that is still collecting.
+     - ``test_fe.flush_causes``, ``test_icm.plain_gap_keeps_table``,
+       ``test_top_icm_restart`` (notch output suppressed through a plain
+       gap, ``IF_FREQ`` write, gap during a sweep's finish, gap on B)

@@ -534,7 +534,9 @@ Interference
 ``mgn_icm`` reads snapshot reader 1 (``icm_rd_*``, ``snap_rd1_*``) and the
 notch input of each stream, which ``mgn_fe`` offers as
 ``fe_X_tap_valid``, ``fe_X_tap_i``, ``fe_X_tap_q``, ``fe_X_tap_tick`` and
-``fe_X_tap_gap`` with the meaning of ``fe_X_out_*``. The tone tables, notch seeds and notch
+``fe_X_tap_gap`` with the meaning of ``fe_X_out_*``, and ``fe_X_tap_flush``,
+which marks the gap-flagged tap samples whose restart flushes the stream's
+tone table (:doc:`fe`, Gaps and restarts). The tone tables, notch seeds and notch
 reports between ``mgn_icm``, ``mgn_fe`` and ``mgn_fft`` are specified in
 :doc:`icm`.
 

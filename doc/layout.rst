@@ -6,8 +6,9 @@ take in reasonable time, so we lay it out unit by unit. Each instance of
 ``mgn_top`` (``mgn_fe`` to ``mgn_ctl``) is synthesized alone from its own
 file list and ``rtl/lib/lib.f``, then placed and routed on IHP SG13G2 by the
 stock OpenROAD flow scripts, and its routed netlist is proved equal to its
-RTL. Every unit uses the same flow configuration (``pnr/config.mk``) and
-the same constraints (``syn/mgn_top.sdc``). ``make pnr`` does all of this
+RTL by way of the synthesized netlist. Every unit uses the same flow
+configuration (``pnr/config.mk``) and the same constraints
+(``syn/mgn_top.sdc``). ``make pnr`` does all of this
 and prints the results table below; ``make pnr-<unit>`` runs one unit
 (``make pnr-ctl``). Neither runs in CI.
 
@@ -28,14 +29,17 @@ A unit goes through these steps:
    flow: worst setup and hold slack of every path group at each corner,
    cell and macro counts, area and utilization, and the count of signal
    nets with two or more pins and no wire.
-#. The equivalence check of the routed netlist against the unit's RTL.
+#. The equivalence check: the routed netlist against the synthesized one,
+   register by register, then the synthesized netlist against the unit's
+   RTL.
 
 The results of unit ``u`` are in ``build/pnr/u/`` (``synth/``,
 ``results/``, ``reports/``, ``logs/`` and ``equiv/``). ``PNR_CORES`` sets
-the cores one run may use (4 by default). ``pnr/summary.py`` reads the
-reports of each unit and prints one row per unit. It fails when a report,
-a section of the sign-off report or the router's violation count is
-missing, or when a line in them cannot be read. It exits with 1 when a
+the cores one run may use (4 by default), and ``PNR_EQUIV_GB`` caps the
+memory of each equivalence job on a shared machine. ``pnr/summary.py``
+reads the reports of each unit and prints one row per unit. It fails when
+a report, a section of the sign-off report or the router's violation count
+is missing, or when a line in them cannot be read. It exits with 1 when a
 unit misses timing, has a router violation or an unrouted net, or is not
 proved equivalent.
 
@@ -63,16 +67,21 @@ cells break rule M1.b of the kit's DRC deck.
 Results
 -------
 
-Every unit was laid out at its full size. None needed the reduced size
-that a unit past about 150,000 cells may use: ``mgn_trk`` (412,000 cells
-after layout) took 37 minutes in the flow on two cores and ``mgn_fe``
-(233,000) 13 minutes. The table below is the output of ``python3
-pnr/summary.py build/pnr <units> --rst`` after the runs listed under
-Runs, but for the equivalence column of the three units whose check had
-not finished. Slacks are in ns, the worst over all path groups of the corner
-(``clk_core``, ``clk_fe``, ``asynchronous`` for recovery and removal, and
-``path delay`` for the clock crossings). Cells are the logic cells of the
-routed netlist, without fill and tap cells.
+Every unit was laid out at its full size on the RTL of this release. The
+three units that the last round changed (``mgn_lpa``, ``mgn_fe`` and
+``mgn_icm``) came from RTL identical to commit ``16049c8``, which holds
+the final RTL. The other nine came from ``d779523``, and their RTL is the
+same at ``16049c8``: between the two commits only ``rtl/lpa``,
+``rtl/fe``, ``rtl/icm``, ``rtl/mgn_top.v`` and
+``rtl/include/mgn_lpa_defs.vh`` changed, and only ``rtl/lpa`` includes
+that file.
+
+The table below is the output of ``python3 pnr/summary.py build/pnr
+<units> --rst`` after the runs listed under Runs. Slacks are in ns, the
+worst over all path groups of the corner (``clk_core``, ``clk_fe``,
+``asynchronous`` for recovery and removal, and ``path delay`` for the
+clock crossings). Cells are the logic cells of the routed netlist, without
+fill and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,62 +107,7 @@ routed netlist, without fill and tap cells.
      - +0.13
      - 0
      - 0
-     - equivalent (mode replace)
-   * - cgen
-     - 2,842
-     - 42,604
-     - 49 %
-     - +9.40
-     - +0.28
-     - +11.02
-     - +0.20
-     - 0
-     - 0
-     - equivalent (mode replace)
-   * - snap
-     - 12,861 + 4 SRAM
-     - 3,949,446
-     - 25 %
-     - +6.14
-     - +0.30
-     - +9.71
-     - +0.16
-     - 0
-     - 0
-     - equivalent (mode replace)
-   * - icm
-     - 42,000 + 2 SRAM
-     - 900,735
-     - 47 %
-     - +8.91
-     - +0.22
-     - +10.87
-     - +0.17
-     - 0
-     - 0
-     - equivalent (mode replace)
-   * - fe
-     - 233,096
-     - 2,842,486
-     - 45 %
-     - +8.43
-     - +0.27
-     - +10.66
-     - +0.19
-     - 0
-     - 0
-     - equivalent
-   * - wipe
-     - 31,502 + 4 SRAM
-     - 2,425,543
-     - 36 %
-     - +7.04
-     - +0.34
-     - +10.04
-     - +0.16
-     - 0
-     - 0
-     - equivalent (mode replace)
+     - equivalent (mode replace, x as don't-care, layout paired)
    * - pk
      - 47,474
      - 607,976
@@ -164,29 +118,40 @@ routed netlist, without fill and tap cells.
      - +0.18
      - 0
      - 0
-     - equivalent (mode replace)
-   * - trk
-     - 411,798
-     - 5,957,439
-     - 47 %
-     - +4.28
-     - +0.12
-     - +8.74
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - cgen
+     - 2,842
+     - 42,604
+     - 49 %
+     - +9.40
+     - +0.28
+     - +11.02
+     - +0.20
+     - 0
+     - 0
+     - equivalent (mode replace, layout paired)
+   * - snap
+     - 12,861 + 4 SRAM
+     - 3,949,446
+     - 25 %
+     - +6.14
+     - +0.30
+     - +9.71
+     - +0.16
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - icm
+     - 41,716 + 2 SRAM
+     - 897,970
+     - 46 %
+     - +8.49
+     - +0.26
+     - +10.67
      - +0.13
      - 0
      - 0
-     - equivalent (mode reset)
-   * - lpa
-     - 101,273 + 13 SRAM
-     - 2,214,292
-     - 48 %
-     - +7.37
-     - +0.21
-     - +10.25
-     - +0.13
-     - 0
-     - 0
-     - not proved (mode reset, exit 2, INCONCLUSIVE (exit 2): budget-exhausted the search for a relation used up its share at 3012 s; no-proof no relation between the registers was found)
+     - equivalent (mode replace, x as don't-care, layout paired)
    * - gpc
      - 99,091 + 7 SRAM
      - 2,518,450
@@ -197,7 +162,40 @@ routed netlist, without fill and tap cells.
      - +0.13
      - 0
      - 0
-     - equivalence not finished
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - wipe
+     - 31,502 + 4 SRAM
+     - 2,425,543
+     - 36 %
+     - +7.04
+     - +0.34
+     - +10.04
+     - +0.16
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - lpa
+     - 105,347 + 13 SRAM
+     - 2,250,095
+     - 48 %
+     - +8.03
+     - +0.09
+     - +10.57
+     - +0.11
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - fe
+     - 231,841
+     - 2,840,349
+     - 45 %
+     - +8.36
+     - +0.32
+     - +10.68
+     - +0.18
+     - 0
+     - 0
+     - equivalent (mode replace, layout paired)
    * - det
      - 155,461 + 24 SRAM
      - 14,110,956
@@ -208,7 +206,7 @@ routed netlist, without fill and tap cells.
      - +0.11
      - 0
      - 0
-     - equivalence not finished
+     - equivalent (mode replace, x as don't-care, layout paired)
    * - fft
      - 109,014 + 10 SRAM
      - 5,587,379
@@ -219,98 +217,165 @@ routed netlist, without fill and tap cells.
      - +0.14
      - 0
      - 0
-     - equivalence not finished
+     - not proved (mode reset, x as don't-care, exit 1, NOT-EQUIVALENT (exit 1))
+   * - trk
+     - 408,963
+     - 5,937,952
+     - 47 %
+     - +3.62
+     - +0.31
+     - +8.56
+     - +0.17
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
 
-Every unit routes with no router violation and no unrouted net, and
-meets setup and hold at both corners. The hold repair aims at 0.2 ns, but
-several units end below that aim while still positive (``mgn_det`` at
-0.03 ns at the slow corner).
+Every unit routes with no router violation and no unrouted net, and meets
+setup and hold at both corners. The hold repair aims at 0.2 ns, and most
+units end below that aim while still positive (``mgn_det`` at +0.03 ns
+and ``mgn_lpa`` at +0.09 ns at the slow corner, and seven units between
++0.11 and +0.14 ns at the fast corner). Eleven of the twelve routed
+netlists are proved equal to their RTL.
 
-The routed netlist of ``mgn_lpa`` is not proved equal to its RTL after
-four attempts, none of which found a difference. Mode replace ran 42
-minutes and then 600 s without an answer. A job from reset with every
-``x`` free was stopped after 22 minutes in favour of one with ``x`` as a
-don't-care, and that job used up its budget at 3,012 s with no relation
-found between the registers. The checker lists 201 registers of the
-reference that synthesis found constant and four that it merged. The
-equivalence jobs of ``mgn_gpc``, ``mgn_det`` and ``mgn_fft`` had not
-finished when this table was taken. Mode replace gave no answer within
-600 s on each of them, and the job from reset was still searching.
-
-The ``mgn_fe`` row was proved by the first version of the check, which
-ran mode replace alone. The ``mgn_trk`` row was proved from reset with
-every ``x`` of the reference free, before the second job took ``x`` as a
-don't-care.
-
-Every row is laid out on the RTL of this release, with the latest changes
-to tracking, the loop assist, the grid, the peak search, the carrier wipe
-and the candidate and peak widths of ``mgn_gpc``.
+The routed ``mgn_fft`` netlist is not proved. Its layout half passes.
+Against the reference, the job in mode replace used up its 1,200 s with
+5,262 compare points open (``fft_idle`` and the report words among them),
+and the checker listed 337 registers of the reference without a partner:
+166 that synthesis merged, 58 that it found constant, and 32 for which it
+found none. The job from reset then found a difference in its first
+frame, at the write enable (``A_WEN``) of the stage 8 delay RAM
+(``u_core.g_stage[8].u_bf.u_delay.g_two_port.u_ram``). The RAM wrapper
+holds every write for a cycle in ``write_pend_q``, which has no reset, and
+the delay line ties its write enable high, so synthesis removed that
+register as the constant 1, as its stages record. The netlist thus
+enables the macro write from power-up, which is one of the power-up
+states that the RTL allows, but the job from reset does not let an
+unreset register of the reference power up to match. The same difference
+came back when races between clock and reset were excluded.
+A job by hand that compares the two designs only after four clock ticks
+from any power-up (mode settled, which claims less) used up its 900 s
+without an answer. The best figure for ``mgn_fft`` is thus the layout
+half proved and one difference, at power-up, between the reference and
+the synthesized netlist. A reset on ``write_pend_q`` in the RAM wrapper
+would remove that difference, but it changes RTL that this round left
+alone.
 
 Runs
 ~~~~
 
-Each unit ran alone with ``make pnr-<unit>`` on a shared machine (load
-between 18 and 46 on 8 cores). Wall times cover synthesis, the flow and
-the equivalence check.
+Each unit ran with its own ``make pnr-<unit>`` call, up to three side by
+side, on a machine shared with other long runs (load average 14 to 22 on
+8 cores). ``make pnr`` as a whole was not run. Note that the merge of the
+final RTL touched ``rtl/include``, on which every unit's synthesis depends
+in make, so a ``make pnr`` now would lay out all twelve units again.
+``mgn_gpc`` ran in two calls, ``make build/pnr/gpc/flow.done`` for
+synthesis and layout and then ``make pnr-gpc`` for the equivalence check.
+The ``mgn_fft`` check ran twice: first within ``make pnr-fft``, whose job
+from reset we stopped after 86 s to free memory for the netlist
+simulation, and then as ``tools/pnr_equiv.py --first-mode reset`` with
+three threads, which gave the row above. The jobs by hand on ``mgn_fft``
+and ``mgn_gpc`` that are named in this document are not in the table.
+
+Flow is the sum of the flow's own step times. Whole run is the wall time
+of the make calls from synthesis to the verdict, and the last column is
+the peak memory of the largest single process (the equivalence checker on
+``mgn_trk``, ``mgn_fft`` and ``mgn_lpa``, the GDS merge on ``mgn_det``
+and ``mgn_snap``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Cores
      - Flow
+     - Equivalence jobs
      - Whole run
+     - Largest process
    * - ``mgn_ctl``
-     - 4
-     - 90 s
-     - about 4 min (the sign-off step was run again after a fix)
-   * - ``mgn_cgen``
-     - 4
-     - 9 s
-     - 103 s
-   * - ``mgn_snap``
-     - 4
-     - 140 s
-     - 270 s
-   * - ``mgn_icm``
-     - 4
-     - 99 s
-     - 241 s
-   * - ``mgn_fe``
-     - 2
-     - 781 s
-     - 1,835 s
-   * - ``mgn_wipe``
-     - 2
-     - 207 s
-     - 578 s
+     - d779523
+     - 1
+     - 291 s
+     - layout 7 s; replace 55 s
+     - 529 s
+     - 0.7 GB
    * - ``mgn_pk``
-     - 2
-     - 250 s
-     - 802 s
-   * - ``mgn_trk``
-     - 2
-     - 2,227 s
-     - 3,932 s
-   * - ``mgn_lpa``
-     - 2
-     - 489 s
-     - 2,520 s to the first equivalence answer, 3,012 s more for the last
+     - d779523
+     - 1
+     - 251 s
+     - layout 4 s; replace 85 s
+     - 490 s
+     - 1.2 GB
+   * - ``mgn_cgen``
+     - d779523
+     - 1
+     - 26 s
+     - layout 1 s; replace 12 s
+     - 164 s
+     - 0.4 GB
+   * - ``mgn_snap``
+     - d779523
+     - 1
+     - 334 s
+     - layout 1 s; replace 12 s
+     - 511 s
+     - 2.7 GB
+   * - ``mgn_icm``
+     - 16049c8
+     - 1
+     - 211 s
+     - layout 3 s; replace 44 s
+     - 452 s
+     - 1.0 GB
    * - ``mgn_gpc``
+     - d779523
+     - 1
+     - 2,074 s
+     - layout 24 s; replace 295 s
+     - 2,657 s
+     - 1.8 GB
+   * - ``mgn_wipe``
+     - d779523
+     - 1
+     - 234 s
+     - layout 3 s; replace 26 s
+     - 411 s
+     - 1.3 GB
+   * - ``mgn_lpa``
+     - 16049c8
      - 2
-     - 679 s
-     - equivalence not finished
+     - 809 s
+     - layout 20 s; replace 163 s
+     - 1,228 s
+     - 2.7 GB
+   * - ``mgn_fe``
+     - 16049c8
+     - 2
+     - 649 s
+     - layout 10 s; replace 254 s
+     - 1,227 s
+     - 2.0 GB
    * - ``mgn_det``
-     - 2
-     - 1,411 s
-     - equivalence not finished
+     - d779523
+     - 1
+     - 1,494 s
+     - layout 9 s; replace 212 s
+     - 1,954 s
+     - 7.0 GB
    * - ``mgn_fft``
+     - d779523
+     - 1, then 3
+     - 1,790 s
+     - layout 20 s; replace 1,186 s (exit 2); reset stopped at 86 s; then layout 9 s; reset 397 s (exit 1)
+     - 3,916 s
+     - 4.6 GB
+   * - ``mgn_trk``
+     - d779523
      - 2
-     - 1,343 s
-     - equivalence not finished
-
-``make pnr`` as a whole, which runs the units one after another, was not
-run.
+     - 3,147 s
+     - layout 111 s; replace 736 s
+     - 4,588 s
+     - 6.0 GB
 
 Constraints
 -----------
@@ -383,22 +448,40 @@ Equivalence
 -----------
 
 The reference is the unit's RTL as the layout's synthesis reads it (SRAM
-macros selected, assertions left out). The routed netlist, without fill
-and tap cells, is compared against it with the synthesis stages as hints
-and the SRAM macros as boxes compared at their pins. Registers are matched
-freely, not one to one.
+macros selected, assertions left out). The proof comes in two halves that
+chain through the synthesized netlist, and the SRAM macros are boxes
+compared at their pins in both.
 
-The first job asks for the stronger claim: every power-up state of the
-netlist behaves as some power-up state of the reference, with no reset
-assumed, and the netlist must agree whatever value an ``x`` of the
-reference takes. On some units the checker finds no relation between the
-registers that way within its budget of 600 s. ``mgn_lpa`` searched for
-42 minutes in a first try, and the checker named the reset and ``x``
-values in the reference as the likely cause. An open answer is therefore
-followed by a job that compares both designs from their unit resets, held
-low for two cycles, and lets an ``x`` of the reference stand for any value
-(as synthesis may choose one). A difference ends the check without a
-second job. The equivalence column names the job that gave the proof
-(``mode replace`` or ``mode reset``). For ``mgn_fe`` the checker cannot
-judge the crossings between its two clocks, and they rest on the
-constraints above.
+#. The routed netlist (``6_final.v``) against the synthesized netlist,
+   with registers paired one to one. Placement, clock tree and routing add
+   buffers and resize cells, but every register keeps its name, so this
+   half is a combinational comparison and takes seconds to two minutes.
+#. The reference against the synthesized netlist, with the stages that
+   synthesis wrote as hints and registers matched freely. The first job
+   claims most: every power-up state of the netlist must behave as some
+   power-up state of the reference, with no reset assumed (mode replace,
+   budget 1,200 s). If it ends without an answer, a job from the unit
+   resets follows, with the resets held low for two cycles (mode reset,
+   budget 3,600 s). A difference ends the check.
+
+The references of most units hold some ``x``, such as a constant or index
+of unknown value or, on six units, the read past the last word of a macro
+line in the RAM wrappers (``ram_word_s1``). Synthesis may pick any value
+there, so where the reference lists an ``x`` the check takes it as a
+don't-care, as the checker asks for such a reference. ``mgn_cgen`` and
+``mgn_fe`` list none and are checked with every ``x`` free. The
+equivalence column names the job that gave the proof. For ``mgn_fe``
+the checker cannot judge the crossings between its two clocks, and they
+rest on the constraints above.
+
+Before this release the check compared the reference with the routed
+netlist directly, with an ``x`` of the reference free in the first job.
+That job gave no answer on ``mgn_lpa`` (42 minutes) and on ``mgn_gpc``,
+``mgn_det`` and ``mgn_fft`` (600 s each), and the jobs from reset that
+followed used up their budget or were still searching when the runs were
+stopped. With the two halves and ``x`` as a don't-care, ``mgn_gpc`` passed
+in 295 s and the layout half took 24 s. A job from the reference straight
+to the routed ``mgn_gpc`` netlist, with ``x`` as a don't-care and
+otherwise as before, passed in 295 s as well, so the ``x`` setting is what
+the earlier jobs lacked. We keep the two halves because the layout half
+costs little and shows at once whether the flow moved a register.

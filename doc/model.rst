@@ -37,7 +37,10 @@ Modules
        programs for each code
    * - ``fe``
      - Front-end stream: mode decode, DC removal, mixer, CIC, half-band,
-       output ticks and gap flags
+       output ticks, gap and flush flags
+   * - ``notch``
+     - The four adaptive notches of a stream, from the tap to the stream
+       output, with seeds, engage changes and restarts on gap flags
    * - ``snap``
      - Snapshot quantizer, word packing, window start, job samples
    * - ``wipe``
@@ -362,7 +365,12 @@ per group of 16 lags, the normalization shift, the in-place radix-2 FFT
 with its table and rounding, the power scan and the four-entry peak list.
 ``icm.ToneTable`` applies the match, fill, replace and age rules, and
 ``icm.excised_job`` computes the excision ranges of a descriptor and runs
-the job with those bins of every forward frame zeroed. The floating-point
+the job with those bins of every forward frame zeroed. ``icm.TapSweeps``
+runs back-to-back tap sweeps with the gap rule. A gap with the flush flag
+empties the table, and a plain gap keeps it. Either kind restarts a sweep
+that is still taking samples, and only a flush gap ends one that has all
+its samples. The time a sweep spends on its spectrum is estimated, so the
+start of a sweep that follows a completed one is approximate. The floating-point
 layer forms Ω(m) for m = 1 to 1022 and its FFT over the lag (Chapter 5 of
 the same document).
 

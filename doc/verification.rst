@@ -701,14 +701,17 @@ neighbours and cells beside it are always among them.
        bit-exact. Detection is judged by the model's run.
      - Acceptance case 2
 
-Interference (``test_top_icm``, ``test_top_icm_tones``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Interference (``test_top_icm``, ``test_top_icm_tones``, ``test_top_icm_restart``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests sit in two modules that run side by side:
+The tests sit in three modules that run side by side:
 ``test_top_icm_tones`` holds ``tone_appears_and_vanishes`` and the three
-excision tests, and ``test_top_icm`` the snapshot and tap sweeps and the
-gap test. ``make test-top-icm-sweeps`` and ``make test-top-icm-tones`` run
-one module each, ``make test-top-icm`` both.
+excision tests, ``test_top_icm`` the snapshot and tap sweeps and the
+gap test, and ``test_top_icm_restart`` the four tests of plain and flush
+restarts. ``make test-top-icm-sweeps`` and ``make test-top-icm-tones`` run
+one module each, ``make test-top-icm`` both. The restart module has no
+target of its own yet and runs with ``make test-top-icm-sweeps
+top_MODULES=test_top_icm_restart``.
 
 Sweeps use ``LOG2K`` = 10 (67,584 samples, 3.3 ms at 20.46 Msps). A
 snapshot sweep is compared in full: ``SWEEP_INFO`` (shift, peaks, source),
@@ -748,14 +751,57 @@ with ``THRESH`` at 2^18.
      - COVER_R4, tone on a spectral line
    * - ``gap_mid_sweep_empties_table_and_restarts``
      - A tap sweep of stream A puts a tone in the table, and a missing
-       sample falls 20,000 samples into the next sweep. Right after the
-       gap the A entries must read invalid with their other fields kept,
-       ``LOST_A`` set and ``SWEEP_COUNT`` unchanged. The next sweep to
+       sample falls 20,000 samples into the next sweep. The missing sample
+       is a plain gap, so right after it the A entries must read as the
+       model keeps them (valid, fields unchanged), with ``LOST_A`` clear
+       and ``SWEEP_COUNT`` unchanged. The next sweep to
        count must end no earlier than a sweep that starts at the gap
        sample, and its ``SWEEP_INFO``, table and ``NEW_A`` and ``LOST_A``
        bits must equal the model's sweep from that sample, which differs
-       from a sweep started one sample later.
+       from a sweep started one sample later. The test name predates the
+       plain gap.
      - Gap rule of :doc:`icm`
+   * - ``plain_gap_keeps_notch_engaged`` (``test_top_icm_restart``)
+     - A tone of +6 dB at bin 125 on stream A, the notch engaged by the
+       first sweep, and a missing sample 20,000 samples into the second.
+       After the gap the table must equal the model's kept table, with
+       ``NEW_A``, ``LOST_A`` and ``SWEEP_COUNT`` unchanged and notch 0
+       within 2 kHz of the tone. The stream output is captured in the
+       snapshot and read back through reader 1 in four windows of 8,192
+       samples: before the seed, ending 6,000 samples before the gap,
+       starting at the gap sample and starting 12,000 samples after it.
+       Each ``RD1_SIG`` must equal the model's notch chain (the seed sample
+       is the one within 12 samples of the interrupt whose chain gives the
+       design's signature in the window before the gap). The tone in the
+       snapshot codes of the last three windows must be at least 20 dB
+       below the window before the seed.
+     - Notch through a plain gap
+   * - ``flush_only_on_changed_if`` (``test_top_icm_restart``)
+     - After a sweep fills the A table, an ``A_IF_FREQ`` write of the held
+       value, an ``A_CTRL`` write of the held value and an ``ENABLE``
+       toggle must each give a gap (``A_GAP_COUNT``) and keep the table with
+       no ``NEW_A`` or ``LOST_A``. A write of a new IF (300 kHz) must empty
+       the table with ``LOST_A`` and the fields kept, and the stream output
+       from 2,000 samples after the new run's first sample must equal the
+       model's tap of that run without any notch (``RD1_SIG``).
+     - Flush causes of a register write
+   * - ``plain_gap_after_last_sample_lets_sweep_update``
+       (``test_top_icm_restart``)
+     - A missing sample 3,000 samples after the last sample of the first
+       sweep, in its spectrum phase. The sweep must still end with the
+       model's ``SWEEP_INFO`` and table, ``NEW_A`` and ``SWEEP`` without
+       ``LOST_A``, and a ``SWEEP_COUNT`` of 1, after the gap sample reached
+       the monitor.
+     - Plain gap in a finishing sweep
+   * - ``gap_on_b_leaves_a_alone`` (``test_top_icm_restart``)
+     - Tones on both streams. A sweep of B from its first sample, then
+       two sweeps of A after a ``CTRL`` write, with a missing B sample
+       25,000 samples into the second. After the B gap both tables must be
+       the model's (B kept, A as after its first sweep) with no ``LOST``
+       bit. The second A sweep must end before a sweep restarted at the B
+       gap could, and its table must equal the model's sweep from a start
+       within 12 samples of the interrupt.
+     - Plain gap on the other stream
    * - ``excision_far_carrier_and_rate``
      - A tone at +150 kHz and a job carrier of −3.2 kHz that moves at
        33 MHz/s, with the satellite on the same carrier. A sweep finds the
@@ -895,6 +941,26 @@ dump of C/A.
        stays ``IDLE`` with its words and generation and its ``REFUSED``
        status set. The hand-offs after it are taken as before.
      - hand-off modes
+   * - ``cn0_in_db_hz_and_clock`` (module ``test_top_trk_cn0``)
+     - One channel tracks the 255-chip code at 20.46 Msps in epochs of 17
+       chips with ``DUMP_MS`` = 20, so every dump carries an MS field of 20
+       and CN0 takes it as 20 ms. The signal's C/N0 gives each dump the SNR
+       of a 20 ms dump at 50 dB-Hz, and its carrier is 2 to 3 kHz off so
+       that the 4-bit quantization error does not stand still. The model
+       chain is run before the simulation to predict the four windows of 32
+       dumps. ``CN_CFG`` must read ``0x1E002100`` after reset. For the later
+       windows it is set half a dB around the predicted CN0, so that
+       ``CLOCK`` is set at the reset thresholds, held between ``CN_OFF``
+       and ``CN_ON``, cleared with the channel's ``CNLOSS_EVT`` bit and the
+       ``CN_LOSS`` status, and set again. Each window's CN0 and ``CLOCK``,
+       read after the next window's first dump, equal the model fed the
+       design's dumps, and every dump and loop word equals the model chain.
+       No window may read 65,535, and the mean of the windows that begin
+       after phase lock must be within 1 dB of the C/N0 at the correlators
+       of a 20-window run of the model chain on the same signal. Three
+       windows scatter by about half a dB, so this last check can miss for
+       other seeds, and the limit itself is measured by ``make stats-cn0``.
+     - C/N0 in dB-Hz, ``CLOCK``
 
 Acceptance case 6 runs at full C/A length under Verilator by hand
 (``make acceptance-trk``). An L1 C/A signal at 45 dB-Hz with a 20 Hz/s
@@ -905,7 +971,8 @@ starts channel 0 on the refine job's peak, and 1 ms dumps follow until
 the channel has phase lock and bit sync and 70 ms more have passed, or for
 at most 600 ms. The test checks the hand-off words and the R1 limits, the
 model chain through the loops, phase lock, the C/N0 estimate within 2 dB,
-the bit-sync decision against the data and that the aligned dumps begin on
+``PLOCK``, ``CLOCK`` and CN0 of the final ``CH_STATUS`` against the model
+(read just after the last dump's loop word), the bit-sync decision against the data and that the aligned dumps begin on
 data bit edges. It reports the time of each decision.
 
 The refine job is there because the FLL cannot pull in a cold-search bin.
@@ -960,14 +1027,37 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
    * - ``tone_on_spectral_line_excised``
      - Passes
    * - ``gap_mid_sweep_empties_table_and_restarts``
-     - Passes, alone (``make test-top-icm`` with ``COCOTB_TEST_FILTER``
-       set to the test, 157 s) and in a run of the whole group with seed 1,
-       where it took 8.4 ms of simulated time in 149 s and the other four
-       tests passed (41.5 ms in 612 s in all). The model's own gap tests in
-       ``dv/model/tests`` pass with the rest of ``make model-test``. The
-       test covers a missing sample only. A gap from a ``CTRL`` or
-       ``IF_FREQ`` write, a gap while a sweep is finishing, a gap on the
-       snapshot source and a gap on stream B were not run at the top.
+     - Passes with the plain-gap expectation on the design with the tap
+       flush flag, alone (``make test-top-icm-sweeps`` with
+       ``COCOTB_TEST_FILTER`` set to the test), 8.4 ms of simulated time in
+       415 s. On the earlier design the same test fails with ``LOST_A``
+       set, the entry cleared and ``NEW_A`` after the restarted sweep. The
+       rest of ``test_top_icm`` was not run again after that change. The model's own gap tests in ``dv/model/tests`` pass with
+       the rest of ``make model-test`` (364 tests). A gap on the snapshot
+       source was not run at the top.
+   * - ``plain_gap_keeps_notch_engaged``
+     - Passes. The notch seed landed on tap sample 75,475, two samples
+       before the estimate from the interrupt, and all four output windows
+       equal the model (table below). The earlier design, without the
+       flush flag, failed: the missing sample set ``LOST_A`` and cleared
+       the entry, and the windows at and after the gap equal the stream
+       without its notch.
+   * - ``flush_only_on_changed_if``
+     - Passes. The earlier design failed at the first step, where the
+       ``A_IF_FREQ`` write of the held value set ``LOST_A`` and cleared the
+       entry.
+   * - ``plain_gap_after_last_sample_lets_sweep_update``
+     - Passes. The gap sample was tap sample 70,584 and the sweep
+       interrupt came at sample 75,481, so the sweep took 7,897 samples
+       (about 23,700 cycles) for its spectrum and table after its last
+       sample. The gap therefore fell in the spectrum phase, and a gap
+       inside the 6-cycle table update itself was not run. The earlier
+       design discarded the sweep and gave no interrupt in 88,439 samples.
+   * - ``gap_on_b_leaves_a_alone``
+     - Passes. Both A sweeps started on the sample estimated from the
+       ``CTRL`` write and the interrupt (75,509 and 150,986). The earlier
+       design failed with ``LOST_B`` set and the B entry cleared at the B
+       gap.
    * - ``acceptance_tone_excision_ca``
      - Passes under Verilator with ``make test-top-icm-excision``, which
        runs it alone. The report and the whole grid dump equal the model's,
@@ -991,6 +1081,52 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        sweep completed during the job in both monitor runs. Every report
        equals the model's. 27.2 ms of simulated time took 354 s (423 s in
        the second run).
+
+The four restart tests ran as one simulation with ``make
+test-top-icm-sweeps top_MODULES=test_top_icm_restart`` (seed 1) on the
+design with the front-end checker's pending-flush assertion, and all four
+passed in 25.1 ms of simulated time and 1,011 s, on a machine at a load
+average of about 17. ``gap_on_b_leaves_a_alone`` is the longest with
+11.1 ms. The same run before that checker change took 1,544 s with the
+same results. ``plain_gap_keeps_notch_engaged`` and
+``flush_only_on_changed_if`` also passed with seed 2 before the checker
+change, run by hand with the same simulator command. ``gap_mid_sweep_empties_table_and_restarts`` passed
+again on that design. The earlier runs on the design without the flush
+flag used the same tests.
+
+The notch depth below was measured in ``plain_gap_keeps_notch_engaged``
+with the notch at ``SHIFT`` = 6 and ``STEP`` = 12 on a bin-centred tone 6
+dB above the noise at 20.46 Msps. In every window the design's ``RD1_SIG``
+equals the signature of the model's notch chain. The signature is a
+rotate-and-XOR over 32 bits, so it is a strong check of the codes but not
+a proof. The tone power was computed on the model's codes of each window
+and compared with the same measure on the codes before the seed (snapshot
+``THRESH`` 12). The 8-bit column is the model's stream output against its
+tap over the same samples. The front-end document gives no figure for the
+notch depth, so the test asks for 20 dB in the codes, a limit of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window of 8,192 samples
+     - Tone in the snapshot codes
+     - Tone at the 8-bit output (model)
+   * - Ending 6,000 samples before the gap
+     - −46.4 dB
+     - −61.8 dB
+   * - Starting at the gap sample
+     - −38.6 dB
+     - −41.8 dB
+   * - Starting 12,000 samples after the gap
+     - −45.3 dB
+     - −51.6 dB
+
+The window that starts at the gap holds the filter's restart (v cleared,
+ω and φ kept), so the tone leaks for about 2^6 samples, and that sets its
+smaller depth.
+
+With seed 2 the codes gave −47.8, −40.7 and −46.4 dB in the same three
+windows.
 
 The runs above shared the machine with other simulations (load average
 about 12 on 8 cores). ``make test-top-confirm-long`` has never finished as
@@ -1051,9 +1187,11 @@ line and branch coverage of every file under ``rtl/`` with
 ``verilator_coverage`` (``build/coverage/top/coverage.txt``, and an
 annotated copy of the sources). It fails below ``COVERAGE_MIN`` percent
 (90 by default) or when any test fails under Verilator. The constant
-tables (``mgn_fft_twiddle_rom``, ``mgn_pk_log2_rom``, ``mgn_fe_sine_rom``
-and ``mgn_wipe_cos``) are left out of the totals, because they have a line
-per entry and a test reaches only the entries that its values select.
+tables (``mgn_fft_twiddle_rom``, ``mgn_pk_log2_rom``, ``mgn_fe_sine_rom``,
+``mgn_fe_notch_rom``, ``mgn_icm_twiddle_rom``, ``mgn_wipe_cos`` and
+``mgn_trk_sin``) are left out of the totals, because they have a line per
+entry and a test reaches only the entries that its values select. The
+build has ``--assert``, so every bound checker runs in this run as well.
 Under Verilator cocotb drives the two clocks, because values read at an
 edge made by a delay loop in the testbench there already show that edge's
 updates.
@@ -1098,107 +1236,172 @@ CI time
 -------
 
 ``make ci`` runs lint and the elaboration check, and then one parallel
-make for everything else: the coverage build, every simulation of ``make
-test``, the mutants and the proofs. The coverage build is listed first
-because every coverage run waits for it, and the top-level groups and
-coverage modules are listed longest first, so that no long run starts late
-and holds the end. Each simulation, each coverage module and each proof is
-a make job of its own, so ``make -j8`` keeps eight of them going. Two pools
-run beside make's own count: the mutants (three rows at a time, the rows
-against top-level targets first, each with ``make -j2``) and the four
-compiler jobs of the Verilator build.
+make for everything else: the coverage build and the coverage modules, the
+unit benches, the top-level register and reset modules in the simulator,
+the mutant rows and the proofs. ``.ci/run`` gives make as many jobs as
+``nproc`` reports, which honours a CPU set given by ``taskset``, and no
+pool inside CI keeps a count of its own. The Verilator build compiles with
+``nproc`` jobs, and each mutant row is a make job of its own. The coverage
+build comes first because every coverage module waits for it, and the
+modules are listed longest first, so that no long run starts late and
+holds the end.
 
-The interference and confirmation tests are split over two modules each
-(``test_top_icm`` and ``test_top_icm_tones``, ``test_top_gpc`` and
-``test_top_mcdd``), in the simulator and in the coverage run. Tests were
-moved between files unchanged, and no test, seed, mutant or proof left CI.
-The split points come from the wall time of each test in the coverage run
-(the cocotb results file records it).
+Each top-level test module runs once in CI, in the coverage run under
+Verilator. That build has ``--assert``, so every bound checker of
+``dv/tb/tb.f`` checks its properties there, and a failed assertion stops
+the module's run and fails it. Verilator accepts the sequence operators
+``or``, ``within`` and ``[->N]`` but does not check them. No checker in
+``dv/checkers`` uses them (a search for the three finds only signal names
+and messages), so nothing of the checkers is lost. The simulator keeps
+the unit benches on their seeds and the register and reset modules of the
+top level (``make test-top-seed1``), and ``make test-top`` still runs
+every top-level module in it by hand. Before, every top-level module ran
+twice, once in each simulator, and the mutants against top-level groups
+ran whole groups in the simulator.
+
+Two things differ between the two simulators, and only the register and
+reset modules now see the simulator's side of them in CI. Under Verilator
+cocotb drives both clocks from time zero, so every third core edge meets a
+sample-clock edge, while the simulator's testbench delays the sample clock
+by 3.217 ns. And Verilator starts every register of the bench from a
+random value (``--x-initial unique``), while the simulator randomizes
+``mgn_top`` and keeps the testbench four-state.
+
+The coverage build leaves out the ``--public-flat-rw`` that the cocotb
+runner adds, and ``dv/tests/top/coverage_public.vlt`` makes only the
+testbench and the sample player public, which is all the tests touch.
+With every signal of the design public and writable, the model evaluated
+most of its logic again on each write from cocotb (each clock edge among
+them). The build now takes 8.5 CPU minutes instead of 21.4, the
+interference modules run 3.8 times as fast, and the same 8,787 lines and
+3,411 branches are counted. The run of all 17 modules gave the coverage of
+the results table again (97.8 % of lines and 95.3 % of branches), and all
+67 of its tests passed.
+
+Each mutant row now names the tests that kill it, for example
+``test-cgen-seed1 TESTCASES=seeks``, and runs only those on its copy
+(``dv/mutants/README.rst``). Every selection was run twice, killed with
+its fault in place and passing on the unchanged tree. M28 and M32 moved
+from the top-level confirmation groups to the confirmation unit bench,
+and M31 from the top-level tracking group to the loop-assist bench, which
+kill them in seconds. The six equivalence proofs run as before. Only the
+second run of each top-level module, the one in the simulator, left CI.
+No test, seed, size, mutant row or proof did.
+
+The table gives the CPU time (user plus system) and the wall time of each
+CI piece, each measured once in this work tree with ``/usr/bin/time`` or a
+make shell that timed every recipe. The machine was shared, and the load
+average on its 8 cores is given for each run, so the wall times are long
+and only the CPU times count. The builds ran with two compile jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 14 10 36
+   :widths: 40 10 10 12 28
 
    * - Make target
-     - Wall time
-     - Cores
+     - CPU min
+     - Wall min
+     - Load
      - Note
+   * - ``make coverage-top-build``, before
+     - 21.4
+     - 33.0
+     - 17 to 28
+     - every signal public
+   * - ``make coverage-top-run-test_top_icm``, before
+     - 13.9
+     - 37.9
+     - 20 to 28
+     - on that build
+   * - ``make coverage-top-run-test_top_icm_tones``, before
+     - 14.7
+     - 40.2
+     - 20 to 28
+     - on that build
+   * - ``make lint``
+     - 0.3
+     - 0.4
+     - 17
+     -
+   * - ``make elab``
+     - 0.1
+     - 0.1
+     - 17
+     -
    * - ``make coverage-top-build``
-     - 12 min
-     - 4
-     - Verilator build of the top bench with coverage
-   * - ``make coverage-top-run-test_top_icm``, all six tests before the
-       split
-     - 59 min
-     - 1
-     - 3,528 s: 841, 318, 669, 342, 647 and 711 s per test in file order
-   * - The same, ``test_top_icm`` after the split
-     - 30 min
-     - 1
-     - sum of its three tests above (1,806 s)
-   * - ``make coverage-top-run-test_top_icm_tones``
-     - 29 min
-     - 1
-     - sum of its three tests above (1,722 s). Run alone later, beside the
-       ``test_top_mcdd`` run, it took 2,528 s (1,511, 540 and 464 s), and
-       all its tests passed
-   * - ``make coverage-top-run-test_top_gpc``, all five tests before the
-       split
-     - 41 min
-     - 1
-     - 2,464 s: 544, 415, 586, 376 and 542 s per test in file order
-   * - The same, ``test_top_gpc`` after the split
-     - 22 min
-     - 1
-     - sum of its three tests above (1,335 s)
-   * - ``make coverage-top-run-test_top_mcdd``
-     - 19 min
-     - 1
-     - sum of its two tests above (1,128 s). Run alone later, under a
-       heavier load, it took 2,015 s (1,362 and 639 s), and all its tests
-       passed
-   * - ``make coverage-top-run-test_top_trk``
-     - over 22 min
-     - 1
-     - stopped after five of its six tests
-   * - ``make test-ctl`` (two seeds)
-     - 6.3 min
-     - 1
-     - 36 tests pass
-   * - ``make test-lpa``
-     - 5.6 to 6.5 min
-     - 1
-     - 9 tests pass
-   * - ``make formal``, one job at a time
-     - 7 s to 8.7 min per job
-     - 1 per job
-     - see :doc:`formal`
+     - 8.5
+     - 10.0
+     - 20
+     - testbench public only
+   * - ``make coverage-top-run-<module>``, all 17 and the report
+     - 36.1
+     - 57.8
+     - 15 to 20
+     - two modules at a time, wall times added. ``test_top_jobs`` 6.6
+       (30 random jobs),
+       ``test_top_icm_tones`` 3.9, ``test_top_icm`` 3.6,
+       ``test_top_segmented`` 3.4, ``test_top_trk`` and ``test_top_l2c``
+       2.8 each, the others 2.3 or less
+   * - ``make test``
+     - 59.0
+     - 109.8
+     - 15 to 28
+     - one job at a time. ``test-det`` 17.6 (``test-det-long`` 12.8 of
+       it), ``test-fft`` 9.7, ``test-icm`` 5.7, ``test-cgen`` 4.6,
+       ``test-top-seed1`` 3.6, ``test-trk`` 5.8, ``test-wipe`` 3.2,
+       ``model-test`` 1.3, the others 2 or less
+   * - ``make mutants``
+     - 13.5
+     - 15.0
+     - 17 to 28
+     - one row at a time. The equivalence proofs take 8.5 of it (M05 3.9,
+       M14 4.1), the 22 killed rows 5.0 together
+   * - ``make formal``
+     - 9.7
+     - 11.2
+     - 15
+     - one job at a time, every job with its expected result
 
-Every figure is one run on the shared 8-core machine while the load
-average stood between 20 and 35 from other work, so a run got a quarter
-to a half of a core. The coverage runs of ``test_top_icm`` and
-``test_top_gpc`` before the split ran side by side on one build with the
-design before the last tracking changes, which do not touch these tests.
-The same ``test_top_icm`` run took 29 minutes on the other clean clone,
-about half the time here, so the figures above scale by about one half to
-that machine. ``make ci`` as a whole, the simulator groups, the mutants and
-the unit benches other than ``ctl`` and ``lpa`` were not timed.
+The figures add up to about 127 CPU minutes for ``.ci/run`` on the
+final tree, with about one more for the parsing of the makefiles in every
+recursive make and mutant copy. A build with eight compile jobs, as an
+8-core CI machine runs it, splits the C++ into more files and will take
+somewhat more CPU time than the two-job build above. That was not
+measured. The new top-level modules for the loop-assist C/N0 and the
+monitor restart are expected to add about 10 CPU minutes and the new
+proofs about 20, which gives about 158. On two cores that is about 80
+minutes of work per core. On eight idle cores it is about 20 minutes per
+core, and the longest single job is ``test-det-long`` (12.8 minutes), so
+the run should end in 20 to 25 minutes.
 
-Before the split, the coverage run of ``test_top_icm`` alone held the end
-of CI on the other machine. After it, the longest coverage module there
-should take about 15 minutes, and the build about 3 minutes before it, so
-the longest chain of CI is about 18 minutes plus lint and elaboration.
-Whether ``make ci`` then ends near 30 minutes depends on the total work
-sharing eight cores.
+A clean clone of the final tree then ran ``time bash .ci/run`` on two
+cores (``taskset -c 0,1``, with every other process of the machine held
+on the other six cores, an empty ``HOME`` and ``CI=true``). It passed in
+64.8 minutes of wall time with 129.4 CPU minutes (7,663 s user and 100 s
+system): 361 test results passing, every mutant row killed, proved
+equivalent or waived, every proof as expected, and coverage of 97.6 % of
+lines (8,742 of 8,956) and 95.3 % of branches (3,251 of 3,412). make chose
+two jobs from ``nproc``. A run on eight idle cores was not made here; its
+CPU time is the same work, and by the job lengths above it should end in
+20 to 25 minutes. A first two-core run was not valid: a helper that held
+other processes off the two cores pinned the CI run itself to six cores
+for its first minute, so ``nproc`` gave six jobs, three unit benches ran
+past their wall-clock limits on two cores, and it failed.
 
-A clean clone of the final tree then ran ``.ci/run`` as a whole on this
-machine while layouts, netlist runs and Verilator runs shared it (load
-average 40 falling to 10). It passed in 63 minutes (336 test results, 30
-mutants, every proof of ``make formal``, coverage 97.8 % of lines and
-95.3 % of branches). The coverage build alone took 28 minutes of it on
-the loaded machine, so the coverage modules started late, and the
-interference and confirmation modules held the end. The run on an idle machine was not
-timed, so the 30-minute aim is not shown.
+The tree before these changes took 444 CPU minutes. Of that, the coverage
+build took about 21 and the coverage modules about 137 (36 minutes scaled
+by the 3.8 measured on the interference modules), and the pieces that did
+not change (lint, elaboration, ``make test`` without the top-level groups,
+and the proofs) about 69. The rest, about 215 CPU minutes, was the
+top-level groups in the simulator and the mutant rows that ran whole
+benches and groups. These two were not measured on their own.
+
+The interference and confirmation tests are split over two modules each
+(``test_top_icm`` and ``test_top_icm_tones``, ``test_top_gpc`` and
+``test_top_mcdd``). Tests were moved between files unchanged, at split
+points taken from the wall time of each test in the coverage run. New
+top-level modules go into ``TOP_GROUPS`` of ``dv/tests/top/bench.mk``,
+which sets both the coverage list and the simulator groups.
 
 
 Known limits of the bench
@@ -1546,14 +1749,123 @@ cores), so the Verilator process got about half a core.
        build took 470 seconds and the run 4,542 seconds for 211 ms of
        simulated time (2.8 ms a minute).
 
-The cost of the bound checkers in the long runs was not measured, because a
-second build without them did not fit in the machine's share.
+Every run above predates the C/N0 estimate in dB-Hz. After that change the
+tracking tests were run again with seed 1 and every bound checker in, on a
+machine shared with other simulations. ``test_top_trk_cn0`` has no group
+in the bench yet, so it ran as ``make test-top-trk
+top_MODULES=test_top_trk_cn0``.
 
-The acceptance runs use ``BS_MIN`` = 4 and 4 refine passes only to fit the
-time left on the shared machine. On the model chain with the same signal
-and start errors, ``BS_MIN`` = 8 decides on the true edge at dumps 339 and
-359 for two seeds and ``BS_MIN`` = 4 at dumps 159 and 239. The loss of lock
-at full C/A length is still run on the model only
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-trk top_MODULES=test_top_trk_cn0`` on the RTL before
+       the change, with the model already changed
+     - Fails as it must. ``CN_CFG`` reads ``0x01000200`` after reset, and
+       all four windows read 65,535 where the model gives 12,105 to 12,914
+       (47.3 to 50.4 dB-Hz), so ``CLOCK`` never clears. The 129 dumps and
+       128 loop words equal the model chain. 304 seconds of wall time.
+   * - ``make test-top-trk top_MODULES=test_top_trk_cn0`` after the change
+     - Passes. The windows read 47.29, 50.44, 50.45 and 49.74 dB-Hz, equal
+       to the model fed the design's dumps, and ``CLOCK`` was set, held,
+       cleared with the ``CNLOSS_EVT`` bit and the ``CN_LOSS`` status, and
+       set again. Phase lock came at dump 16. The three windows after it
+       average 50.21 dB-Hz against 49.86 dB-Hz at the correlators. All 129
+       dumps and 128 loop words equal the model chain. 372 seconds of wall
+       time.
+   * - ``make test-top-trk`` after the change
+     - All nine tests pass, in 961 seconds of wall time (15.6 ms of
+       simulated time), with the same 369 dumps and 368 loop words, 52
+       epochs through 462 word changes, release step (959.8 Hz against
+       960.8 Hz), hand-off figures and queue figures as before it.
+   * - ``make model-test`` after the change
+     - All 374 tests pass in 143 seconds, the C/N0 tables, formula and
+       thresholds of ``dv/model/tests/test_lpa_cn0.py`` among them.
+   * - ``make acceptance-trk MGN_ACCEPT6_PASSES=4 MGN_ACCEPT6_REFINE=0
+       MGN_ACCEPT6_MS=40`` after the change, a short check of the harness
+     - Fails on phase lock, as a start from the cold job alone must (the
+       carrier was 370 Hz off at the hand-off and settled 500 Hz off). The
+       final status was read after the last loop word, and all 81 dumps and
+       81 loop words, and ``PLOCK``, ``CLOCK`` and CN0 (31.3 dB-Hz), equal
+       the model. The C/N0 windows read 27.8 and 31.3 dB-Hz. The build and
+       run took 48 minutes. The full case was not run here.
+
+Long runs on the final RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made on the final RTL under Verilator with every bound
+checker (``dv/tests/top/long.f``), from one build shared by all of them
+(``long_run.py --obj-dir``). The build makes only the testbench public, as
+the coverage build does. The runner's default makes every signal of the
+design public and writable, and a first set of the same runs on such a
+build went about four times slower (1.8 ms of simulated time a minute in
+case 6 against about 9). Those first runs were lowered to the lowest
+priority and left running, and their results are not quoted. The machine
+was shared with layouts, proofs and a CI run throughout (load 10 to 26 on
+8 cores). The build took 216 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make acceptance-trk`` (4 cold passes, 10 refine passes,
+       ``BS_MIN`` 8, at most 600 ms of tracking)
+     - Passes. The cold job put the peak in bin 14 (PSNR 12.2 dB, 370 Hz
+       from the signal) and the refine job in its first sub-offset (PSNR
+       16.5 dB, 36 Hz from the signal). The hand-off started 1,007 ticks
+       after the command, with the loaded phase 0.0001 chips from the
+       reported one and the carrier 36.3 Hz off. All 330 dumps and 330 loop
+       words equal the model chain. Phase lock came at dump 165 (166 ms
+       after the start) and bit sync at dump 322 on epoch 3, the data edge,
+       so the reset ``BS_MIN`` decides within the 340 to 360 dumps that the
+       model chain gave before. The C/N0 windows after the lock read 41.5,
+       42.2, 43.2 and 44.1 dB-Hz for 45 dB-Hz. 2,494 s of wall time for
+       348 ms of simulated time.
+   * - ``make acceptance-l5-rtl`` (model seed 0, the whole snapshot, 11
+       cold passes, a 10-pass PCND job on live capture, 40 NH passes on
+       each of I5 and Q5, 40 dB-Hz)
+     - Passes. Cold-search peak at point 14,955 (signal at 14,954.2, PSNR
+       11.4 dB), live refine peak at 8,191 (signal at 8,191.35), NH10 phase
+       3 on I5 and NH20 phase 15 on Q5 as played, every report and dump
+       bit-exact to the model. 2,475 s.
+   * - ``make test-top-segmented-gaps``
+     - Passes. CM-like job 1,384,360 cycles a pass against 1,351,680 frame
+       cycles (2.42 %), L5-like job 369,060 against 368,640 (0.11 %). 2,140 s.
+   * - ``make test-top-confirm-long`` (``MGN_LONG=1``, coverage build):
+       ``test_top_gpc`` and ``test_top_mcdd`` in the target, and
+       ``test_top_icm``, ``test_top_icm_tones`` and ``test_top_gpc_perf``
+       as separate runs on its build
+     - Every test passes: ``test_top_gpc`` 3 of 3 in 1,453 s (every NH10
+       phase at three residual carriers), ``test_top_mcdd`` 2 of 2 in
+       1,946 s, ``test_top_icm`` 3 of 3 in 220 s, ``test_top_icm_tones`` 4
+       of 4 in 309 s (acceptance case 5 at full C/A length with the range
+       of bins 148 to 171, report and dump equal to the model) and
+       ``test_top_gpc_perf`` 3 of 3 in 681 s (GPCDD pass intervals 34,776
+       to 34,845 cycles, no tap stall, and the first 18 passes of the case
+       2 recipes bit-exact).
+   * - ``make acceptance-l2c-rtl`` (two CM passes, one CL pass of 75
+       planes)
+     - Passes. Both CM passes (rows 18 and 19) and the CL pass are
+       bit-exact to the model. After two passes at 30 dB-Hz the CM peak is
+       not yet on the signal, and detection is not judged here. 3,074 s.
+
+The model runs of acceptance cases 3, 4 and 5 were made again on the
+current model with the default inverse schedule: ``make acceptance-l5``
+(cell 20 of 20, NH10 19 of 20, NH20 20 of 20), ``make acceptance-l2c`` (CM
+and CL in 10 of 10 seeds, two with the CL code's end inside the job) and
+``python3 dv/model/confirm_runs.py tones`` (10 of 10 seeds, mean loss
+0.85 dB). Their figures equal those before the schedule change.
+
+The cost of the bound checkers was measured once on two tracking tests
+(``test_top_trk``: ``closed_loops_bit_exact`` and ``override_and_release``)
+with the shared build and with a build of the same files less
+``dv/checkers`` (``long_run.py --no-checkers``), run side by side. They took
+53.9 s and 44.6 s of processor time, so the checkers add about 21 %.
+The loss of lock at full C/A length is run on the model only
 (``dv/model/tests/test_trk_model.py``).
 
 One coverage run was made with the register, reset, queue, job and corner
@@ -1818,15 +2130,13 @@ Tests
 Results
 ~~~~~~~
 
-Two netlists were simulated. The first came from ``main`` at commit
-``b05bd13`` (1,058,783 cells, 157,690 registers). The second came from the
-final acquisition RTL, commit ``5ec187e`` of this branch, which holds
-``main`` with the acquisition structure and scaling changes merged in
-(1,062,781 cells, 157,983 registers, worst setup slack +3.19 ns by the
-synthesis estimate). The machine was shared, at a load average of 20 to 38
-on its 8 cores. Both runs predate the later tracking and loop-assist
-changes on ``main`` (13 files under ``rtl/trk``, ``rtl/lpa`` and
-``rtl/include``, and ``rtl/mgn_top.v``), which neither netlist holds.
+The release netlist came from RTL identical to commit ``16049c8``, the
+final RTL (the C/N0 change in ``rtl/lpa``, the restart change in
+``rtl/fe`` and ``rtl/icm``, and the port wiring in ``rtl/mgn_top.v``). It
+has 1,067,542 cells and 158,189 registers, and synthesis estimates its
+worst setup slack at +3.06 ns. The machine was shared, at a load average
+of 14 to 22 on its 8 cores, with up to three unit layouts beside the
+simulations.
 
 .. list-table::
    :header-rows: 1
@@ -1834,45 +2144,36 @@ changes on ``main`` (13 files under ``rtl/trk``, ``rtl/lpa`` and
 
    * - Run
      - Outcome
-   * - ``make synth SYNTH_THREADS=4`` and ``SYNTH_THREADS=3``
-     - About 8 minutes (main) and 9.6 minutes (final RTL, 3.9 GB peak)
-   * - ``make gls-sim GLS_MODULES=test_gls_reset``, main netlist,
-       ``GLS_THREADS=2``
+   * - ``make synth SYNTH_THREADS=3``
+     - 18.5 minutes, 4.0 GB at most
+   * - ``make gls-sim GLS_MODULES=test_gls_reset``, ``GLS_THREADS=1``
      - Passes. Every control output is known from the first cycle and
        stays known, the in-reset values and the fixed AXI fields are right,
-       and all 547 registers read their reset values. ``wdata`` and
-       ``wlast`` had X bits in all 3,403 sampled cycles (no write was
-       made), ``prdata``, ``awaddr`` and ``awlen`` in none.
-       3,403 core cycles in 1,513 s of simulation (2.2 cycles a second),
-       1,557 s in all with the build.
-   * - ``make gls-sim GLS_MODULES=test_gls_reset``, final netlist,
-       ``GLS_THREADS=1``
-     - Passes, with the same outcome as on ``main``: control outputs known
-       from the first cycle on, in-reset values and fixed AXI fields right,
-       547 registers at their reset values, X only on ``wdata`` and
-       ``wlast``. 3,403 core cycles in 1,517 s of simulation (2.2 cycles a
-       second), 1,576 s in all, 8.8 GB at most.
-   * - ``make gls-sim GLS_MODULES=test_gls_job``, main netlist,
-       ``GLS_THREADS=1``
-     - Not finished. The job test needs 12,704 core cycles (counted on the
-       RTL), and the netlist ran at 2.1 to 2.6 cycles a second, so it
-       would have taken about 1.5 hours. It was stopped after about 3,500
-       cycles and 1,646 s, with no checker error in the log (that version
-       of the test reported port faults only at its end), so the job
-       report and dump were never compared on either netlist.
-   * - Both test modules on the final RTL (``dv/tb/tb.f`` from X, no
-       random start), by hand
-     - Both pass in 15.5 s, so the tests themselves work on the final
-       design: 547 registers at their reset values, and the job's report
-       and 1,024 dump words equal to the model's
+       and all 548 registers read their reset values. ``wdata`` and
+       ``wlast`` had X bits in all 3,409 sampled cycles (no write was
+       made), ``prdata``, ``awaddr`` and ``awlen`` in none. The register
+       reads took 3,210 core cycles, and the run 2,400 s at 1.2 to 1.5
+       cycles a second, 10.8 GB at most.
+   * - ``make gls-sim GLS_MODULES=test_gls_job``, ``GLS_THREADS=1``
+     - Not finished. The first 500 of the 12,704 core cycles took 618 s
+       (0.81 cycles a second), and the next 500 had not finished 11
+       minutes later, so the run would have needed four hours or more. It
+       was stopped after 1,300 s with no port fault in the log, and the
+       job report and dump were not compared. The simulator held 11.2 GB.
 
-The probe found 54,862 flops of the final netlist still X 16 cycles after
-reset (54,752 on ``main``), in 2,104 registers. Every unit except the code
-generator and the tracking channels has some. 54,730 of them have no
-reset, which is 90 % of the 60,796 flops without one: memories built from
-flops (the writer's word FIFO, the queue RAM's output stage), pipeline data
-and the first and last flags that travel beside it, job fields copied at
-job start, and the row select of each macro-tiled RAM.
+Earlier netlists, before the tracking, loop-assist, C/N0 and restart
+changes, passed the same reset test (547 registers then) at 2.2 cycles a
+second, and the job test was stopped unfinished on them as well. Both
+test modules passed on the RTL of that time in the simulator from X
+(15.5 s), but they were not run on the RTL of this release.
+
+The probe found 54,878 flops of the release netlist still X 16 cycles
+after reset, in 2,103 registers (54,862 in 2,104 on the earlier netlist).
+Every unit except the code generator and the tracking channels has some.
+54,746 of them have no reset: memories built from flops (the writer's
+word FIFO, the queue RAM's output stage), pipeline data and the first and
+last flags that travel beside it, job fields copied at job start, and the
+row select of each macro-tiled RAM.
 
 The other 132 have a reset but are loaded in every cycle from unreset data,
 so the reset value lasts one cycle. They are the candidate tap's payload
@@ -1882,14 +2183,18 @@ so the reset value lasts one cycle. They are the candidate tap's payload
 valid flags beside them (``det_tap_valid``, ``wb_valid_1``,
 ``sumsq_high_valid``) are reset.
 
-We screened the names of all 2,104 registers for state, valid, count,
-pointer, enable and request registers, and read the RTL of those that
-looked like control. The notch stages' ``s1_engaged`` to ``s6_engaged``
+On the earlier netlist we screened the names of all 2,104 registers for
+state, valid, count, pointer, enable and request registers, and read the
+RTL of those that looked like control. The notch stages' ``s1_engaged`` to ``s6_engaged``
 and the grid's ``first_cell_q`` and ``left_full_q`` are data beside a
 reset valid flag. The fill unit's ``pending_steps_q`` is read only by the
 later blocks of a job, after the job's first block has written it. The
 screen found no control register left X, so no case is raised, but it
-went by names and did not open the RTL of every register.
+went by names and did not open the RTL of every register. On the release
+netlist only the registers of ``u_fe``, ``u_icm`` and ``u_lpa`` were
+screened again, with flush, restart, pending and busy added to the names.
+The screen found the notch stages' flags again and the row select and
+read data of the loop-assist state RAM, and no control register.
 
 Synthesis reports 1,832 register bits that it turned into constants, and it
 takes an unreset one among them to power up at its constant. Those flops
@@ -1903,8 +2208,8 @@ Limits of the netlist checks
   shows logic and X behaviour only. Timing is known only from the synthesis
   estimate.
 * The macros are the project's stand-ins, not the kit's models.
-* No job has run on a netlist to the end. At about 2 cycles a second a
-  full ``make gls`` (16,100 cycles for both tests) takes over two hours on
-  a shared machine.
+* No job has run on a netlist to the end. At 1 to 2 cycles a second a
+  full ``make gls`` (16,100 cycles for both tests) takes three hours or
+  more on a shared machine, and the job test alone holds 11 GB.
 * Verilator was tried on the netlist as a faster stand-in for the job test
   and gave no result (see ``tools/README.rst``).
