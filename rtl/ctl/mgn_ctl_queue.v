@@ -202,6 +202,7 @@ module mgn_ctl_queue #(
       .ADDR_W(RAM_ADDR_W)
   ) u_queue_ram (
       .clk    (clk_core),
+      .rst_n  (core_rst_n),
       .wr_en  (copy_busy_q),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),

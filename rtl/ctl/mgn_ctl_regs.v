@@ -255,6 +255,7 @@ module mgn_ctl_regs (
       .ADDR_W(5)
   ) u_held_ram (
       .clk  (clk_core),
+      .rst_n(core_rst_n),
       .en   (held_ram_en),
       .we   (ctl_held_wr_en),
       .addr (held_ram_addr),

@@ -28,6 +28,7 @@ module mgn_det_store (
           .ADDR_W(BANK_ADDR_W)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (en && bank == index),
           .we   (we),
           .addr (addr[BANK_ADDR_W-1:0]),

@@ -58,6 +58,7 @@ module mgn_fft_delay #(
           .ADDR_W(WORD_AW)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (1'b1),
           .we   (write_phase),
           .addr (write_phase ? write_addr : read_addr),
@@ -84,6 +85,7 @@ module mgn_fft_delay #(
           .ADDR_W(AW)
       ) u_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (1'b1),
           .wr_addr(write_addr),
           .wr_data(in_data),

@@ -210,6 +210,7 @@ module mgn_fft_store (
       .ADDR_W(AW)
   ) u_code (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (write_code_word_s1 | read_active),
       .we   (write_code_word_s1),
       .addr (write_code_word_s1 ? write_addr_s1 : read_index),
@@ -223,6 +224,7 @@ module mgn_fft_store (
       .ADDR_W(AW)
   ) u_half0 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (half0_write | half0_read),
       .we   (half0_write),
       .addr (half0_write ? write_addr_s1 : signal_read_addr),
@@ -236,6 +238,7 @@ module mgn_fft_store (
       .ADDR_W(AW)
   ) u_half1 (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (half1_write | half1_read),
       .we   (half1_write),
       .addr (half1_write ? write_addr_s1 : signal_read_addr),

@@ -246,6 +246,7 @@ module mgn_gpc (
       .ADDR_W(GPC_LAG_ADDR_W)
   ) u_lag (
       .clk  (clk),
+      .rst_n(core_rst_n),
       .en   (combining ? comb_lag_en : mac_lag_en),
       .we   (combining ? 1'b0 : mac_lag_we),
       .addr (combining ? comb_lag_addr : mac_lag_addr),
@@ -376,6 +377,7 @@ module mgn_gpc (
       .ADDR_W(GPC_CAND_IDX_W)
   ) u_result (
       .clk  (clk),
+      .rst_n(core_rst_n),
       .en   (res_en || res_rd_en),
       .we   (res_en),
       .addr (res_en ? res_addr : reg_res_sel),

@@ -43,6 +43,7 @@ module mgn_gpc_fifo #(
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (ram_write),
       .wr_addr(wr_ptr),
       .wr_data(in_data),

@@ -120,6 +120,7 @@ module mgn_gpc_mac (
       .ADDR_W(GPC_HIST_ADDR_W)
   ) u_hist (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (hist_en),
       .we   (hist_we),
       .addr (hist_addr),

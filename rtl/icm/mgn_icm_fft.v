@@ -502,6 +502,7 @@ module mgn_icm_fft (
       .ADDR_W(AW)
   ) u_store (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (store_en),
       .we   (store_we),
       .addr (store_addr),

@@ -144,6 +144,7 @@ module mgn_icm_lag (
       .ADDR_W(LINE_W)
   ) u_line (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (in_take || read_s1),
       .we   (in_take),
       .addr (in_take ? write_addr_q : read_addr_s1),

@@ -8,6 +8,7 @@ module mgn_ram_1p #(
     parameter integer ADDR_W = 10
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
@@ -132,8 +133,15 @@ module mgn_ram_1p #(
   endgenerate
 
   // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_s1 <= 1'b0;
+    end else begin
+      ram_read_s1 <= en & ~we;
+    end
+  end
+
   always @(posedge clk) begin
-    ram_read_s1 <= en & ~we;
     if (ram_read_s1) begin
       ram_rdata_s2 <= ram_word_s1;
     end

@@ -8,6 +8,7 @@ module mgn_ram_2p #(
     parameter integer ADDR_W = 8
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data,
@@ -85,11 +86,19 @@ module mgn_ram_2p #(
 
       // The macro has no collision handling, so every write is held one
       // cycle and a read that meets the held write takes its data instead.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          write_pend_q <= 1'b0;
+          bypass_s1    <= 1'b0;
+        end else begin
+          write_pend_q <= wr_en;
+          bypass_s1    <= write_pend_q && (write_addr_q == rd_addr);
+        end
+      end
+
       always @(posedge clk) begin
-        write_pend_q   <= wr_en;
         write_addr_q   <= wr_addr;
         write_data_q   <= wr_data;
-        bypass_s1      <= write_pend_q && (write_addr_q == rd_addr);
         bypass_data_s1 <= write_data_q;
         if (rd_en) begin
           rd_row_s1 <= rd_row;
@@ -144,8 +153,15 @@ module mgn_ram_2p #(
   endgenerate
 
   // output register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_s1 <= 1'b0;
+    end else begin
+      ram_read_s1 <= rd_en;
+    end
+  end
+
   always @(posedge clk) begin
-    ram_read_s1 <= rd_en;
     if (ram_read_s1) begin
       ram_rdata_s2 <= ram_word_s1;
     end

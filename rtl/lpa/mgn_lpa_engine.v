@@ -209,6 +209,7 @@ module mgn_lpa_engine (
       .ADDR_W(MGN_CH_W)
   ) u_state (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (eng_ram_en),
       .we   (eng_ram_we),
       .addr (eng_ram_addr),

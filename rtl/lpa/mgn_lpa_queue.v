@@ -64,6 +64,7 @@ module mgn_lpa_queue (
       .ADDR_W(LPA_QUEUE_AW)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (queue_push),
       .wr_addr(queue_wr_ptr_q),
       .wr_data(queue_wr_data),

@@ -279,6 +279,7 @@ module mgn_snap (
           .ADDR_W(BANK_ADDR_W)
       ) u_ram (
           .clk  (clk_core),
+          .rst_n(core_rst_n),
           .en   (bank_en[bank]),
           .we   (bank_we[bank]),
           .addr (bank_addr),

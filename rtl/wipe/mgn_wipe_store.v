@@ -132,6 +132,7 @@ module mgn_wipe_store (
           .ADDR_W(RAM_ADDR_W)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_en[ram]),
           .we   (ram_we[ram]),
           .addr (ram_addr[ram*RAM_ADDR_W+:RAM_ADDR_W]),

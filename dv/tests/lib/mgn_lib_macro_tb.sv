@@ -6,6 +6,7 @@ module mgn_lib_macro_tb #(
     parameter int ADDR_W = 8
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -23,6 +24,7 @@ module mgn_lib_macro_tb #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (en),
           .we   (we),
           .addr (addr),
@@ -36,6 +38,7 @@ module mgn_lib_macro_tb #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk    (clk),
+          .rst_n  (rst_n),
           .wr_en  (en & we),
           .wr_addr(addr),
           .wr_data(wdata),

@@ -75,6 +75,7 @@ module mgn_lib_tb (
       .ADDR_W(9)
   ) u_ram_1p_big (
       .clk  (clk_a),
+      .rst_n(rst_a_n),
       .en   (r1_en),
       .we   (r1_we),
       .addr (r1_addr),
@@ -88,6 +89,7 @@ module mgn_lib_tb (
       .ADDR_W(6)
   ) u_ram_1p_small (
       .clk  (clk_a),
+      .rst_n(rst_a_n),
       .en   (r1_en && r1_addr < 9'd64),
       .we   (r1_we),
       .addr (r1_addr[5:0]),
@@ -102,6 +104,7 @@ module mgn_lib_tb (
       .ADDR_W(10)
   ) u_ram_2p_big (
       .clk    (clk_a),
+      .rst_n  (rst_a_n),
       .wr_en  (r2_wr_en),
       .wr_addr(r2_wr_addr),
       .wr_data(r2_wr_data),
@@ -116,6 +119,7 @@ module mgn_lib_tb (
       .ADDR_W(7)
   ) u_ram_2p_small (
       .clk    (clk_a),
+      .rst_n  (rst_a_n),
       .wr_en  (r2_wr_en && r2_wr_addr < 10'd128),
       .wr_addr(r2_wr_addr[6:0]),
       .wr_data(r2_wr_data),

@@ -50,13 +50,14 @@ async def macro_random(dut):
     """Reads return the last written word; a two-port read of the word written in its cycle is old."""
     rng = random.Random(cocotb.RANDOM_SEED * 7919 + DEPTH + WIDTH + PORTS)
     cocotb.start_soon(Clock(dut.clk, 16290, unit="ps").start())
-    for name in ("en", "we", "addr", "wdata", "rd_en", "rd_addr"):
+    for name in ("en", "we", "addr", "wdata", "rd_en", "rd_addr", "rst_n"):
         getattr(dut, name).value = 0
     contents = {}
     recent = []
     check = ReadCheck()
     collisions = 0
     await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
     await FallingEdge(dut.clk)
     for cycle in range(CYCLES):
         await FallingEdge(dut.clk)
