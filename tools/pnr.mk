@@ -3,7 +3,8 @@
 #   make pnr          every unit, then the table
 #   make pnr-<unit>   one unit (pnr-ctl, pnr-fe, ...)
 
-PNR_UNITS := ctl pk cgen snap icm gpc wipe lpa fe det fft trk
+# longest first, so that a parallel make does not end on one long unit
+PNR_UNITS := trk fft gpc det lpa fe snap ctl pk icm wipe cgen
 PNR_BUILD := $(BUILD)/pnr
 PNR_CORES ?= 4
 # memory cap of each equivalence job in GB, for a machine shared with
