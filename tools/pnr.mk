@@ -40,13 +40,15 @@ $(PNR_BUILD)/$(1)/synth/mgn_$(1).v: $(call pnr_sources,$(1)) $(wildcard rtl/incl
 	  || { tail -n 20 $(PNR_BUILD)/$(1)/synth/synth.log; exit 1; }
 
 # laypnr under the stock flow; the netlist stands in for the flow's own
-# synthesis, which -o keeps from running
+# synthesis, which -o keeps from running. The flow's make runs alone, without
+# the -k and job slots of make pnr, because its steps write side files that
+# a parallel make looks for before they exist.
 $(PNR_BUILD)/$(1)/flow.done: $(PNR_BUILD)/$(1)/synth/mgn_$(1).v pnr/config.mk pnr/pdn.tcl pnr/reset_delays.tcl pnr/signoff.tcl
 	rm -rf $(PNR_BUILD)/$(1)/flow.done $(PNR_BUILD)/$(1)/equiv $(PNR_BUILD)/$(1)/results $(PNR_BUILD)/$(1)/logs $(PNR_BUILD)/$(1)/reports $(PNR_BUILD)/$(1)/objects
 	@mkdir -p $(call pnr_results,$(1))
 	cp $$< $(call pnr_results,$(1))/1_2_yosys.v
 	cp syn/mgn_top.sdc $(call pnr_results,$(1))/1_2_yosys.sdc
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(1) \
+	MAKEFLAGS= $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(1) \
 	  WORK_HOME=$(PNR_BUILD)/$(1) FLOW_VARIANT=base OPENROAD_EXE=$(PNR_OPENROAD) NUM_CORES=$(PNR_CORES) \
 	  -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish \
 	  > $(PNR_BUILD)/$(1)/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$(1)/flow.log; exit 1; }
