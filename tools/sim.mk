@@ -5,6 +5,7 @@
 #   <name>_MODULES  comma-separated cocotb test modules
 #   <name>_SEEDS    seeds to run (default 1)
 #   <name>_DUT      module that starts from a random state (default: the toplevel)
+#   <name>_FROM_X   set: every variable starts unknown instead, for power-up tests
 # TESTCASES=a,b on the make command line runs only those tests of the modules.
 
 SIM_PYTHON   := $(shell python3 -c 'import sys; print(sys.executable)')
@@ -26,7 +27,7 @@ define sim_run
 	  PYTHONPATH=$(SIM_PYPATH):$(CURDIR)/dv/tests/$(1) MGN_ROOT=$(CURDIR) MGN_BUILD_DIR=$(3) \
 	  timeout $(or $($(1)_TIMEOUT),1200) poppy sim --timescale 1ns/1ps -vpi $(SIM_VPI) \
 	    -f $($(1)_FILES) $($(1)_EXTRA) --top $($(1)_TOP) --seed $(2) \
-	    --two-state=random:$(2) --two-state-module $(or $($(1)_DUT),$($(1)_TOP)) \
+	    $(if $($(1)_FROM_X),,--two-state=random:$(2) --two-state-module $(or $($(1)_DUT),$($(1)_TOP))) \
 	    > $(3)/sim.log 2>&1 ; rc=$$?; \
 	  tail -n 30 $(3)/sim.log; \
 	  python3 $(CURDIR)/dv/tests/common/check_results.py $(3)/results.xml $$rc
