@@ -1,4 +1,4 @@
-// FIFO invariants for the library cells, bound to every instance
+// FIFO invariants and RAM wrapper control checks, bound to every instance
 
 module mgn_fifo_sync_chk #(
     parameter int WIDTH  = 8,
@@ -147,6 +147,66 @@ module mgn_fifo_async_chk #(
 
 endmodule
 
+module mgn_ram_1p_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic en,
+    input logic we,
+    input logic ram_read_s1
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  // control known out of reset
+  write_known :
+  assert property (!$isunknown(en && we))
+  else $error("mgn_ram_1p: write enable unknown at %0t", $time);
+
+  read_valid_known :
+  assert property (!$isunknown(ram_read_s1))
+  else $error("mgn_ram_1p: read valid unknown at %0t", $time);
+
+endmodule
+
+module mgn_ram_2p_chk #(
+    parameter int USE_MACRO = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic wr_en,
+    input logic ram_read_s1
+);
+
+  logic array_write;
+
+  // The macro build writes from the held write, which lives in the wrapper's
+  // g_macro block, so we reach it by an upward name. The flop build writes
+  // the array straight from wr_en.
+  generate
+    if (USE_MACRO != 0) begin : g_held_write
+      assign array_write = g_macro.write_pend_q;
+    end else begin : g_direct_write
+      assign array_write = wr_en;
+    end
+  endgenerate
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (rst_n !== 1'b1);
+
+  // control known out of reset
+  write_known :
+  assert property (!$isunknown(array_write))
+  else $error("mgn_ram_2p: write enable to the array unknown at %0t", $time);
+
+  read_valid_known :
+  assert property (!$isunknown(ram_read_s1))
+  else $error("mgn_ram_2p: read valid unknown at %0t", $time);
+
+endmodule
+
 bind mgn_fifo_sync mgn_fifo_sync_chk #(
     .WIDTH (WIDTH),
     .ADDR_W(ADDR_W)
@@ -182,4 +242,21 @@ bind mgn_fifo_async mgn_fifo_async_chk #(
     .rd_bin_q       (rd_bin_q),
     .rd_gray_q      (rd_gray_q),
     .rd_wr_gray_sync(rd_wr_gray_sync)
+);
+
+bind mgn_ram_1p mgn_ram_1p_chk u_ram_1p_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .en         (en),
+    .we         (we),
+    .ram_read_s1(ram_read_s1)
+);
+
+bind mgn_ram_2p mgn_ram_2p_chk #(
+    .USE_MACRO(USE_MACRO)
+) u_ram_2p_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .wr_en      (wr_en),
+    .ram_read_s1(ram_read_s1)
 );
