@@ -192,9 +192,18 @@ only.
    * - ``macro_random``
      - One wrapper size of the shipped build on the PDK macro models, data
        two cycles after a read and held otherwise
+   * - ``ram_powerup``
+     - From unknown values (``make test-lib-powerup`` on the stand-ins, and
+       every macro size on the PDK models), reset with no clock edge and the
+       two-port write enable tied high. Macro write enables and the read
+       valid must be known from the first edge, no macro write comes before
+       the first requested one, and reads return the written words.
 
 The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
-instance in every bench. They assert that neither FIFO overflows or
-underflows, that the gray pointers change in one bit at a time, that a
-word offered on the output holds until it is taken, and that the producer
-holds its word until it is taken.
+and RAM wrapper instance in every bench. They assert that neither FIFO
+overflows or underflows, that the gray pointers change in one bit at a time,
+that a word offered on the output holds until it is taken, and that the
+producer holds its word until it is taken. On the RAM wrappers they assert
+that the array write enable and the read valid are never unknown while
+``rst_n`` is high. Verilator takes ``$isunknown`` as 0, so these two only
+act in the event-driven simulator.
