@@ -24,8 +24,8 @@ def macro_cells(wrapper, ports, depth, width):
     """(row, cell) for every macro cell of a wrapper, an empty list in a flop build.
 
     The tiling follows from the first cell's pin widths. We avoid len() on the
-    generate arrays, which makes the simulator's interface log an unreadable
-    message when the array has one element.
+    generate arrays, because on the PDK model build it made the simulator's
+    interface log a message that Python could not decode.
     """
     try:
         first = wrapper.g_macro.g_row[0].g_col[0].u_cell
@@ -63,9 +63,6 @@ class Wrapper:
         self.words_read = 0
         self.writes_seen = 0
         self.first_write_cycle = None
-
-    def local(self, enable, address):
-        return bool(enable) and address < self.window
 
     def check_reset(self, problems):
         """During reset, before any edge: read valid low, no macro write."""
