@@ -25,3 +25,4 @@ Mindelo-GNSS baseband
    formal
    layout
    design_review
+   rtl_review
