@@ -49,8 +49,11 @@ RAMs
 first cycle is the array (the macro's own output register when a macro is
 used) and the second is a register in the wrapper, so a macro output never
 feeds logic directly. ``rdata`` changes only two cycles after a read and
-holds its value otherwise. The wrappers have no reset and the array contents
-are undefined after power-up.
+holds its value otherwise. The array contents are undefined after power-up.
+The wrappers take the unit's reset (``rst_n``) for their control bits only:
+the read-valid bit that loads the output register and, in the two-port macro
+build, the held write and its forwarding select. The array, the output word
+and the held address and data have no reset.
 
 In the two-port RAM a read of the address written in the same cycle returns
 the old word. A read in the next cycle returns the new word. The SG13G2
