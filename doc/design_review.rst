@@ -237,3 +237,55 @@ two faults in behaviour that the earlier tests had accepted.
      - ``test_fe.flush_causes``, ``test_icm.plain_gap_keeps_table``,
        ``test_top_icm_restart`` (notch output suppressed through a plain
        gap, ``IF_FREQ`` write, gap during a sweep's finish, gap on B)
+
+Review of the RTL for release
+-----------------------------
+
+A reading of every file under ``rtl/`` for registers without reset and for
+the design rules (:doc:`rtl_review`) gave the rows below. Only U1 changed
+the RTL before the release layouts. The others have no effect at power-up
+or on function, and they stay open, each listed in the README's known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - The RAM wrappers' write-pending, forwarding and read-valid bits had
+       no reset. Where a unit ties the write enable high, synthesis took
+       the held write as a constant, so the netlist wrote from the first
+       clock edge while the RTL's first write enable was unknown, and the
+       routed ``mgn_fft`` could not be proved equal to its RTL.
+     - minor
+     - The wrappers take the unit's reset for these three bits.
+     - ``test_lib_powerup.ram_powerup`` (from X, reset with no clock edge,
+       on the stand-ins and every macro size), the lib checker's
+       ``$isunknown`` assertions, ``make pnr-fft``
+   * - U2
+     - Ten block and code-step counters of the carrier wipe
+       (``mgn_wipe_setup``, ``mgn_wipe_fill``) have no reset. Each is
+       loaded at job start before any use, and its readers wait on reset
+       state, so nothing depends on the power-up value.
+     - minor
+     - None in this release. A reset is to be added.
+     - By reading only (:doc:`rtl_review`)
+   * - U3
+     - The SRAM cell wrappers stop an unsupported macro size with
+       ``$error`` in an initial block, which synthesis may ignore. No size
+       of the shipped build reaches that branch.
+     - minor
+     - None in this release. A guard that every tool refuses is to
+       replace it.
+     - ``make test-lib`` (every shipped macro size maps)
+   * - U4
+     - ``mgn_fe_stream.v`` holds 651 lines of logic, over the house limit
+       of about 600.
+     - style
+     - None in this release. It splits at the decimators.
+     - By reading only
