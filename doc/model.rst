@@ -370,7 +370,23 @@ runs back-to-back tap sweeps with the gap rule. A gap with the flush flag
 empties the table, and a plain gap keeps it. Either kind restarts a sweep
 that is still taking samples, and only a flush gap ends one that has all
 its samples. The time a sweep spends on its spectrum is estimated, so the
-start of a sweep that follows a completed one is approximate. The floating-point
+start of a sweep that follows a completed one is approximate.
+
+``icm.SnapshotSweeps`` runs the snapshot sweeps of one window with the gap
+and ``CTRL`` rules. It has no clock, so the caller gives every gap or write
+with the phase of the sweep that it meets: reading (asking for, waiting for
+or taking the window, and the lag engine finishing), spectrum, or the table
+update in the last six cycles. A plain gap on the sweep's stream restarts
+the sweep with a new request of the same window, unless it meets the
+update, which then finishes and counts. A flush gap empties the table and
+restarts the sweep in every phase. For one that meets the update, the caller
+says how many peaks the update had already written, and their seeds and
+``NEW`` bit stay. A reader error ends the sweep with ``SNAP_ERR``. The
+monitor document does not fix the drain of an FFT stage or the reader's
+latency, so the model cannot tell in which cycle the update of a sweep
+falls.
+
+The floating-point
 layer forms Ω(m) for m = 1 to 1022 and its FFT over the lag (Chapter 5 of
 the same document).
 
@@ -442,6 +458,14 @@ about 30 seconds on an idle machine.
        bins, the four-peak list, the tone table rules, the excision example
        of the engine document, rate and sub-offset widening, and a tone on a
        C/A line excised
+   * - ``test_icm_gaps.py``
+     - Plain and flush gaps in back-to-back tap sweeps: restarts, a sweep
+       that has all its samples, an empty table, a gap on the other stream
+   * - ``test_icm_snapshot_gaps.py``
+     - Snapshot sweeps: a plain gap while reading, in the spectrum and in
+       the table update, a flush gap while reading and in the update (with
+       and without peaks already written), a gap on the other stream and
+       after the sweep, ``CTRL`` writes, a reader error after a restart
 
 Correlation engine bench
 ------------------------

@@ -256,12 +256,16 @@ class ToneTable:
         for entry in self.entries:
             entry.valid = False
 
-    def update(self, found):
-        """Update from one sweep's peaks; returns (new, lost, seeded entries)."""
+    def update(self, found, written=None):
+        """Update from one sweep's peaks; returns (new, lost, seeded entries).
+
+        With written set, the update stops after that many peaks and before the ageing, as one
+        that a flush gap cuts short does.
+        """
         touched = set()
         new = lost = False
         seeded = []
-        for b, power in found:
+        for b, power in found[:written]:
             target = None
             for t, entry in enumerate(self.entries):
                 distance = min((b - entry.bin) % SPECTRUM_POINTS, (entry.bin - b) % SPECTRUM_POINTS)
@@ -289,6 +293,8 @@ class ToneTable:
             self.entries[target] = Entry(True, b, bin_freq(b), power, 0)
             touched.add(target)
             seeded.append(target)
+        if written is not None:
+            return new, lost, seeded
         for t, entry in enumerate(self.entries):
             if entry.valid and t not in touched:
                 entry.age = min(entry.age + 1, 255)
@@ -513,3 +519,118 @@ class TapSweeps:
                 busy_until = index + 1 + self.processing
             index += 1
         return self.results
+
+
+# snapshot sweeps
+
+STATUS_NEW = (1 << 0, 1 << 2)
+STATUS_LOST = (1 << 1, 1 << 3)
+STATUS_SWEEP = 1 << 4
+STATUS_SNAP_ERR = 1 << 5
+
+# Phases of a sweep that a gap or a CTRL write can meet. The sweep is reading while it asks for,
+# waits for or takes window samples and while the lag engine finishes, then runs its spectrum
+# (normalization, FFT and power scan) and ends with the table update, its last UPDATE_CYCLES cycles.
+READING = "reading"
+SPECTRUM = "spectrum"
+UPDATE = "update"
+UPDATE_CYCLES = 6
+
+
+class SnapshotSweeps:
+    """Snapshot sweeps of one window with the CTRL-write and gap rules.
+
+    The model has no clock, so every event names the phase of the sweep that it meets, and finish
+    runs the sweep in progress to its end. A sweep that restarts asks for the same window again
+    and takes every sample of it, so a completed sweep always equals sweep() of the whole window.
+    """
+
+    def __init__(self, levels_i, levels_q, log2k, threshold=THRESH_RESET, snap_stream=0, tables=None):
+        self.length = sweep_length(log2k)
+        self.levels_i = np.asarray(levels_i, dtype=np.int64)[:self.length]
+        self.levels_q = np.asarray(levels_q, dtype=np.int64)[:self.length]
+        self.log2k = log2k
+        self.threshold = threshold
+        self.snap_stream = snap_stream
+        self.tables = tables if tables is not None else [ToneTable(), ToneTable()]
+        self.enable = False
+        self.requests = 0
+        self.count = 0
+        self.status = 0
+        self.seeds = []
+        self.results = []
+        self.gaps = []
+        self._found = None
+
+    @property
+    def found(self):
+        """The sweep of the window, which every completed sweep gives."""
+        if self._found is None:
+            self._found = sweep(self.levels_i, self.levels_q, self.log2k, self.threshold)
+        return self._found
+
+    def start(self):
+        """A CTRL write with ENABLE set and the snapshot source, while no sweep runs."""
+        self.enable = True
+        self.requests += 1
+
+    def _complete(self):
+        table = self.tables[self.snap_stream]
+        new, lost, seeded = table.update(self.found.peaks)
+        self.status |= STATUS_SWEEP | STATUS_NEW[self.snap_stream] * new | STATUS_LOST[self.snap_stream] * lost
+        self.seeds += [(self.snap_stream, t) for t in seeded]
+        self.results.append(SweepResult(0, self.found, new, lost))
+        self.count += 1
+        self.enable = False
+
+    def _empty(self, stream):
+        lost = empty_table(self.tables[stream])
+        self.status |= STATUS_LOST[stream] * lost
+        return lost
+
+    def finish(self):
+        """The sweep in progress takes its window and updates the table."""
+        if self.enable:
+            self._complete()
+
+    def reader_error(self):
+        """Reader 1 ends the window with an error, which ends the sweep without a table update."""
+        if self.enable:
+            self.status |= STATUS_SNAP_ERR
+            self.enable = False
+
+    def ctrl_write(self, enable, phase=READING):
+        """A CTRL write of the snapshot source. It ends the sweep in progress without a table update,
+        unless it meets the update, which then finishes and counts. With enable a new sweep starts."""
+        if self.enable and phase == UPDATE:
+            self._complete()
+        self.enable = False
+        if enable:
+            self.start()
+
+    def gap(self, stream, flush=False, phase=READING, written=0):
+        """A gap-flagged tap sample of stream.
+
+        A plain gap on the snapshot stream restarts the sweep unless it meets the table update,
+        which then finishes and counts. A flush gap empties the stream's table and restarts the
+        sweep in every phase. One that meets the update cuts it short after written peaks, whose
+        seeds and NEW bit stay. A gap on the other stream acts on that stream's table only.
+        """
+        lost = False
+        discarded = "none"
+        if stream != self.snap_stream or not self.enable:
+            if flush:
+                lost = self._empty(stream)
+        elif not flush and phase == UPDATE:
+            self._complete()
+        else:
+            if flush and phase == UPDATE:
+                new, _, seeded = self.tables[stream].update(self.found.peaks, written)
+                self.status |= STATUS_NEW[stream] * new
+                self.seeds += [(stream, t) for t in seeded]
+            if flush:
+                lost = self._empty(stream)
+            discarded = "restarted"
+            self.requests += 1
+        self.gaps.append(GapEvent(len(self.gaps), lost, discarded, flush, stream != self.snap_stream))
+        return self.gaps[-1]
