@@ -530,11 +530,10 @@ STATUS_SNAP_ERR = 1 << 5
 
 # Phases of a sweep that a gap or a CTRL write can meet. The sweep is reading while it asks for,
 # waits for or takes window samples and while the lag engine finishes, then runs its spectrum
-# (normalization, FFT and power scan) and ends with the table update, its last UPDATE_CYCLES cycles.
+# (normalization, FFT and power scan) and ends with the table update, its last 6 cycles.
 READING = "reading"
 SPECTRUM = "spectrum"
 UPDATE = "update"
-UPDATE_CYCLES = 6
 
 
 class SnapshotSweeps:
