@@ -701,17 +701,18 @@ neighbours and cells beside it are always among them.
        bit-exact. Detection is judged by the model's run.
      - Acceptance case 2
 
-Interference (``test_top_icm``, ``test_top_icm_tones``, ``test_top_icm_restart``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Interference (``test_top_icm``, ``test_top_icm_tones``, ``test_top_icm_restart``, ``test_top_icm_gaps``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests sit in three modules that run side by side:
+The tests sit in four modules that run side by side:
 ``test_top_icm_tones`` holds ``tone_appears_and_vanishes`` and the three
 excision tests, ``test_top_icm`` the snapshot and tap sweeps and the
-gap test, and ``test_top_icm_restart`` the four tests of plain and flush
-restarts. ``make test-top-icm-sweeps`` and ``make test-top-icm-tones`` run
-one module each, ``make test-top-icm`` both. The restart module has no
-target of its own yet and runs with ``make test-top-icm-sweeps
-top_MODULES=test_top_icm_restart``.
+gap test, ``test_top_icm_restart`` the four tests of plain and flush
+restarts of tap sweeps, and ``test_top_icm_gaps`` the gaps in snapshot
+sweeps and the plain gap at 4.092 and 2.046 Msps. ``make
+test-top-icm-sweeps``, ``make test-top-icm-tones``, ``make
+test-top-icm-restart`` and ``make test-top-icm-gaps`` run one module each,
+and ``make test-top-icm`` the first two.
 
 Sweeps use ``LOG2K`` = 10 (67,584 samples, 3.3 ms at 20.46 Msps). A
 snapshot sweep is compared in full: ``SWEEP_INFO`` (shift, peaks, source),
@@ -802,6 +803,52 @@ with ``THRESH`` at 2^18.
        gap could, and its table must equal the model's sweep from a start
        within 12 samples of the interrupt.
      - Plain gap on the other stream
+   * - ``plain_gap_restarts_snapshot_sweep`` (``test_top_icm_gaps``)
+     - Streams A and B carry the same tone (+6 dB, bin 125) and noise, and
+       capture runs on B, so a gap on A leaves the snapshot session alone.
+       A snapshot sweep with ``SNAP_STREAM`` = 0 fills the A table and
+       engages notch 0. A second sweep of a window 4,096 samples later is
+       started, and a missing A sample follows 4,000 samples after it.
+       Right after the gap both tables, ``STATUS``, ``SWEEP_COUNT``,
+       ``CTRL.ENABLE`` and ``SWEEP_INFO.BUSY`` must be as
+       ``icm.SnapshotSweeps`` keeps them. The sweep must then count with
+       the model's ``SWEEP_INFO``, table and status, and reader 1 must
+       have delivered part of the window and then the whole window
+       (``RD1_COUNT`` and ``RD1_SIG``). Capture is then armed on A, and an
+       output window of 8,192 samples must equal the model's notch chain
+       through the gap, with the tone 20 dB down.
+     - Plain gap in a snapshot sweep
+   * - ``flush_gap_restarts_snapshot_sweep`` (``test_top_icm_gaps``)
+     - As above, with an ``A_IF_FREQ`` write of a new value (300 kHz) in
+       place of the missing sample. The A table must then be empty with
+       its fields kept and ``LOST_A`` set, and the repeated sweep must read
+       the window again and refill the table with ``NEW_A``.
+     - Flush gap in a snapshot sweep
+   * - ``plain_gap_on_captured_stream_ends_snapshot_sweep``
+       (``test_top_icm_gaps``)
+     - As the first, with capture on A. The gap also restarts the capture
+       session, so the repeated request finds its window gone
+       (:doc:`snap`, Readers). The sweep must end with ``SNAP_ERR``,
+       ``RD1_ERR`` and error code 3, ``ENABLE`` clear, no count and the
+       table kept, and an output window from 2,000 samples after the gap
+       must equal the model's notch chain.
+     - Plain gap on the captured stream
+   * - ``plain_gap_keeps_notch_at_4m``, ``plain_gap_keeps_notch_at_2m``
+       (``test_top_icm_gaps``)
+     - Stream A at 4.092 or 2.046 Msps with a tone at bin 125 of its rate,
+       set 7 or 10 dB lower than at 20.46 Msps so that it stands as high
+       above the decimated noise, and stream B at 20.46 Msps with a tone at
+       bin 125 of that rate. A snapshot sweep of B for the A table seeds and
+       engages notch 0 of A. The front-end model gives A's samples from the
+       tick of B's first sample. A tap sweep of A is then started and
+       capture armed on A. Output windows of 2,048 samples, one ending
+       before a missing A sample and two from the gap-flagged sample on,
+       must equal the model's notch chain, with the tone 20 dB down. After
+       the gap the tables, ``STATUS``, ``SWEEP_COUNT``, ``BUSY``,
+       ``A_GAP_COUNT`` and the tick of the capture restart must be the
+       model's, and notch 0 within 1/4096 of the rate of the tone. The tap
+       sweep restarted at the gap is not run to its end.
+     - Notch through a plain gap at 4.092 and 2.046 Msps
    * - ``excision_far_carrier_and_rate``
      - A tone at +150 kHz and a job carrier of −3.2 kHz that moves at
        33 MHz/s, with the satellite on the same carrier. A sweep finds the
@@ -1034,7 +1081,7 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        set, the entry cleared and ``NEW_A`` after the restarted sweep. The
        rest of ``test_top_icm`` was not run again after that change. The model's own gap tests in ``dv/model/tests`` pass with
        the rest of ``make model-test`` (364 tests). A gap on the snapshot
-       source was not run at the top.
+       source was not run at the top then (see ``test_top_icm_gaps``).
    * - ``plain_gap_keeps_notch_engaged``
      - Passes. The notch seed landed on tap sample 75,475, two samples
        before the estimate from the interrupt, and all four output windows
@@ -1058,6 +1105,20 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        ``CTRL`` write and the interrupt (75,509 and 150,986). The earlier
        design failed with ``LOST_B`` set and the B entry cleared at the B
        gap.
+   * - ``plain_gap_restarts_snapshot_sweep``
+     - Passes. Reader 1 gave 5,959 samples of the second window before the
+       gap and then the whole window, and the repeated sweep matched the
+       kept entry without a seed. The notch seed landed on tap sample
+       75,491, three samples before the estimate, and the tone in the
+       window after the sweep was 50.5 dB below the disengaged stream.
+   * - ``flush_gap_restarts_snapshot_sweep``
+     - Passes. Reader 1 gave 5,956 samples before the IF write.
+   * - ``plain_gap_on_captured_stream_ends_snapshot_sweep``
+     - Passes. The repeated request ended with the gap error, and the tone
+       in the window after the gap was 53.1 dB below the disengaged stream.
+   * - ``plain_gap_keeps_notch_at_4m``, ``plain_gap_keeps_notch_at_2m``
+     - Pass. Every window equals the model's notch chain, with the seed one
+       sample before the estimate. The tone depths are in the table below.
    * - ``acceptance_tone_excision_ca``
      - Passes under Verilator with ``make test-top-icm-excision``, which
        runs it alone. The report and the whole grid dump equal the model's,
@@ -1081,6 +1142,35 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        sweep completed during the job in both monitor runs. Every report
        equals the model's. 27.2 ms of simulated time took 354 s (423 s in
        the second run).
+
+The five tests of ``test_top_icm_gaps`` (seed 1) passed under Verilator
+in the coverage build, each alone and then as one module in a coverage
+worker, which took 338 s of CPU time (471 s of wall time at a load average
+of about 20). Alone they took 87, 74, 54, 65 and 79 s of CPU time in the
+order of the table. A tap sweep at 2.046 Msps would take 33 ms (2 million
+cycles), so the decimated tests fill the A table from a 20.46 Msps window
+of stream B and do not wait for the restarted tap sweep of A to end. The
+tone in the snapshot codes of their 2,048-sample windows, against the
+model's stream without its notch over the same samples, was
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window of 2,048 samples
+     - 4.092 Msps
+     - 2.046 Msps
+   * - Ending before the gap
+     - −43.4 dB
+     - −36.7 dB
+   * - Starting at the gap sample
+     - −25.9 dB
+     - −28.0 dB
+   * - Starting 2,048 samples after the gap
+     - −39.3 dB
+     - −40.7 dB
+
+The window at the gap is shorter than at 20.46 Msps (8,192 samples), so
+the filter restart weighs more in it.
 
 The four restart tests ran as one simulation with ``make
 test-top-icm-sweeps top_MODULES=test_top_icm_restart`` (seed 1) on the
@@ -1387,6 +1477,8 @@ CPU time is the same work, and by the job lengths above it should end in
 other processes off the two cores pinned the CI run itself to six cores
 for its first minute, so ``nproc`` gave six jobs, three unit benches ran
 past their wall-clock limits on two cores, and it failed.
+``test_top_icm_gaps``, added after that run, adds about 5.6 CPU minutes in
+its coverage worker.
 
 The tree before these changes took 444 CPU minutes. Of that, the coverage
 build took about 21 and the coverage modules about 137 (36 minutes scaled
