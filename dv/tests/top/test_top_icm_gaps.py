@@ -10,7 +10,6 @@ from mgn_model import fe as model_fe
 from mgn_model import gen as model_gen
 from mgn_model import icm as model_icm
 from mgn_model import notch as model_notch
-from mgn_model import snap as model_snap
 from test_top_icm_restart import (CORE_PER_SAMPLE, LATENCY, NOTCH_SHIFT, NOTCH_STEP, OUTPUT_THRESH, SEARCH,
                                   SUPPRESSED_DB, TONE_BIN, TONE_POWER_DB, WINDOW, flags, played_tone, sample_now,
                                   status_bits, sweep_done)
@@ -85,7 +84,7 @@ async def reader_problems(env, before, codes, first, requests):
 
 
 async def state_problems(env, model, sweeps, enable, busy, what):
-    """A table, STATUS, SWEEP_COUNT, CTRL.ENABLE and SWEEP_INFO.BUSY against the model."""
+    """Both tables, STATUS, SWEEP_COUNT, CTRL.ENABLE and SWEEP_INFO.BUSY against the model."""
     problems = [f"{what}: {text}" for text in
                 top_tones.table_problems(await top_tones.read_table(env), model.tables[0])]
     problems += [f"{what}: {text}" for text in
@@ -162,7 +161,7 @@ class SnapshotGapBench:
         done = await sweep_done(self.tb, env, SWEEP + PROCESSING + 10000, "for the first snapshot sweep")
         model.finish()
         problems, _ = await reader_problems(env, before, self.codes, 0, model.requests)
-        problems += await state_problems(env, model, 1, False, False, "first sweep")
+        problems += await state_problems(env, model, model.count, model.enable, model.enable, "first sweep")
         problems += await info_problems(env, model.found, "first sweep")
         await top_tones.clear_icm_status(env)
         return done, problems
@@ -183,7 +182,7 @@ class SnapshotGapBench:
         await sweep_done(self.tb, env, 3 * SWEEP + PROCESSING, "for the restarted snapshot sweep")
         model.finish()
         problems, partial = await reader_problems(env, before, self.codes, SECOND_WINDOW, model.requests)
-        problems += await state_problems(env, model, 2, False, False, "restarted sweep")
+        problems += await state_problems(env, model, model.count + 1, model.enable, model.enable, "restarted sweep")
         problems += await info_problems(env, model.found, "restarted sweep")
         return problems, partial
 
@@ -283,7 +282,7 @@ async def plain_gap_restarts_snapshot_sweep(tb):
     await env.wait_for(lambda: sample_now(env) > gap + 300, timeout_cycles=CORE_PER_SAMPLE * (GAP_AFTER_START + 2000))
     event = model.gap(0, flush=False, phase=model_icm.READING)
     assert (event.discarded, event.lost) == ("restarted", False) and model.tables[0].entries == kept
-    problems += await state_problems(env, model, 1, True, True, "after the gap")
+    problems += await state_problems(env, model, model.count + 1, model.enable, model.enable, "after the gap")
     if await env.read("fe", "A_GAP_COUNT") != 2:
         problems.append("the missing sample gave no gap on A")
     if await env.read("fe", "B_GAP_COUNT") != 1:
@@ -318,7 +317,7 @@ async def flush_gap_restarts_snapshot_sweep(tb):
     await env.wait_for(lambda: sample_now(env) > gap + 300, timeout_cycles=CORE_PER_SAMPLE * 2000)
     event = model.gap(0, flush=True, phase=model_icm.READING)
     assert (event.discarded, event.lost) == ("restarted", True)
-    problems += await state_problems(env, model, 1, True, True, "after the IF write")
+    problems += await state_problems(env, model, model.count + 1, model.enable, model.enable, "after the IF write")
     if await env.read("fe", "A_GAP_COUNT") != 2:
         problems.append("the IF write gave no gap on A")
     await top_tones.clear_icm_status(env)
@@ -349,7 +348,7 @@ async def plain_gap_on_captured_stream_ends_snapshot_sweep(tb):
     await env.write("snap", "THRESH", OUTPUT_THRESH)
     model.gap(0, flush=False, phase=model_icm.READING)
     model.reader_error()
-    problems += await state_problems(env, model, 1, False, False, "after the gap")
+    problems += await state_problems(env, model, model.count + 1, model.enable, model.enable, "after the gap")
     events = await env.read("snap", "EVENTS")
     error = await env.read("snap", "RD1_STATUS") >> 4 & 3
     if not events & 1 << 2 or error != 3:
@@ -406,7 +405,7 @@ async def decimated_plain_gap(tb, rate, rng_seed):
     done = await sweep_done(tb, env, SWEEP + PROCESSING + 10000, "for the snapshot sweep")
     sweeps.finish()
     problems, _ = await reader_problems(env, before, codes_b, 0, 1)
-    problems += await state_problems(env, sweeps, 1, False, False, "snapshot sweep")
+    problems += await state_problems(env, sweeps, sweeps.count, sweeps.enable, sweeps.enable, "snapshot sweep")
     table = sweeps.tables[0]
     estimate = int(np.searchsorted(out.tick, t0 + done - LATENCY))
     await top_tones.clear_icm_status(env)
@@ -431,7 +430,7 @@ async def decimated_plain_gap(tb, rate, rng_seed):
     model.run(out.i[part], out.q[part], out.gap[part], flush=out.flush[part])
     assert [(g.index + sweep_start, g.discarded, g.lost) for g in model.gaps] == [(gap_index, "restarted", False)]
     sweeps.status = 0
-    problems += await state_problems(env, sweeps, 1, True, True, "after the gap")
+    problems += await state_problems(env, sweeps, sweeps.count + len(model.results), True, True, "after the gap")
     if await env.read("fe", "A_GAP_COUNT") != 2:
         problems.append("the missing sample gave no gap on A")
     session = await stream.session_tick()
