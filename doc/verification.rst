@@ -1147,7 +1147,11 @@ The five tests of ``test_top_icm_gaps`` (seed 1) passed under Verilator
 in the coverage build, each alone and then as one module in a coverage
 worker, which took 338 s of CPU time (471 s of wall time at a load average
 of about 20). Alone they took 87, 74, 54, 65 and 79 s of CPU time in the
-order of the table. A tap sweep at 2.046 Msps would take 33 ms (2 million
+order of the table. ``make test-top-icm-gaps`` then passed all five in the
+simulator in 1,334 s of wall time (1,105 s of CPU time), with the same
+results but for the 2.046 Msps depths before and at the gap (−38.6 and
+−27.6 dB), whose snapshot threshold follows the seed estimate from the
+interrupt, one sample earlier there. A tap sweep at 2.046 Msps would take 33 ms (2 million
 cycles), so the decimated tests fill the A table from a 20.46 Msps window
 of stream B and do not wait for the restarted tap sweep of A to end. The
 tone in the snapshot codes of their 2,048-sample windows, against the
