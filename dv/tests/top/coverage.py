@@ -67,11 +67,14 @@ def results_ok(path):
         return False
     failed = [case.get("name") for case in cases
               if case.find("failure") is not None or case.find("error") is not None]
+    skipped = [case.get("name") for case in cases if case.find("skipped") is not None]
     for name in failed:
         print(f"FAILED under Verilator: {name}")
+    for name in skipped:
+        print(f"SKIPPED under Verilator: {name}")
     if not cases:
         print("FAIL: the run executed no test")
-    return bool(cases) and not failed
+    return bool(cases) and not failed and not skipped
 
 
 def extra_env(items):
