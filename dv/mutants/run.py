@@ -3,10 +3,11 @@
 
 A mutant is killed only when its test runs and fails; a failure of the
 bench's cycle watchdog counts. A copy that does not build, a line that no
-longer matches, or a wall-clock time-out is reported as such and never
-counts as a kill. Rows marked equivalent are proved again with the
-equivalence checker (tools/mutant_equiv.py) instead of being simulated, and
-waived rows are listed with their reason.
+longer matches, a wall-clock time-out, or a make error without a failed
+test is reported as such and never counts as a kill. Rows marked
+equivalent are proved again with the equivalence checker
+(tools/mutant_equiv.py) instead of being simulated, and waived rows are
+listed with their reason.
 
 The test column is a make command line for the copy, a target and
 optionally TESTCASES=a,b to run only the tests that kill the row. In CI
@@ -17,6 +18,7 @@ import concurrent.futures
 import csv
 import os
 import pathlib
+import re
 import shlex
 import shutil
 import signal
@@ -93,7 +95,11 @@ def simulate(row, timeout, make_jobs):
         return "survived"
     if "no readable results file" in log or "FAIL: the run executed no test" in log:
         return "no-build"
-    return "killed"
+    # Only the results check can call a row killed: a failed test, or a simulator that stopped
+    # on an assertion. A make error, a crash of the bench or a skipped test is not a kill.
+    if "FAILED: " in log or re.search(r"FAIL: simulator exit code (?!124\b)\d+", log):
+        return "killed"
+    return "error"
 
 
 def prove_with_checker(row, timeout):
