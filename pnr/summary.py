@@ -25,6 +25,8 @@ def read_sections(path):
             continue
         if line.startswith("== "):
             current = line[3:].strip()
+            if current in sections:
+                raise ReportError(f"{path}: section '{current}' appears twice")
             sections[current] = []
         elif current is None:
             raise ReportError(f"{path}: line outside a section: {line!r}")
@@ -51,6 +53,8 @@ def only(path, section, lines, pattern):
 
 def worst_slack(path, section, lines):
     # a slack-only table: header, rule, then one row per path group
+    if len(lines) < 3:
+        raise ReportError(f"{path}: '{section}' lists no path group")
     parse_line(path, section, lines[0], r"Group\s+Slack")
     parse_line(path, section, lines[1], r"-+")
     slacks = [float(parse_line(path, section, line, r"\S.*?\s+(-?[0-9]+\.[0-9]+)").group(1)) for line in lines[2:]]
@@ -88,6 +92,8 @@ def unit_row(build, unit):
     cells = {}
     for line in sections["cells"]:
         match = parse_line(signoff, "cells", line, r"(logic cells|macros) ([0-9]+)")
+        if match.group(1) in cells:
+            raise ReportError(f"{signoff}: 'cells' gives {match.group(1)} twice")
         cells[match.group(1)] = int(match.group(2))
     if set(cells) != {"logic cells", "macros"}:
         raise ReportError(f"{signoff}: 'cells' lacks a count")
