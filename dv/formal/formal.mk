@@ -40,9 +40,11 @@ formal: $(FORMAL_TARGETS)
 	    "$$(cut -d' ' -f1 $(FORMAL_BUILD)/$(job)/status)" $(or $(FORMAL_EXPECT_$(job)),PASS);)
 
 # $(call formal_rule,sby file,task)
+# The job folder and log are removed first, so that only this run's status and witness are read.
 define formal_rule
 formal-$(1)-$(2):
 	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$(1)_$(2) $(FORMAL_BUILD)/$(1)_$(2).log
 	@cd $(FORMAL_DIR) && sby -f $(1).sby -d $(FORMAL_BUILD)/$(1)_$(2) $(2) \
 	    > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1; rc=$$$$?; \
 	  grep -E 'summary: |DONE' $(FORMAL_BUILD)/$(1)_$(2).log | sed 's/^SBY [0-9:]* //'; \
