@@ -219,7 +219,8 @@ async def gap_missing_sample(dut):
     rng = seeded(20)
     env = FeEnv(dut)
     await env.start()
-    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32), dc_shift=4)
+    freq_a = rng.randrange(1 << 32)
+    await env.configure("a", fe_ref.RATE_4M, freq=freq_a, dc_shift=4)
     await env.configure("b", fe_ref.RATE_20M)
     samples_a = random_samples(rng, 1200)
     for position in rng.sample(range(50, 1150), 10):
@@ -234,7 +235,7 @@ async def gap_missing_sample(dut):
     first_tick = first_tick_of(env.outputs["b"])
     expected_b = fe_ref.StreamModel(fe_ref.RATE_20M).run(entries_from(samples_b, first_tick))
     compare("stream B", env.outputs["b"], expected_b)
-    model = fe_ref.StreamModel(fe_ref.RATE_4M, int(dut.u_regs.a_if_freq.value), 4)
+    model = fe_ref.StreamModel(fe_ref.RATE_4M, freq_a, 4)
     expected = model.run(entries_from(samples_a, first_tick))
     compare("stream A", env.outputs["a"], expected)
     gaps = sum(out.gap for out in expected)
@@ -266,7 +267,8 @@ async def gap_fe_reset(dut):
     rng = seeded(30)
     env = FeEnv(dut)
     await env.start()
-    await env.configure("a", fe_ref.RATE_2M, freq=rng.randrange(1 << 32))
+    freq_a = rng.randrange(1 << 32)
+    await env.configure("a", fe_ref.RATE_2M, freq=freq_a)
     await env.configure("b", fe_ref.RATE_20M)
     samples_a = random_samples(rng, 2000)
     samples_b = counter_samples(0, 2000)
@@ -294,7 +296,7 @@ async def gap_fe_reset(dut):
     entries = entries_from(samples_a[:before], tick_offset)
     after = entries_from(samples_a[first_after:first_after + len(runs_b[1])], tick_offset + before)
     after[0].flush_before = True
-    model = fe_ref.StreamModel(fe_ref.RATE_2M, int(dut.u_regs.a_if_freq.value))
+    model = fe_ref.StreamModel(fe_ref.RATE_2M, freq_a)
     expected = model.run(entries + after)
     compare("stream A", env.outputs["a"], expected)
     assert [out.gap for out in env.outputs["a"]].count(1) == 2
@@ -561,7 +563,8 @@ async def overflow_drop_count(dut):
     rng = seeded(60)
     env = FeEnv(dut)
     await env.start()
-    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
+    freq_a = rng.randrange(1 << 32)
+    await env.configure("a", fe_ref.RATE_4M, freq=freq_a)
     await env.configure("b", fe_ref.RATE_20M)
     samples_a = random_samples(rng, 1000)
     samples_b = counter_samples(0, 1000)
@@ -588,7 +591,7 @@ async def overflow_drop_count(dut):
     entries = entries_from(samples_a[:indices[-1] + 1], tick_offset)
     entries = [entry for n, entry in enumerate(entries) if n not in skipped]
     entries[skipped[0]].break_before = True
-    model = fe_ref.StreamModel(fe_ref.RATE_4M, int(dut.u_regs.a_if_freq.value))
+    model = fe_ref.StreamModel(fe_ref.RATE_4M, freq_a)
     expected = model.run(entries)
     compare("stream A", env.outputs["a"], expected)
     # an overflow restarts both streams without a flush
