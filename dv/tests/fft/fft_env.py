@@ -342,10 +342,12 @@ class Bench:
 def check_frames(job, frames, log, margin=4.0):
     """Every output frame against NumPy: tags, index order and error power."""
     n = job.points
+    expected = job.inverse_frames()
+    assert len(frames) == len(expected), f"{len(frames)} frames out, {len(expected)} expected"
     codes = job.code_of()
     reverse = np.array([int(format(t, f"0{job.log2n}b")[::-1], 2) for t in range(n)])
     worst = 0.0
-    for number, (frame, (block, r, bin_index, last)) in enumerate(zip(frames, job.inverse_frames())):
+    for number, (frame, (block, r, bin_index, last)) in enumerate(zip(frames, expected)):
         where = f"frame {number} (pass {block.pass_index}, sub {block.sub}, r {r})"
         cells = frame["cells"]
         assert len(cells) == n, f"{where}: {len(cells)} cells"

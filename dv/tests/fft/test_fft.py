@@ -334,6 +334,7 @@ async def registers(dut):
     blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 3, 16384, exp=exp)
     job = Job(8, 3, 1, 0, 1, FULL, FULL, blocks)
     frames = await bench.run(job)
+    check_frames(job, frames, dut._log)
     status, err = await bench.read_reg(fft_env.REG_STATUS)
     assert err == 0 and status & 1 == 1 and status & 2 == 0, f"STATUS 0x{status:x}"
     value, _ = await bench.read_reg(fft_env.REG_FWD_FRAMES)
@@ -373,6 +374,8 @@ async def reset_mid_job(dut):
         await RisingEdge(dut.clk_core)
         if len(bench.frames) == 2 and bench.current is not None:
             break
+    else:
+        raise AssertionError("the job never reached the middle of its third output frame")
     bench.wipe_task.cancel()
     dut.core_rst_n.value = 0
     dut.wipe_blk_ready.value = 0
