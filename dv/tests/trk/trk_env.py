@@ -36,6 +36,7 @@ class TrkEnv:
         self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.files = 0
         self.log_path = None
+        self.logged_before = (0, 0, 0)
 
     async def start(self, name):
         """Clock, log file and reset with every input quiet."""
@@ -49,6 +50,8 @@ class TrkEnv:
         dut.core_rst_n.value = 0
         await Timer(5 * CLOCK_PS, unit="ps")
         await FallingEdge(self.clk)
+        # the logger counts nothing in reset, and its counters are set by now
+        self.logged_before = self.logged_counts()
         dut.core_rst_n.value = 1
         await FallingEdge(self.clk)
 
@@ -126,18 +129,34 @@ class TrkEnv:
             waited += 1000
 
     # event log
+    def logged_counts(self):
+        logger = self.dut.logger
+        return tuple(int(counter.value) for counter in (logger.dumps, logger.handoffs, logger.epochs))
+
     def events(self):
+        """Every logged dump, hand-off answer and epoch; call it between clock edges.
+
+        A line of another shape, or a count that differs from the logger's own counters,
+        fails the test, so that a lost or cut line never passes as fewer events.
+        """
+        assert self.log_path is not None, "events read before the bench started"
         dumps, handoffs, epochs = [], [], []
-        if self.log_path is None or not self.log_path.exists():
-            return dumps, handoffs, epochs
-        for line in self.log_path.read_text().splitlines():
+        lines = self.log_path.read_text().splitlines() if self.log_path.exists() else []
+        for line in lines:
             parts = line.split()
-            if parts[0] == "dump":
-                dumps.append(Dump([int(v) for v in parts[1:]]))
-            elif parts[0] == "handoff":
-                handoffs.append((int(parts[1]), int(parts[2])))
-            elif parts[0] == "epoch":
-                epochs.append(int(parts[1]))
+            kind = parts[0] if parts else ""
+            fields = {"dump": len(Dump.FIELDS), "handoff": 2, "epoch": 1}.get(kind)
+            assert fields is not None and len(parts) == fields + 1, f"unparsed line in {self.log_path}: {line!r}"
+            values = [int(v) for v in parts[1:]]
+            if kind == "dump":
+                dumps.append(Dump(values))
+            elif kind == "handoff":
+                handoffs.append(tuple(values))
+            else:
+                epochs.append(values[0])
+        counted = [now - before for now, before in zip(self.logged_counts(), self.logged_before)]
+        read = [len(dumps), len(handoffs), len(epochs)]
+        assert read == counted, f"{self.log_path} holds {read} dumps, hand-offs and epochs, the logger counted {counted}"
         return dumps, handoffs, epochs
 
     def dumps_of(self, channel):
