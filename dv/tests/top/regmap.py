@@ -14,6 +14,7 @@ WINDOW_BASES = {
     "pk": 0x7000,
     "icm": 0x8000,
     "gpc": 0x9000,
+    "trk": 0xA000,
     "lpa": 0xB000,
 }
 

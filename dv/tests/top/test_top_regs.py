@@ -9,9 +9,10 @@ import cocotb
 import regmap
 from top_env import TopEnv
 
-# the tracking window (0xA) answers but has no table in the register map yet
-UNMAPPED_WINDOWS = [window for window in range(16)
-                    if window << 12 not in regmap.WINDOW_BASES.values() and window != 0xA]
+UNMAPPED_WINDOWS = [window for window in range(16) if window << 12 not in regmap.WINDOW_BASES.values()]
+
+# write-only registers whose table refuses a write of zero with pslverr (CMD: OP 0)
+ZERO_WRITE_REFUSED = {("trk", "CMD")}
 
 
 def field_mask(fields):
@@ -29,6 +30,17 @@ def field_mask(fields):
         else:
             mask |= bits
     return mask & ~zero & 0xFFFFFFFF
+
+
+def w1c_mask(fields):
+    """Bits a W1C write clears: the fields marked (W1C), or the whole register when none is."""
+    marked = 0
+    for match in re.finditer(r"\[(\d+)(?::(\d+))?\]([^\[]*)", fields):
+        if "(W1C)" in match.group(3):
+            high = int(match.group(1))
+            low = int(match.group(2)) if match.group(2) is not None else high
+            marked |= ((1 << (high - low + 1)) - 1) << low
+    return marked or 0xFFFFFFFF
 
 
 def all_registers(env):
@@ -91,15 +103,18 @@ async def access_types(tb):
             if after != before:
                 failures.append(f"{reg}: read-only value changed from 0x{before:08x} to 0x{after:08x}")
         elif reg.access == "W1C":
+            # the W1C fields clear, read-only fields beside them keep their value
+            clear = w1c_mask(reg.fields)
             _, error, _ = await env.apb.access(reg.address, True, 0xFFFFFFFF)
             after, _, _ = await env.apb.access(reg.address, False)
-            if error or after != before & ~0xFFFFFFFF:
+            if error or after != before & ~clear:
                 failures.append(f"{reg}: W1C write of ones gave pslverr {error}, read 0x{after:08x}")
         elif reg.access == "WO":
+            refused = (reg.window, reg.name) in ZERO_WRITE_REFUSED
             _, error, _ = await env.apb.access(reg.address, True, 0)
             after, _, _ = await env.apb.access(reg.address, False)
-            if error or after != 0:
-                failures.append(f"{reg}: write-only register gave pslverr {error}, read 0x{after:08x}")
+            if error != refused or after != 0:
+                failures.append(f"{reg}: write of zero gave pslverr {error} (expected {refused}), read 0x{after:08x}")
         elif reg.access == "W1P":
             if before != 0:
                 failures.append(f"{reg}: W1P register read 0x{before:08x}")

@@ -3,6 +3,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+import regmap
 import top_jobs
 from mgn_model import gen as model_gen
 from top_env import TopEnv
@@ -48,6 +49,8 @@ async def apb_in_first_cycle_after_core_reset(tb):
     """The first cycle after the reset synchronizer releases takes an access at once, in every window."""
     env = TopEnv(tb)
     await env.start()
+    missing = sorted(set(regmap.WINDOW_BASES) - set(env.regs))
+    assert not missing, f"no register table for windows {missing}"
     failures = []
     for window, registers in env.regs.items():
         reg = next(reg for reg in registers.values() if reg.access in ("RO", "RW"))
