@@ -100,12 +100,14 @@ Registers (``test_top_regs``)
    * - ``access_types``
      - RW registers hold exactly their documented bits, RO registers refuse
        writes with ``pslverr`` and keep their value, W1C registers clear
-       nothing at rest, WO registers read zero
+       nothing at rest and keep the read-only fields beside their W1C
+       fields (tracking ``STATUS``), WO registers read zero. The tracking
+       ``CMD`` refuses a write of zero, as its table says.
      - Interface, access types
    * - ``holes_and_windows``
      - Every unlisted offset of every documented window gives ``pslverr``
        on read (and on write in the control window and at 32 random
-       offsets of the others), windows 8 to 15 give ``pslverr``
+       offsets of the others), windows 12 to 15 give ``pslverr``
      - Address map
    * - ``partial_strobes_and_byte_address``
      - Writes with any strobe clear are refused and change nothing,
