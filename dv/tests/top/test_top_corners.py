@@ -48,7 +48,8 @@ async def data_bit_edge_in_coherent_block(tb):
 
 @cocotb.test()
 async def no_data_and_lapped(tb):
-    """A job with capture off ends NODATA; a job whose window capture has overwritten ends LAPPED."""
+    """A job with capture off ends NODATA; with MGN_LONG=1, a job whose window capture has overwritten
+    ends LAPPED."""
     env = TopEnv(tb)
     await env.start()
     fw = Firmware(env)
@@ -63,6 +64,7 @@ async def no_data_and_lapped(tb):
     assert report.status == ST_NODATA, f"status {report.status}, expected NODATA"
 
     if os.environ.get("MGN_LONG") != "1":
+        tb._log.info("LAPPED case not run: it needs a full snapshot lap, which only MGN_LONG=1 plays")
         return
     # lapped: wait for a full lap, then ask for the session's first samples
     await stream.play_noise(cycles=SNAPSHOT_SAMPLES + 20000)

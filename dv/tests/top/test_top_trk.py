@@ -366,12 +366,12 @@ async def handoff_from_outer_bin(tb):
                                carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
                                point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
                                gen_len=unpack(desc, "gen_len"))
-    ratio = await top.lpa_read("HO_RATIO")
+    ratio = await top.lpa_reset_value("HO_RATIO")
     model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"], ratio)
     want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
                 carr_freq=model.carr_freq)
     assert got == want, f"hand-off words {got}, model {want}"
-    margin = await top.lpa_read("HO_MARGIN")
+    margin = await top.lpa_reset_value("HO_MARGIN")
     assert got["tick"] % 10 == 9 and got["tick"] >= command_tick + margin
     assert got["tick"] - command_tick < 127 / codes.CA_CHIP_RATE * rate_hz, \
         f"start {got['tick'] - command_tick} ticks after the command, more than one code period"
@@ -484,6 +484,7 @@ async def lock_loss_and_bit_sync(tb):
     # both channels bit-exact through the loops; the bit-sync pulse lands within a dump of the decision
     problems = []
     for w in (cut, sync):
+        assert len(w.dumps) >= 20, f"channel {w.channel}: only {len(w.dumps)} dumps read"
         channel = trk.Channel(w.config, w.start, freq_changes=w.words[1:])
         if w is sync:
             channel.bitsync = [(sync.dumps[decision[0]].tick + int(period_ticks / 2), decision[1])]
@@ -561,7 +562,7 @@ async def handoff_on_decimated_stream(tb):
                                point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
                                gen_len=unpack(desc, "gen_len"))
     model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"],
-                        await top.lpa_read("HO_RATIO"))
+                        await top.lpa_reset_value("HO_RATIO"))
     want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
                 carr_freq=model.carr_freq)
     assert got == want, f"hand-off words {got}, model {want}"
@@ -856,7 +857,7 @@ async def handoff_into_each_mode(tb):
                                carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
                                point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
                                gen_len=unpack(desc, "gen_len"))
-    ratio = await top.lpa_read("HO_RATIO")
+    ratio = await top.lpa_reset_value("HO_RATIO")
     peak = report.peaks[0]
 
     # (GEN_MODE, L2C_SEL, result): modes 0, 1 and 3, then mode 2 with CM only, CL only and both

@@ -89,7 +89,7 @@ async def acceptance_handoff_to_lock(tb):
                                point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
                                gen_len=unpack(desc, "gen_len"))
     model = lpa.handoff(job_fields, report.ref_tick, peak.point, peak.carrier, got["tick"],
-                        await top.lpa_read("HO_RATIO"))
+                        await top.lpa_reset_value("HO_RATIO"))
     want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
                 carr_freq=model.carr_freq)
     assert got == want, f"hand-off words {got}, model {want}"

@@ -92,6 +92,14 @@ class TrackingTop:
     async def lpa_write(self, name, value):
         await self.env.apb.write(LPA + (LPA_REG[name] if isinstance(name, str) else name), value & 0xFFFFFFFF)
 
+    async def lpa_reset_value(self, name):
+        """The documented reset value of a loop-assist register the bench never writes, once the register
+        is seen to hold it, so that a model is never fed a value read from the design."""
+        reset = self.env.regs["lpa"][name].reset
+        value = await self.lpa_read(name)
+        assert value == reset, f"{name} reads {value:#x}, doc/regs/lpa.rst gives the reset value {reset:#x}"
+        return reset
+
     # streams
     async def start(self, rate_b=trksig.RATE_4M, band_b=2, rate_a=trksig.RATE_20M):
         await self.env.start()
