@@ -249,6 +249,8 @@ async def job_pass_times(bench, monitor):
         check_report(reports[0], expected, desc, result.seq)
     except AssertionError as error:
         problems.append(f"{monitor or 'no monitor'}: {error}")
+    if registers["PASS_COUNT"] != passes:
+        problems.append(f"{monitor or 'no monitor'}: PASS_COUNT {registers['PASS_COUNT']} for {passes} passes")
     env.log.info("%s: %s (snapshot sweep window %d samples)", monitor or "no monitor", registers, snap_window)
     return registers, problems
 

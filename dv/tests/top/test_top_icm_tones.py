@@ -96,6 +96,9 @@ async def tone_on_spectral_line_excised(tb):
         check_report(report, expected_job, desc, result.seq)
     except AssertionError as error:
         problems.append(str(error))
+    words = bench.env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected_job.dump))
+    if words != [int(w) & (2**64 - 1) for w in expected_job.dump]:
+        problems.append("grid dump differs from the model")
     centre = round(tone.freq / FS * 2540) % 256
     covered = [r for r in expected_job.excision if r is not None and (centre - r[0]) % 256 < r[1]]
     if not covered:
