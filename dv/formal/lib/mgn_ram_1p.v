@@ -5,6 +5,7 @@ module mgn_ram_1p #(
     parameter integer ADDR_W = 10
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              en,
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
@@ -18,7 +19,7 @@ module mgn_ram_1p #(
   wire [WIDTH-1:0] ram_free_rdata;
   // verilator lint_on UNDRIVEN
 
-  wire unused_ports = ^{clk, en, we, addr, wdata, DEPTH[0]};
+  wire unused_ports = ^{clk, rst_n, en, we, addr, wdata, DEPTH[0]};
 
   assign rdata = ram_free_rdata;
 

@@ -5,6 +5,7 @@ module mgn_ram_2p #(
     parameter integer ADDR_W = 8
 ) (
     input  wire              clk,
+    input  wire              rst_n,
     input  wire              wr_en,
     input  wire [ADDR_W-1:0] wr_addr,
     input  wire [ WIDTH-1:0] wr_data,
@@ -20,7 +21,7 @@ module mgn_ram_2p #(
   wire [WIDTH-1:0] ram_free_rdata;
   // verilator lint_on UNDRIVEN
 
-  wire unused_ports = ^{clk, wr_en, wr_addr, wr_data, rd_en, rd_addr, DEPTH[0]};
+  wire unused_ports = ^{clk, rst_n, wr_en, wr_addr, wr_data, rd_en, rd_addr, DEPTH[0]};
 
   assign rd_data = ram_free_rdata;
 
