@@ -19,3 +19,4 @@ setundef -undriven -anyseq
 ../../rtl/lib/mgn_fifo_sync.v
 ../../rtl/ctl/mgn_ctl_axi.v
 mgn_ctl_drain_formal.sv
+mgn_ctl_formal_env.svh

@@ -41,3 +41,5 @@ lib/mgn_ram_2p.v
 ../../rtl/ctl/mgn_ctl_queue.v
 ../../rtl/ctl/mgn_ctl_axi.v
 mgn_ctl_formal.sv
+mgn_ctl_formal_ports.svh
+mgn_ctl_formal_env.svh

@@ -1,13 +1,6 @@
 // Drain time of the AXI writer once its stream has ended
-`ifndef CTL_AW_STALL
-`define CTL_AW_STALL 3
-`endif
-`ifndef CTL_W_STALL
-`define CTL_W_STALL 3
-`endif
-`ifndef CTL_B_WAIT
-`define CTL_B_WAIT 7
-`endif
+`define CTL_WRITER_ONLY
+`define CTL_SLAVE_IN_TIME
 
 module mgn_ctl_drain_formal (
     input wire        clk_core,
@@ -25,9 +18,8 @@ module mgn_ctl_drain_formal (
     input wire        m_axi_bvalid
 );
 
-  localparam integer AW_STALL = `CTL_AW_STALL;
-  localparam integer W_STALL = `CTL_W_STALL;
-  localparam integer B_WAIT = `CTL_B_WAIT;
+  `include "mgn_ctl_formal_env.svh"
+
   localparam integer COUNT_W = 9;
   localparam integer FIFO_WORDS = 32;
   localparam integer FLIGHT_MAX = 4;
@@ -43,90 +35,10 @@ module mgn_ctl_drain_formal (
   localparam integer DRAIN_BOUND = WORD_COST * FIFO_WORDS + PLAN_COST * BURSTS_MAX + AW_COST +
       B_COST * FLIGHT_MAX;
 
-  wire        ctl_wr_ready;
-  wire        ctl_wr_drained;
-  wire [31:0] m_axi_awaddr;
-  wire [ 7:0] m_axi_awlen;
-  wire        m_axi_awvalid;
-  wire        m_axi_wlast;
-  wire        m_axi_wvalid;
-  wire        m_axi_bready;
-
-  mgn_ctl_axi u_axi (
-      .clk_core           (clk_core),
-      .core_rst_n         (core_rst_n),
-      .ctl_wr_start       (ctl_wr_start),
-      .ctl_wr_start_addr  (ctl_wr_start_addr),
-      .ctl_wr_start_report(ctl_wr_start_report),
-      .ctl_wr_end         (ctl_wr_end),
-      .ctl_wr_valid       (ctl_wr_valid),
-      .ctl_wr_ready       (ctl_wr_ready),
-      .ctl_wr_data        (ctl_wr_data),
-      .ctl_wr_last        (ctl_wr_last),
-      .ctl_wr_drained     (ctl_wr_drained),
-      .ctl_wr_dump_err    (),
-      .ctl_wr_report_err  (),
-      .ctl_wr_slverr      (),
-      .ctl_wr_decerr      (),
-      .m_axi_awid         (),
-      .m_axi_awaddr       (m_axi_awaddr),
-      .m_axi_awlen        (m_axi_awlen),
-      .m_axi_awsize       (),
-      .m_axi_awburst      (),
-      .m_axi_awlock       (),
-      .m_axi_awcache      (),
-      .m_axi_awprot       (),
-      .m_axi_awqos        (),
-      .m_axi_awvalid      (m_axi_awvalid),
-      .m_axi_awready      (m_axi_awready),
-      .m_axi_wdata        (),
-      .m_axi_wstrb        (),
-      .m_axi_wlast        (m_axi_wlast),
-      .m_axi_wvalid       (m_axi_wvalid),
-      .m_axi_wready       (m_axi_wready),
-      .m_axi_bresp        (m_axi_bresp),
-      .m_axi_bvalid       (m_axi_bvalid),
-      .m_axi_bready       (m_axi_bready)
-  );
-
-  // reset in the first cycle only
-  reg formal_init_q = 1'b1;
-
-  always @(posedge clk_core) formal_init_q <= 1'b0;
-
-  always @(*) begin
-    assume (core_rst_n == !formal_init_q);
-  end
-
-  wire w_done = m_axi_wvalid && m_axi_wready;
-  wire b_done = m_axi_bvalid && m_axi_bready;
   wire word_in = ctl_wr_valid && ctl_wr_ready;
 
-  // slave model
-  reg [2:0] written_q;
-  reg [3:0] aw_stall_q;
-  reg [3:0] w_stall_q;
-  reg [3:0] b_wait_q;
-
-  always @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      written_q  <= 3'd0;
-      aw_stall_q <= 4'd0;
-      w_stall_q  <= 4'd0;
-      b_wait_q   <= 4'd0;
-    end else begin
-      written_q  <= written_q + {2'd0, w_done && m_axi_wlast} - {2'd0, b_done};
-      aw_stall_q <= (m_axi_awvalid && !m_axi_awready) ? aw_stall_q + 4'd1 : 4'd0;
-      w_stall_q  <= (m_axi_wvalid && !m_axi_wready) ? w_stall_q + 4'd1 : 4'd0;
-      b_wait_q   <= (written_q != 3'd0 && !b_done) ? b_wait_q + 4'd1 : 4'd0;
-    end
-  end
-
+  // streams start on a 64-bit word
   always @(*) begin
-    if (written_q == 3'd0) assume (!m_axi_bvalid);
-    if (aw_stall_q == AW_STALL[3:0]) assume (m_axi_awready);
-    if (w_stall_q == W_STALL[3:0]) assume (m_axi_wready);
-    if (written_q != 3'd0 && b_wait_q == B_WAIT[3:0]) assume (m_axi_bvalid);
     assume (ctl_wr_start_addr[2:0] == 3'd0);
   end
 
