@@ -10,7 +10,7 @@ abort: depth 4
 smtbmc yices
 
 [script]
-abort: read_slang -I. -DCGEN_ABORT mgn_cgen_step.v mgn_cgen_core.v mgn_cgen.v mgn_cgen_seek.v mgn_cgen_lane.v mgn_cgen_prog_formal.sv --top mgn_cgen_prog_formal
+abort: read_slang -I. mgn_cgen_step.v mgn_cgen_core.v mgn_cgen.v mgn_cgen_seek.v mgn_cgen_lane.v mgn_bound_formal.sv mgn_job_formal.sv mgn_cgen_prog_formal.sv --top mgn_cgen_prog_formal
 prep -flatten -top mgn_cgen_prog_formal
 setundef -undriven -anyseq
 
@@ -24,3 +24,5 @@ setundef -undriven -anyseq
 ../../rtl/cgen/mgn_cgen_seek.v
 ../../rtl/cgen/mgn_cgen_lane.v
 mgn_cgen_prog_formal.sv
+mgn_bound_formal.sv
+mgn_job_formal.sv

@@ -13,8 +13,8 @@ abort: smtbmc yices
 done: abc pdr
 
 [script]
-abort: read_slang -I. -DDET_ABORT mgn_fifo_sync.v mgn_ram_1p.v mgn_det_slot.v mgn_det_shift.v mgn_det_term.v mgn_det_offset.v mgn_det_store.v mgn_det_accum.v mgn_det_seg.v mgn_det_sqrt.v mgn_det_stat.v mgn_det_scan.v mgn_det_tap.v mgn_det_grid.v mgn_det_regs.v mgn_det.v mgn_det_prog_formal.sv --top mgn_det_prog_formal
-done: read_slang -I. -DDET_DONE mgn_fifo_sync.v mgn_ram_1p.v mgn_det_slot.v mgn_det_shift.v mgn_det_term.v mgn_det_offset.v mgn_det_store.v mgn_det_accum.v mgn_det_seg.v mgn_det_sqrt.v mgn_det_stat.v mgn_det_scan.v mgn_det_tap.v mgn_det_grid.v mgn_det_regs.v mgn_det.v mgn_det_prog_formal.sv --top mgn_det_prog_formal
+abort: read_slang -I. mgn_fifo_sync.v mgn_ram_1p.v mgn_det_slot.v mgn_det_shift.v mgn_det_term.v mgn_det_offset.v mgn_det_store.v mgn_det_accum.v mgn_det_seg.v mgn_det_sqrt.v mgn_det_stat.v mgn_det_scan.v mgn_det_tap.v mgn_det_grid.v mgn_det_regs.v mgn_det.v mgn_bound_formal.sv mgn_job_formal.sv mgn_det_prog_formal.sv --top mgn_det_prog_formal
+done: read_slang -I. -DDET_DONE mgn_fifo_sync.v mgn_ram_1p.v mgn_det_slot.v mgn_det_shift.v mgn_det_term.v mgn_det_offset.v mgn_det_store.v mgn_det_accum.v mgn_det_seg.v mgn_det_sqrt.v mgn_det_stat.v mgn_det_scan.v mgn_det_tap.v mgn_det_grid.v mgn_det_regs.v mgn_det.v mgn_bound_formal.sv mgn_job_formal.sv mgn_det_prog_formal.sv --top mgn_det_prog_formal
 prep -flatten -top mgn_det_prog_formal
 setundef -undriven -anyseq
 done: memory_map
@@ -44,3 +44,5 @@ lib/mgn_ram_1p.v
 ../../rtl/det/mgn_det_regs.v
 ../../rtl/det/mgn_det.v
 mgn_det_prog_formal.sv
+mgn_bound_formal.sv
+mgn_job_formal.sv

@@ -16,9 +16,9 @@ follow: smtbmc yices
 done: abc pdr
 
 [script]
-abort: read_slang -I. -DGPC_ABORT mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
-follow: read_slang -I. -DGPC_DONE -DGPC_FOLLOW -DGPC_DONE_BOUND=1 mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
-done: read_slang -I. -DGPC_DONE mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
+abort: read_slang -I. mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_bound_formal.sv mgn_job_formal.sv mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
+follow: read_slang -I. -DGPC_DONE -DGPC_FOLLOW -DGPC_DONE_BOUND=1 mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_bound_formal.sv mgn_job_formal.sv mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
+done: read_slang -I. -DGPC_DONE mgn_fifo_sync.v mgn_ram_1p.v mgn_ram_2p.v mgn_gpc_fifo.v mgn_gpc_mac.v mgn_gpc_dft.v mgn_gpc_comb.v mgn_gpc_regs.v mgn_gpc.v mgn_bound_formal.sv mgn_job_formal.sv mgn_gpc_prog_formal.sv --top mgn_gpc_prog_formal
 prep -flatten -top mgn_gpc_prog_formal
 setundef -undriven -anyseq
 done: memory_map
@@ -41,3 +41,5 @@ lib/mgn_ram_2p.v
 ../../rtl/gpc/mgn_gpc_regs.v
 ../../rtl/gpc/mgn_gpc.v
 mgn_gpc_prog_formal.sv
+mgn_bound_formal.sv
+mgn_job_formal.sv

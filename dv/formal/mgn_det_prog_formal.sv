@@ -43,8 +43,6 @@ module mgn_det_prog_formal (
 
   `include "mgn_defs.vh"
 
-  localparam integer ABORT_BOUND = `DET_ABORT_BOUND;
-
   wire          det_rb_ack;
   wire [  31:0] det_rb_rdata;
   wire          det_rb_err;
@@ -80,134 +78,43 @@ module mgn_det_prog_formal (
   wire [   5:0] det_tap_hi_cand;
   wire [  31:0] det_tap_stat;
 
-  mgn_det u_unit (
-      .clk_core         (clk_core),
-      .core_rst_n       (core_rst_n),
-      .ctl_rb_req       (ctl_rb_req),
-      .ctl_rb_write     (ctl_rb_write),
-      .ctl_rb_addr      (ctl_rb_addr),
-      .ctl_rb_wdata     (ctl_rb_wdata),
-      .det_rb_ack       (det_rb_ack),
-      .det_rb_rdata     (det_rb_rdata),
-      .det_rb_err       (det_rb_err),
-      .ctl_job_start    (ctl_job_start),
-      .ctl_job_desc     (ctl_job_desc),
-      .ctl_job_abort    (ctl_job_abort),
-      .det_idle         (det_idle),
-      .fft_out_valid    (fft_out_valid),
-      .fft_out_re       (fft_out_re),
-      .fft_out_im       (fft_out_im),
-      .fft_out_idx      (fft_out_idx),
-      .fft_out_sof      (fft_out_sof),
-      .fft_out_eof      (fft_out_eof),
-      .fft_out_pass     (fft_out_pass),
-      .fft_out_plane    (fft_out_plane),
-      .fft_out_bin      (fft_out_bin),
-      .fft_out_seg      (fft_out_seg),
-      .fft_out_row      (fft_out_row),
-      .fft_out_exp      (fft_out_exp),
-      .fft_out_last_pass(fft_out_last_pass),
-      .fft_out_last     (fft_out_last),
-      .det_frame_ready  (det_frame_ready),
-      .det_wb_valid     (det_wb_valid),
-      .det_wb_value     (det_wb_value),
-      .det_wb_point     (det_wb_point),
-      .det_wb_bin       (det_wb_bin),
-      .det_wb_plane     (det_wb_plane),
-      .det_wb_final     (det_wb_final),
-      .det_wb_eof       (det_wb_eof),
-      .det_acc_done     (det_acc_done),
-      .det_passes_done  (det_passes_done),
-      .pk_zone_req      (pk_zone_req),
-      .pk_zone_none     (pk_zone_none),
-      .pk_zone_plane    (pk_zone_plane),
-      .pk_zone_bin      (pk_zone_bin),
-      .pk_zone_point    (pk_zone_point),
-      .det_zone_valid   (det_zone_valid),
-      .det_zone_value   (det_zone_value),
-      .det_dump_valid   (det_dump_valid),
-      .det_dump_data    (det_dump_data),
-      .det_dump_last    (det_dump_last),
-      .ctl_dump_ready   (ctl_dump_ready),
-      .det_done         (det_done),
-      .det_sat_count    (det_sat_count),
-      .gpc_cand_table   (gpc_cand_table),
-      .pk_peak_list     (pk_peak_list),
-      .gpc_tap_ready    (gpc_tap_ready),
-      .det_tap_cands    (det_tap_cands),
-      .det_tap_valid    (det_tap_valid),
-      .det_tap_cand     (det_tap_cand),
-      .det_tap_pass     (det_tap_pass),
-      .det_tap_re       (det_tap_re),
-      .det_tap_im       (det_tap_im),
-      .det_tap_ctr_valid(det_tap_ctr_valid),
-      .det_tap_ctr_cand (det_tap_ctr_cand),
-      .det_tap_lo_valid (det_tap_lo_valid),
-      .det_tap_lo_cand  (det_tap_lo_cand),
-      .det_tap_hi_valid (det_tap_hi_valid),
-      .det_tap_hi_cand  (det_tap_hi_cand),
-      .det_tap_stat     (det_tap_stat)
+  mgn_det u_unit (.*);
+
+  wire aborting;
+  wire [7:0] abort_cycles;
+
+  // the done runs leave the abort bound out
+  mgn_job_formal #(
+`ifdef DET_DONE
+      .ABORT_CHECKED(0),
+`endif
+      .ABORT_BOUND  (`DET_ABORT_BOUND)
+  ) u_job (
+      .*,
+      .unit_idle(det_idle)
   );
-
-  // reset in the first cycle only
-  reg formal_init_q = 1'b1;
-
-  always @(posedge clk_core) formal_init_q <= 1'b0;
-
-  always @(*) begin
-    assume (core_rst_n == !formal_init_q);
-  end
-
-  // The control unit starts a job only when every unit is idle, and never
-  // starts and aborts in one cycle.
-  always @(*) begin
-    if (!det_idle) assume (!ctl_job_start);
-    assume (!(ctl_job_start && ctl_job_abort));
-  end
-
-  // cycles from an abort to the idle flag
-  reg aborting_q;
-  reg [7:0] abort_cycles_q;
-
-  always @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 8'd0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 8'd0;
-    end else if (ctl_job_start || det_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 8'd1;
-    end
-  end
 
   // A register write may start a debug read of the grid whenever the scan is
   // idle, which keeps the unit busy for three cycles. We leave it out while
   // an abort is pending.
   always @(*) begin
-    if (aborting_q) assume (!ctl_rb_req);
+    if (aborting) assume (!ctl_rb_req);
   end
 
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-`ifdef DET_ABORT
-      abort_bounded : assert (!aborting_q || abort_cycles_q <= ABORT_BOUND);
-`endif
-
       // FIFO levels, which induction does not see on its own
       inv_dump_fifo : assert (u_unit.u_scan.u_dump_fifo.fifo_count_q <= 4'd8);
 
       // after an abort the scan only drains its dump FIFO, one word a cycle
       inv_abort_quiet :
-      assert (!aborting_q || (u_unit.state == 3'd0 && u_unit.u_scan.state == 3'd0 &&
-                              !u_unit.u_scan.issue_1 && !u_unit.u_scan.issue_2 &&
-                              !u_unit.u_scan.issue_3 && !u_unit.u_scan.debug_1 &&
-                              !u_unit.u_scan.debug_2 && !u_unit.u_scan.debug_3));
+      assert (!aborting || (u_unit.state == 3'd0 && u_unit.u_scan.state == 3'd0 &&
+                            !u_unit.u_scan.issue_1 && !u_unit.u_scan.issue_2 &&
+                            !u_unit.u_scan.issue_3 && !u_unit.u_scan.debug_1 &&
+                            !u_unit.u_scan.debug_2 && !u_unit.u_scan.debug_3));
       inv_abort_drain :
-      assert (!aborting_q || !u_unit.u_scan.draining ||
-              abort_cycles_q + u_unit.u_scan.u_dump_fifo.fifo_count_q <= 8'd8);
+      assert (!aborting || !u_unit.u_scan.draining ||
+              abort_cycles + u_unit.u_scan.u_dump_fifo.fifo_count_q <= 8'd8);
     end
   end
 
@@ -216,49 +123,54 @@ module mgn_det_prog_formal (
   // sub-offset, one plane, no segments and no dump. Nothing arrives from
   // the transform after the last frame, and the peak search asks for its
   // zone within 6 cycles of det_acc_done, as mgn_pk does.
-  localparam integer DONE_BOUND = `DET_DONE_BOUND;
-
   wire [31:0] desc_ctrl = ctl_job_desc[32*MGN_DW_CTRL+:32];
   wire [31:0] desc_grid = ctl_job_desc[32*MGN_DW_GRID+:32];
   wire last_frame_end = fft_out_valid && fft_out_eof && fft_out_last;
 
   reg job_live_q;
-  reg last_seen_q;
   reg acc_seen_q;
   reg zone_asked_q;
   reg [2:0] zone_wait_q;
-  reg [12:0] done_cycles_q;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      job_live_q    <= 1'b0;
-      last_seen_q   <= 1'b0;
-      acc_seen_q    <= 1'b0;
-      zone_asked_q  <= 1'b0;
-      zone_wait_q   <= 3'd0;
-      done_cycles_q <= 13'd0;
+      job_live_q   <= 1'b0;
+      acc_seen_q   <= 1'b0;
+      zone_asked_q <= 1'b0;
+      zone_wait_q  <= 3'd0;
     end else if (ctl_job_start) begin
-      job_live_q    <= 1'b1;
-      last_seen_q   <= 1'b0;
-      acc_seen_q    <= 1'b0;
-      zone_asked_q  <= 1'b0;
-      zone_wait_q   <= 3'd0;
-      done_cycles_q <= 13'd0;
+      job_live_q   <= 1'b1;
+      acc_seen_q   <= 1'b0;
+      zone_asked_q <= 1'b0;
+      zone_wait_q  <= 3'd0;
     end else if (ctl_job_abort || det_done) begin
-      job_live_q  <= 1'b0;
-      last_seen_q <= 1'b0;
+      job_live_q <= 1'b0;
     end else begin
-      if (last_frame_end) last_seen_q <= 1'b1;
-      if (last_seen_q) done_cycles_q <= done_cycles_q + 13'd1;
       if (det_acc_done) acc_seen_q <= 1'b1;
       if (pk_zone_req) zone_asked_q <= 1'b1;
       if (acc_seen_q && !zone_asked_q) zone_wait_q <= zone_wait_q + 3'd1;
     end
   end
 
+  // cycles from the end of the last frame to det_done
+  wire last_seen;
+
+  mgn_bound_formal #(
+      .BOUND  (`DET_DONE_BOUND),
+      .COUNT_W(13)
+  ) u_done (
+      .clk_core    (clk_core),
+      .core_rst_n  (core_rst_n),
+      .phase_clear (ctl_job_start),
+      .phase_end   (ctl_job_abort || det_done),
+      .phase_begin (last_frame_end),
+      .phase_on    (last_seen),
+      .phase_cycles()
+  );
+
   always @(*) begin
     if (job_live_q) assume (!ctl_job_start);
-    if (!job_live_q || last_seen_q) assume (!fft_out_valid);
+    if (!job_live_q || last_seen) assume (!fft_out_valid);
     if (!acc_seen_q || zone_asked_q) assume (!pk_zone_req);
     if (acc_seen_q && !zone_asked_q && zone_wait_q == 3'd6) assume (pk_zone_req);
     assume (!ctl_rb_req);
@@ -267,12 +179,6 @@ module mgn_det_prog_formal (
       assume (desc_ctrl[MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W] == 0);
       assume (desc_grid[MGN_GRID_NROT_LSB+:8] == 8'd1 && desc_grid[MGN_GRID_NSUB_LSB+:4] == 4'd1);
       assume (desc_grid[MGN_GRID_PLANES_LSB+:7] == 7'd1);
-    end
-  end
-
-  always @(posedge clk_core) begin
-    if (core_rst_n) begin
-      done_bounded : assert (!last_seen_q || done_cycles_q <= DONE_BOUND);
     end
   end
 `endif

@@ -13,8 +13,8 @@ abort: smtbmc yices
 done: abc pdr
 
 [script]
-abort: read_slang -I. -DPK_ABORT mgn_det_offset.v mgn_pk_log2_rom.v mgn_pk_mul.v mgn_pk_psnr.v mgn_pk_list.v mgn_pk_noise.v mgn_pk_tick.v mgn_pk_report.v mgn_pk.v mgn_pk_prog_formal.sv --top mgn_pk_prog_formal
-done: read_slang -I. -DPK_DONE mgn_det_offset.v mgn_pk_log2_rom.v mgn_pk_mul.v mgn_pk_psnr.v mgn_pk_list.v mgn_pk_noise.v mgn_pk_tick.v mgn_pk_report.v mgn_pk.v mgn_pk_prog_formal.sv --top mgn_pk_prog_formal
+abort: read_slang -I. mgn_det_offset.v mgn_pk_log2_rom.v mgn_pk_mul.v mgn_pk_psnr.v mgn_pk_list.v mgn_pk_noise.v mgn_pk_tick.v mgn_pk_report.v mgn_pk.v mgn_bound_formal.sv mgn_job_formal.sv mgn_pk_prog_formal.sv --top mgn_pk_prog_formal
+done: read_slang -I. -DPK_DONE mgn_det_offset.v mgn_pk_log2_rom.v mgn_pk_mul.v mgn_pk_psnr.v mgn_pk_list.v mgn_pk_noise.v mgn_pk_tick.v mgn_pk_report.v mgn_pk.v mgn_bound_formal.sv mgn_job_formal.sv mgn_pk_prog_formal.sv --top mgn_pk_prog_formal
 prep -flatten -top mgn_pk_prog_formal
 setundef -undriven -anyseq
 done: memory_map
@@ -37,3 +37,5 @@ done: setundef -anyseq
 ../../rtl/pk/mgn_pk_report.v
 ../../rtl/pk/mgn_pk.v
 mgn_pk_prog_formal.sv
+mgn_bound_formal.sv
+mgn_job_formal.sv

@@ -10,7 +10,7 @@ abort: depth 13
 smtbmc yices
 
 [script]
-abort: read_slang -I. -DWIPE_ABORT mgn_fifo_sync.v mgn_ram_1p.v mgn_wipe_cos.v mgn_wipe_mul.v mgn_wipe_setup.v mgn_wipe_update.v mgn_wipe_fill.v mgn_wipe_store.v mgn_wipe_regs.v mgn_wipe.v mgn_wipe_prog_formal.sv --top mgn_wipe_prog_formal
+abort: read_slang -I. mgn_fifo_sync.v mgn_ram_1p.v mgn_wipe_cos.v mgn_wipe_mul.v mgn_wipe_setup.v mgn_wipe_update.v mgn_wipe_fill.v mgn_wipe_store.v mgn_wipe_regs.v mgn_wipe.v mgn_bound_formal.sv mgn_job_formal.sv mgn_wipe_prog_formal.sv --top mgn_wipe_prog_formal
 prep -flatten -top mgn_wipe_prog_formal
 setundef -undriven -anyseq
 
@@ -29,3 +29,5 @@ lib/mgn_ram_1p.v
 ../../rtl/wipe/mgn_wipe_regs.v
 ../../rtl/wipe/mgn_wipe.v
 mgn_wipe_prog_formal.sv
+mgn_bound_formal.sv
+mgn_job_formal.sv
