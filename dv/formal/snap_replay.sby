@@ -109,3 +109,4 @@ lib/mgn_ram_1p.v
 mgn_snap_formal_reader.sv
 mgn_snap_formal.sv
 mgn_snap_formal_scale.sv
+mgn_snap_formal_ticks.svh
