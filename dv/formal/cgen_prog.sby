@@ -26,3 +26,4 @@ setundef -undriven -anyseq
 mgn_cgen_prog_formal.sv
 mgn_bound_formal.sv
 mgn_job_formal.sv
+mgn_unit_formal_ports.svh

@@ -46,3 +46,4 @@ lib/mgn_ram_1p.v
 mgn_det_prog_formal.sv
 mgn_bound_formal.sv
 mgn_job_formal.sv
+mgn_unit_formal_ports.svh

@@ -34,3 +34,4 @@ lib/mgn_ram_2p.v
 mgn_fft_prog_formal.sv
 mgn_bound_formal.sv
 mgn_job_formal.sv
+mgn_unit_formal_ports.svh

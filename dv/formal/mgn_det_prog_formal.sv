@@ -7,15 +7,7 @@
 `endif
 
 module mgn_det_prog_formal (
-    input wire          clk_core,
-    input wire          core_rst_n,
-    input wire          ctl_rb_req,
-    input wire          ctl_rb_write,
-    input wire [  11:0] ctl_rb_addr,
-    input wire [  31:0] ctl_rb_wdata,
-    input wire          ctl_job_start,
-    input wire [1023:0] ctl_job_desc,
-    input wire          ctl_job_abort,
+    `include "mgn_unit_formal_ports.svh"
     input wire          fft_out_valid,
     input wire [  15:0] fft_out_re,
     input wire [  15:0] fft_out_im,

@@ -7,16 +7,8 @@
 `endif
 
 module mgn_gpc_prog_formal (
-    input wire          clk_core,
-    input wire          core_rst_n,
-    input wire          ctl_rb_req,
-    input wire          ctl_rb_write,
-    input wire [  11:0] ctl_rb_addr,
-    input wire [  31:0] ctl_rb_wdata,
-    input wire          ctl_job_start,
-    input wire [1023:0] ctl_job_desc,
+    `include "mgn_unit_formal_ports.svh"
     input wire [  31:0] ctl_job_seq,
-    input wire          ctl_job_abort,
     input wire          det_done,
     input wire [1727:0] det_tap_cands,
     input wire          det_tap_valid,

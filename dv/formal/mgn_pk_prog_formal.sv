@@ -7,30 +7,22 @@
 `endif
 
 module mgn_pk_prog_formal (
-    input wire          clk_core,
-    input wire          core_rst_n,
-    input wire          ctl_rb_req,
-    input wire          ctl_rb_write,
-    input wire [  11:0] ctl_rb_addr,
-    input wire [  31:0] ctl_rb_wdata,
-    input wire          ctl_job_start,
-    input wire [1023:0] ctl_job_desc,
-    input wire          ctl_job_abort,
-    input wire          det_wb_valid,
-    input wire [  31:0] det_wb_value,
-    input wire [  12:0] det_wb_point,
-    input wire [   6:0] det_wb_bin,
-    input wire [   6:0] det_wb_plane,
-    input wire          det_wb_final,
-    input wire          det_wb_eof,
-    input wire          det_acc_done,
-    input wire [  15:0] det_passes_done,
-    input wire          det_zone_valid,
-    input wire [  31:0] det_zone_value,
-    input wire          det_done,
-    input wire [  31:0] det_sat_count,
-    input wire [  31:0] fft_sat_count,
-    input wire [   4:0] ctl_rpt_idx
+    `include "mgn_unit_formal_ports.svh"
+    input wire        det_wb_valid,
+    input wire [31:0] det_wb_value,
+    input wire [12:0] det_wb_point,
+    input wire [ 6:0] det_wb_bin,
+    input wire [ 6:0] det_wb_plane,
+    input wire        det_wb_final,
+    input wire        det_wb_eof,
+    input wire        det_acc_done,
+    input wire [15:0] det_passes_done,
+    input wire        det_zone_valid,
+    input wire [31:0] det_zone_value,
+    input wire        det_done,
+    input wire [31:0] det_sat_count,
+    input wire [31:0] fft_sat_count,
+    input wire [ 4:0] ctl_rpt_idx
 );
 
   wire         pk_rb_ack;

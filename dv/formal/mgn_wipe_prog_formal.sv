@@ -4,24 +4,16 @@
 `endif
 
 module mgn_wipe_prog_formal (
-    input wire          clk_core,
-    input wire          core_rst_n,
-    input wire          ctl_rb_req,
-    input wire          ctl_rb_write,
-    input wire [  11:0] ctl_rb_addr,
-    input wire [  31:0] ctl_rb_wdata,
-    input wire          ctl_job_start,
-    input wire [1023:0] ctl_job_desc,
-    input wire          ctl_job_abort,
-    input wire          snap_rd0_valid,
-    input wire [   1:0] snap_rd0_i,
-    input wire [   1:0] snap_rd0_q,
-    input wire          snap_rd0_last,
-    input wire [   1:0] snap_rd0_err,
-    input wire          cgen_acq_ready,
-    input wire          cgen_acq_chip,
-    input wire          cgen_acq_slot,
-    input wire          fft_blk_take
+    `include "mgn_unit_formal_ports.svh"
+    input wire       snap_rd0_valid,
+    input wire [1:0] snap_rd0_i,
+    input wire [1:0] snap_rd0_q,
+    input wire       snap_rd0_last,
+    input wire [1:0] snap_rd0_err,
+    input wire       cgen_acq_ready,
+    input wire       cgen_acq_chip,
+    input wire       cgen_acq_slot,
+    input wire       fft_blk_take
 );
 
   wire        wipe_rb_ack;

@@ -39,3 +39,4 @@ done: setundef -anyseq
 mgn_pk_prog_formal.sv
 mgn_bound_formal.sv
 mgn_job_formal.sv
+mgn_unit_formal_ports.svh

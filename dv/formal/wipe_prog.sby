@@ -31,3 +31,4 @@ lib/mgn_ram_1p.v
 mgn_wipe_prog_formal.sv
 mgn_bound_formal.sv
 mgn_job_formal.sv
+mgn_unit_formal_ports.svh

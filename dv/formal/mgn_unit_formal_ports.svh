@@ -1,0 +1,10 @@
+// Clock, reset, register bus and job inputs of the chain unit harnesses
+    input wire          clk_core,
+    input wire          core_rst_n,
+    input wire          ctl_rb_req,
+    input wire          ctl_rb_write,
+    input wire [  11:0] ctl_rb_addr,
+    input wire [  31:0] ctl_rb_wdata,
+    input wire          ctl_job_start,
+    input wire [1023:0] ctl_job_desc,
+    input wire          ctl_job_abort,
