@@ -211,7 +211,9 @@ in the session next to the RTL: the first sample of the next word to
 commit, the next sample to be taken and, per reader, the dividend the
 divider took, the full quotient it builds and the sample number of the
 next word to fetch. Every tick is then T0 plus R times a sample number,
-and a word address is that number divided by eight.
+and a word address is that number divided by eight. The harness and the
+reader invariants (``mgn_snap_formal_reader``) compute these products with
+the same functions, kept in ``mgn_snap_formal_ticks.svh``.
 
 .. list-table::
    :header-rows: 1
@@ -500,8 +502,12 @@ Harness
 ``mgn_ctl_formal`` instantiates ``mgn_ctl_queue`` and ``mgn_ctl_axi``,
 wired as in ``mgn_ctl``. The APB front end, the register block and the
 descriptor check stay outside, and their outputs to these two modules are
-free inputs. The queue RAM is replaced by ``dv/formal/lib/mgn_ram_2p.v``
-with free read data, so every descriptor the queue loads is arbitrary.
+free inputs. The wiring, the reset and the first four assumptions below
+sit in ``mgn_ctl_formal_env.svh``, and the free inputs in
+``mgn_ctl_formal_ports.svh``. The progress harness includes both and the
+drain harness the writer part, so the three control harnesses share one
+copy. The queue RAM is replaced by ``dv/formal/lib/mgn_ram_2p.v`` with
+free read data, so every descriptor the queue loads is arbitrary.
 Sizes are the real ones: a 16-entry queue, 32-word descriptors, the
 32-word write FIFO and four bursts in flight.
 
@@ -757,9 +763,9 @@ the same counter with the same bound sits in the unit's checker.
 Control unit
 ~~~~~~~~~~~~
 
-``mgn_ctl_progress_formal`` wires ``mgn_ctl_queue`` and ``mgn_ctl_axi`` as
-``mgn_ctl_formal`` does and keeps its assumptions. It adds a slave that
-answers in time and firmware that keeps up:
+``mgn_ctl_progress_formal`` includes the wiring, free inputs and
+assumptions of ``mgn_ctl_formal``. It adds a slave that answers in time
+and firmware that keeps up:
 
 * ``m_axi_awready`` is high by the fourth cycle of ``m_axi_awvalid``
   (at most 3 cycles of stall), and ``m_axi_wready`` by the fourth cycle of
@@ -777,7 +783,10 @@ counted among them) are taken as assumptions here, since the environments
 of those proofs contain this one.
 
 The drain of the writer is proved on ``mgn_ctl_axi`` alone
-(``mgn_ctl_drain_formal``). Once a stream is closed by its last word or by
+(``mgn_ctl_drain_formal``), under the same slave. This harness takes only
+the writer, the reset and the slave from the shared include
+(``CTL_WRITER_ONLY`` and ``CTL_SLAVE_IN_TIME``) and drives the writer's
+stream itself. Once a stream is closed by its last word or by
 ``ctl_wr_end`` and nothing more enters, ``ctl_wr_drained`` rises within
 203 cycles. The proof weighs the remaining work: 4 cycles for each word in
 the FIFO, 13 for each burst still to be planned (counted by cutting the
@@ -844,6 +853,15 @@ cycles, so the det harness allows no register request during the wait.
 The det and wipe harnesses also assert that their dump FIFO and update
 queue hold at most 8 words, which induction does not see alone.
 
+The harnesses share their control side. Each includes its clock, reset,
+register bus and job inputs from ``mgn_unit_formal_ports.svh`` and
+instantiates ``mgn_job_formal``, which holds the reset, the start rules
+and the abort count. The count and its assertion are ``mgn_bound_formal``,
+a counter of the cycles in a phase with the bound as a parameter, which
+the det, pk and gpc harnesses also use for their done bounds. The logs
+therefore name the abort bound ``u_job.u_abort.g_check.bounded`` and a
+done bound ``u_done.g_check.bounded``.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 36 18 14 18
@@ -899,8 +917,8 @@ depends on the whole chain:
   one candidate) we state 4,096 cycles, with up to 512 taps still in the
   FIFO, but ``gpc_prog:done`` has no answer (see `Undecided`_).
 * ``mgn_pk`` from ``det_done``, which must follow ``det_acc_done`` once per
-  job. We state 256 cycles. ``pk_prog:done`` has no answer either. A first
-  run with 121 cycles failed with a trace in which ``det_done`` comes 16
+  job. ``pk_prog:done`` proves 256 cycles, though the proof is fragile
+  (see `Undecided`_). A first run with 121 cycles failed with a trace in which ``det_done`` comes 16
   cycles after the start, while the reference tick is still being
   computed, and ``pk_done`` follows more than 121 cycles later. That is a
   bound too small for such an early ``det_done``, not a fault, because in
@@ -965,20 +983,25 @@ chain's own order decides.
      - ``pk_done`` within 256 cycles of ``det_done``
      - abc pdr
      - unbounded
-     - no answer
-     - stopped after 10 min
+     - proved
+     - 309 s (298 s)
    * - ``det_prog:done`` (by hand)
      - ``det_done`` within 4,096 cycles of the last frame, smallest grid
      - abc pdr
      - unbounded
      - no answer
-     - stopped after 10 min
+     - stopped after 15 min
 
 Undecided
 ~~~~~~~~~
 
-The three done bounds below gave no answer in one attempt each, so they
-are stated but not proved. Their jobs are left out of ``make formal`` and
+The done bounds of ``mgn_gpc`` and ``mgn_det`` gave no answer in two
+attempts each, so they are stated but not proved. The done bound of
+``mgn_pk`` was proved once, on the harness as it stands, while the same
+property on the harness before its counters moved into
+``mgn_bound_formal`` (the same logic, its nets in another order) ran into
+the 15-minute limit. The proof therefore depends on the order in which abc
+pdr takes the model. All three jobs are left out of ``make formal`` and
 run by hand (``make formal-gpc_prog-done``, ``make formal-pk_prog-done``,
 ``make formal-det_prog-done``). Their twins still run in every
 simulation.
@@ -990,16 +1013,18 @@ simulation.
    * - Job
      - Best result
    * - ``gpc_prog:done``
-     - abc pdr reached frame 674 without a counterexample and without an
+     - abc pdr reached frame 830 without a counterexample and without an
        invariant, stopped at 15 minutes. A bound of 11 cycles fails with a
        trace at cycle 17, and a bound of 2,053 cycles gave no answer in 10
        minutes.
    * - ``pk_prog:done``
-     - With 121 cycles abc pdr found the trace described above at cycle
-       140 (12 minutes). With 256 cycles it reached frame 168 in 10 minutes
-       without a counterexample, which is too short to reach the bound.
+     - Proved with 256 cycles at frame 178 in 5 minutes. Earlier runs with
+       256 cycles reached frame 168 in 10 minutes and, on the harness
+       before the shared counter, frame 179 in 15 minutes, both without an
+       answer. With 121 cycles abc pdr found the trace described above at
+       cycle 140 (12 minutes).
    * - ``det_prog:done``
-     - abc pdr reached frame 306 in 10 minutes without a counterexample
+     - abc pdr reached frame 421 in 15 minutes without a counterexample
        and without an invariant. The trace to the bound needs a whole job
        of 256 points first, so a bounded search from reset was not tried.
 
@@ -1011,8 +1036,10 @@ queue wait above starts only once the job ahead has finished.
 Checker twins
 ~~~~~~~~~~~~~
 
-Every bound above has a twin of the same name in the unit's checker, so
-each simulation checks it too. ``mgn_ctl_progress_chk`` (in
+Every bound above has a twin in the unit's checker, so each simulation
+checks it too. The twins carry the names used here, ``abort_bounded`` and
+``done_bounded`` for the chain units, which the harnesses assert through
+``mgn_bound_formal``. ``mgn_ctl_progress_chk`` (in
 ``mgn_ctl_chk.sv``) counts the writer's drain and the same three phases.
 It checks a phase only
 while the slave keeps to the limits above and ``RING_ROOM`` and the
@@ -1026,7 +1053,8 @@ candidate and no tap after ``det_done``.
 counted from a ``det_done`` that follows ``det_acc_done``, and
 ``mgn_det_done_chk`` the stated bound of ``det_prog:done`` for a job at the
 smallest grid, ending its check at a register request or a zone request
-later than 6 cycles. These three twins check bounds that are not proved.
+later than 6 cycles. The gpc and det twins check bounds that are not
+proved.
 
 Seeded bugs
 -----------

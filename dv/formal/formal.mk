@@ -20,7 +20,8 @@ FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \
 FORMAL_JOBS += $(FORMAL_PROGRESS_JOBS)
 # by hand: the replay covers at 4.092 and 2.046 Msps, 8.5 minutes of processor time each
 FORMAL_HAND_JOBS := snap_replay:cover_4m snap_replay:cover_2m
-# by hand: the done bounds of det, pk and the smallest GPCDD job, which gave no answer
+# by hand: the done bounds of det and the smallest GPCDD job, which gave no answer,
+# and of pk, proved once in 5 minutes but not on every ordering of the model
 FORMAL_HAND_JOBS += gpc_prog:done pk_prog:done det_prog:done
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
