@@ -67,21 +67,14 @@ cells break rule M1.b of the kit's DRC deck.
 Results
 -------
 
-Every unit was laid out at its full size on the RTL of this release. The
-three units that the last round changed (``mgn_lpa``, ``mgn_fe`` and
-``mgn_icm``) came from RTL identical to commit ``16049c8``, which holds
-the final RTL. The other nine came from ``d779523``, and their RTL is the
-same at ``16049c8``: between the two commits only ``rtl/lpa``,
-``rtl/fe``, ``rtl/icm``, ``rtl/mgn_top.v`` and
-``rtl/include/mgn_lpa_defs.vh`` changed, and only ``rtl/lpa`` includes
-that file.
-
-The table below is the output of ``python3 pnr/summary.py build/pnr
-<units> --rst`` after the runs listed under Runs. Slacks are in ns, the
-worst over all path groups of the corner (``clk_core``, ``clk_fe``,
-``asynchronous`` for recovery and removal, and ``path delay`` for the
-clock crossings). Cells are the logic cells of the routed netlist, without
-fill and tap cells.
+Every unit was laid out at its full size on the release RTL (commit
+``309b5ce``; ``rtl/`` is the same as in the commit that added the resets
+of the RAM wrappers) by one call of ``make -j3 pnr PNR_CORES=2``. The
+table below is the summary that call printed, as ``python3 pnr/summary.py
+build/pnr <units> --rst`` gives it. Slacks are in ns, the worst over all
+path groups of the corner (``clk_core``, ``clk_fe``, ``asynchronous`` for
+recovery and removal, and ``path delay`` for the clock crossings). Cells
+are the logic cells of the routed netlist, without fill and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -97,91 +90,58 @@ fill and tap cells.
      - DRC
      - Unrouted
      - Equivalence
-   * - ctl
-     - 41,212 + 1 SRAM
-     - 792,371
-     - 48 %
-     - +6.42
-     - +0.18
-     - +7.41
-     - +0.13
-     - 0
-     - 0
-     - equivalent (mode replace, x as don't-care, layout paired)
-   * - pk
-     - 47,474
-     - 607,976
+   * - trk
+     - 408,963
+     - 5,937,952
      - 47 %
-     - +5.73
-     - +0.25
-     - +7.14
-     - +0.18
+     - +3.62
+     - +0.31
+     - +8.56
+     - +0.17
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
-   * - cgen
-     - 2,842
-     - 42,604
-     - 49 %
-     - +9.40
-     - +0.28
-     - +11.02
-     - +0.20
-     - 0
-     - 0
-     - equivalent (mode replace, layout paired)
-   * - snap
-     - 12,861 + 4 SRAM
-     - 3,949,446
-     - 25 %
-     - +6.14
-     - +0.30
-     - +9.71
-     - +0.16
-     - 0
-     - 0
-     - equivalent (mode replace, x as don't-care, layout paired)
-   * - icm
-     - 41,716 + 2 SRAM
-     - 897,970
-     - 46 %
-     - +8.49
-     - +0.26
-     - +10.67
-     - +0.13
+   * - fft
+     - 111,183 + 10 SRAM
+     - 5,603,064
+     - 37 %
+     - +6.38
+     - +0.23
+     - +7.42
+     - +0.14
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - gpc
-     - 99,091 + 7 SRAM
-     - 2,518,450
+     - 100,814 + 7 SRAM
+     - 2,535,696
      - 48 %
-     - +6.67
-     - +0.14
-     - +7.54
-     - +0.13
+     - +5.55
+     - +0.29
+     - +7.08
+     - +0.12
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
-   * - wipe
-     - 31,502 + 4 SRAM
-     - 2,425,543
-     - 36 %
-     - +7.04
-     - +0.34
-     - +10.04
-     - +0.16
+   * - det
+     - 153,801 + 24 SRAM
+     - 14,104,326
+     - 31 %
+     - +3.15
+     - +0.15
+     - +7.53
+     - +0.12
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - lpa
-     - 105,347 + 13 SRAM
-     - 2,250,095
+     - 104,579 + 13 SRAM
+     - 2,230,917
      - 48 %
-     - +8.03
-     - +0.09
-     - +10.57
-     - +0.11
+     - +7.71
+     - +0.18
+     - +10.35
+     - +0.15
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -196,186 +156,168 @@ fill and tap cells.
      - 0
      - 0
      - equivalent (mode replace, layout paired)
-   * - det
-     - 155,461 + 24 SRAM
-     - 14,110,956
-     - 31 %
-     - +3.56
-     - +0.03
-     - +7.81
-     - +0.11
+   * - snap
+     - 12,656 + 4 SRAM
+     - 3,948,065
+     - 25 %
+     - +6.35
+     - +0.33
+     - +9.83
+     - +0.16
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
-   * - fft
-     - 109,014 + 10 SRAM
-     - 5,587,379
-     - 36 %
-     - +6.03
-     - +0.23
-     - +7.46
+   * - ctl
+     - 41,452 + 1 SRAM
+     - 795,992
+     - 48 %
+     - +5.59
+     - +0.20
+     - +7.06
      - +0.14
      - 0
      - 0
-     - not proved (mode reset, x as don't-care, exit 1, NOT-EQUIVALENT (exit 1))
-   * - trk
-     - 408,963
-     - 5,937,952
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - pk
+     - 47,474
+     - 607,976
      - 47 %
-     - +3.62
-     - +0.31
-     - +8.56
+     - +5.73
+     - +0.25
+     - +7.14
+     - +0.18
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - icm
+     - 41,450 + 2 SRAM
+     - 896,716
+     - 46 %
+     - +8.95
+     - +0.20
+     - +10.87
      - +0.17
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
+   * - wipe
+     - 31,580 + 4 SRAM
+     - 2,425,609
+     - 36 %
+     - +7.05
+     - +0.31
+     - +10.04
+     - +0.15
+     - 0
+     - 0
+     - equivalent (mode replace, x as don't-care, layout paired)
+   * - cgen
+     - 2,842
+     - 42,604
+     - 49 %
+     - +9.40
+     - +0.28
+     - +11.02
+     - +0.20
+     - 0
+     - 0
+     - equivalent (mode replace, layout paired)
 
-Every unit routes with no router violation and no unrouted net, and meets
-setup and hold at both corners. The hold repair aims at 0.2 ns, and most
-units end below that aim while still positive (``mgn_det`` at +0.03 ns
-and ``mgn_lpa`` at +0.09 ns at the slow corner, and seven units between
-+0.11 and +0.14 ns at the fast corner). Eleven of the twelve routed
-netlists are proved equal to their RTL.
+Every unit routes with no router violation and no unrouted net, meets
+setup and hold at both corners, and is proved equal to its RTL. The hold
+repair aims at 0.2 ns, and several units end below that aim while still
+positive (``mgn_det`` at +0.15 ns and ``mgn_lpa`` at +0.18 ns at the slow
+corner, and nine units between +0.12 and +0.18 ns at the fast corner).
 
-The routed ``mgn_fft`` netlist is not proved. Its layout half passes.
-Against the reference, the job in mode replace used up its 1,200 s with
-5,262 compare points open (``fft_idle`` and the report words among them),
-and the checker listed 337 registers of the reference without a partner:
-166 that synthesis merged, 58 that it found constant, and 32 for which it
-found none. The job from reset then found a difference in its first
-frame, at the write enable (``A_WEN``) of the stage 8 delay RAM
-(``u_core.g_stage[8].u_bf.u_delay.g_two_port.u_ram``). The RAM wrapper
-holds every write for a cycle in ``write_pend_q``, which has no reset, and
-the delay line ties its write enable high, so synthesis removed that
-register as the constant 1, as its stages record. The netlist thus
-enables the macro write from power-up, which is one of the power-up
-states that the RTL allows, but the job from reset does not let an
-unreset register of the reference power up to match. The same difference
-came back when races between clock and reset were excluded.
-A job by hand that compares the two designs only after four clock ticks
-from any power-up (mode settled, which claims less) used up its 900 s
-without an answer. The best figure for ``mgn_fft`` is thus the layout
-half proved and one difference, at power-up, between the reference and
-the synthesized netlist. A reset on ``write_pend_q`` in the RAM wrapper
-would remove that difference, but it changes RTL that this round left
-alone.
+``mgn_fft`` (see Equivalence) was not proved before the RAM wrappers
+reset their held write: its delay lines tie the write enable high, so synthesis
+had removed the unreset ``write_pend_q`` as the constant 1, and the
+netlist wrote from the first clock edge where the RTL's first write
+enable was unknown.
 
 Runs
 ~~~~
 
-Each unit ran with its own ``make pnr-<unit>`` call, up to three side by
-side, on a machine shared with other long runs (load average 14 to 22 on
-8 cores). ``make pnr`` as a whole was not run. Note that the merge of the
-final RTL touched ``rtl/include``, on which every unit's synthesis depends
-in make, so a ``make pnr`` now would lay out all twelve units again.
-``mgn_gpc`` ran in two calls, ``make build/pnr/gpc/flow.done`` for
-synthesis and layout and then ``make pnr-gpc`` for the equivalence check.
-The ``mgn_fft`` check ran twice: first within ``make pnr-fft``, whose job
-from reset we stopped after 86 s to free memory for the netlist
-simulation, and then as ``tools/pnr_equiv.py --first-mode reset`` with
-three threads, which gave the row above. The jobs by hand on ``mgn_fft``
-and ``mgn_gpc`` that are named in this document are not in the table.
-
-Flow is the sum of the flow's own step times. Whole run is the wall time
-of the make calls from synthesis to the verdict, and the last column is
-the peak memory of the largest single process (the equivalence checker on
-``mgn_trk``, ``mgn_fft`` and ``mgn_lpa``, the GDS merge on ``mgn_det``
-and ``mgn_snap``).
+``make -j3 pnr PNR_CORES=2`` ran on a machine shared with the long
+simulations of the release (load average 3 to 20 on 8 cores). A first
+call synthesized all twelve units and then stopped in the flow, because
+the flow's own make ran with the job slots of the parallel make and looked
+for side files before they existed. The flow's make now runs alone, and a
+second call reused the twelve syntheses and took 85 minutes of wall time
+(9,297 s user and 655 s system) to lay out, prove and summarize all
+twelve units. Flow is the sum of the flow's own step times, and its
+memory the largest step. Each equivalence job is given as wall and
+processor time.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - RTL
-     - Cores
      - Flow
-     - Equivalence jobs
-     - Whole run
-     - Largest process
-   * - ``mgn_ctl``
-     - d779523
-     - 1
-     - 291 s
-     - layout 7 s; replace 55 s
-     - 529 s
-     - 0.7 GB
-   * - ``mgn_pk``
-     - d779523
-     - 1
-     - 251 s
-     - layout 4 s; replace 85 s
-     - 490 s
-     - 1.2 GB
-   * - ``mgn_cgen``
-     - d779523
-     - 1
-     - 26 s
-     - layout 1 s; replace 12 s
-     - 164 s
-     - 0.4 GB
-   * - ``mgn_snap``
-     - d779523
-     - 1
-     - 334 s
-     - layout 1 s; replace 12 s
-     - 511 s
-     - 2.7 GB
-   * - ``mgn_icm``
-     - 16049c8
-     - 1
-     - 211 s
-     - layout 3 s; replace 44 s
-     - 452 s
-     - 1.0 GB
-   * - ``mgn_gpc``
-     - d779523
-     - 1
-     - 2,074 s
-     - layout 24 s; replace 295 s
-     - 2,657 s
-     - 1.8 GB
-   * - ``mgn_wipe``
-     - d779523
-     - 1
-     - 234 s
-     - layout 3 s; replace 26 s
-     - 411 s
-     - 1.3 GB
-   * - ``mgn_lpa``
-     - 16049c8
-     - 2
-     - 809 s
-     - layout 20 s; replace 163 s
-     - 1,228 s
-     - 2.7 GB
-   * - ``mgn_fe``
-     - 16049c8
-     - 2
-     - 649 s
-     - layout 10 s; replace 254 s
-     - 1,227 s
-     - 2.0 GB
-   * - ``mgn_det``
-     - d779523
-     - 1
-     - 1,494 s
-     - layout 9 s; replace 212 s
-     - 1,954 s
-     - 7.0 GB
-   * - ``mgn_fft``
-     - d779523
-     - 1, then 3
-     - 1,790 s
-     - layout 20 s; replace 1,186 s (exit 2); reset stopped at 86 s; then layout 9 s; reset 397 s (exit 1)
-     - 3,916 s
-     - 4.6 GB
+     - Flow memory
+     - Layout half
+     - RTL half (replace)
    * - ``mgn_trk``
-     - d779523
-     - 2
-     - 3,147 s
-     - layout 111 s; replace 736 s
-     - 4,588 s
-     - 6.0 GB
+     - 3,758 s
+     - 4.2 GB
+     - 35 s / 67 s
+     - 323 s / 535 s
+   * - ``mgn_fft``
+     - 1,753 s
+     - 2.6 GB
+     - 6 s / 11 s
+     - 231 s / 361 s
+   * - ``mgn_gpc``
+     - 1,789 s
+     - 1.3 GB
+     - 9 s / 16 s
+     - 59 s / 92 s
+   * - ``mgn_det``
+     - 2,129 s
+     - 6.9 GB
+     - 9 s / 16 s
+     - 156 s / 243 s
+   * - ``mgn_lpa``
+     - 1,393 s
+     - 1.2 GB
+     - 13 s / 27 s
+     - 100 s / 158 s
+   * - ``mgn_fe``
+     - 748 s
+     - 1.9 GB
+     - 10 s / 22 s
+     - 140 s / 228 s
+   * - ``mgn_snap``
+     - 190 s
+     - 2.6 GB
+     - 1 s / 2 s
+     - 8 s / 13 s
+   * - ``mgn_ctl``
+     - 132 s
+     - 0.7 GB
+     - 3 s / 6 s
+     - 18 s / 26 s
+   * - ``mgn_pk``
+     - 133 s
+     - 0.7 GB
+     - 3 s / 5 s
+     - 47 s / 76 s
+   * - ``mgn_icm``
+     - 116 s
+     - 0.7 GB
+     - 3 s / 6 s
+     - 38 s / 53 s
+   * - ``mgn_wipe``
+     - 138 s
+     - 1.3 GB
+     - 3 s / 5 s
+     - 15 s / 23 s
+   * - ``mgn_cgen``
+     - 12 s
+     - 0.4 GB
+     - 0 s / 1 s
+     - 4 s / 6 s
+
 
 Constraints
 -----------
