@@ -1893,16 +1893,15 @@ top_MODULES=test_top_trk_cn0``.
 Long runs on the final RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on the final RTL under Verilator with every bound
-checker (``dv/tests/top/long.f``), from one build shared by all of them
-(``long_run.py --obj-dir``). The build makes only the testbench public, as
-the coverage build does. The runner's default makes every signal of the
-design public and writable, and a first set of the same runs on such a
-build went about four times slower (1.8 ms of simulated time a minute in
-case 6 against about 9). Those first runs were lowered to the lowest
-priority and left running, and their results are not quoted. The machine
-was shared with layouts, proofs and a CI run throughout (load 10 to 26 on
-8 cores). The build took 216 s.
+The runs below were made on the release RTL (commit ``1c1fb5e``, whose
+``rtl/`` is that of the release) under Verilator with every bound checker
+(``dv/tests/top/long.f``), from one build shared by the first four
+(``long_run.py --obj-dir``, 128 s). The build makes only the testbench
+public, as the coverage build does. ``make test-top-confirm-long`` makes
+its own coverage build and ran its five modules side by side on it
+(``CONFIRM_LONG_ARGS=--jobs 5``). The machine was shared with the twelve
+unit layouts, the full synthesis and the netlist simulation (load 3 to 30
+on 8 cores), so the wall times are long against the processor times.
 
 .. list-table::
    :header-rows: 1
@@ -1920,36 +1919,37 @@ was shared with layouts, proofs and a CI run throughout (load 10 to 26 on
        words equal the model chain. Phase lock came at dump 165 (166 ms
        after the start) and bit sync at dump 322 on epoch 3, the data edge,
        so the reset ``BS_MIN`` decides within the 340 to 360 dumps that the
-       model chain gave before. The C/N0 windows after the lock read 41.5,
-       42.2, 43.2 and 44.1 dB-Hz for 45 dB-Hz. 2,494 s of wall time for
-       348 ms of simulated time.
+       model chain gave before. The C/N0 read 44.1 dB-Hz at the end for
+       45 dB-Hz, and the windows after the lock 41.5, 42.2, 43.2 and 44.1.
+       5,437 s of wall time (2,187 s of processor time) for 348 ms of
+       simulated time.
    * - ``make acceptance-l5-rtl`` (model seed 0, the whole snapshot, 11
        cold passes, a 10-pass PCND job on live capture, 40 NH passes on
        each of I5 and Q5, 40 dB-Hz)
      - Passes. Cold-search peak at point 14,955 (signal at 14,954.2, PSNR
        11.4 dB), live refine peak at 8,191 (signal at 8,191.35), NH10 phase
        3 on I5 and NH20 phase 15 on Q5 as played, every report and dump
-       bit-exact to the model. 2,475 s.
+       bit-exact to the model. 3,823 s (1,118 s of processor time).
    * - ``make test-top-segmented-gaps``
      - Passes. CM-like job 1,384,360 cycles a pass against 1,351,680 frame
-       cycles (2.42 %), L5-like job 369,060 against 368,640 (0.11 %). 2,140 s.
-   * - ``make test-top-confirm-long`` (``MGN_LONG=1``, coverage build):
-       ``test_top_gpc`` and ``test_top_mcdd`` in the target, and
-       ``test_top_icm``, ``test_top_icm_tones`` and ``test_top_gpc_perf``
-       as separate runs on its build
-     - Every test passes: ``test_top_gpc`` 3 of 3 in 1,453 s (every NH10
-       phase at three residual carriers), ``test_top_mcdd`` 2 of 2 in
-       1,946 s, ``test_top_icm`` 3 of 3 in 220 s, ``test_top_icm_tones`` 4
-       of 4 in 309 s (acceptance case 5 at full C/A length with the range
-       of bins 148 to 171, report and dump equal to the model) and
-       ``test_top_gpc_perf`` 3 of 3 in 681 s (GPCDD pass intervals 34,776
-       to 34,845 cycles, no tap stall, and the first 18 passes of the case
-       2 recipes bit-exact).
+       cycles (2.42 %), L5-like job 369,060 against 368,640 (0.11 %).
+       2,877 s (845 s).
    * - ``make acceptance-l2c-rtl`` (two CM passes, one CL pass of 75
        planes)
      - Passes. Both CM passes (rows 18 and 19) and the CL pass are
        bit-exact to the model. After two passes at 30 dB-Hz the CM peak is
-       not yet on the signal, and detection is not judged here. 3,074 s.
+       not yet on the signal, and detection is not judged here. 5,010 s
+       (1,883 s).
+   * - ``make test-top-confirm-long`` (``MGN_LONG=1``, coverage build,
+       ``CONFIRM_LONG_ARGS=--jobs 5``)
+     - Every test passes: ``test_top_gpc`` 3 of 3 in 1,409 s (every NH10
+       phase at three residual carriers), ``test_top_mcdd`` 2 of 2 in
+       2,518 s, ``test_top_icm`` 3 of 3 in 569 s, ``test_top_icm_tones`` 4
+       of 4 in 754 s (acceptance case 5 at full C/A length, report and dump
+       equal to the model) and ``test_top_gpc_perf`` 3 of 3 in 1,193 s
+       (GPCDD pass intervals 34,776 to 34,845 cycles, no tap stall, and the
+       first 18 passes of the case 2 recipes bit-exact). 3,497 s of wall
+       time for the target (4,534 s of processor time).
 
 The model runs of acceptance cases 3, 4 and 5 were made again on the
 current model with the default inverse schedule: ``make acceptance-l5``
@@ -1961,8 +1961,9 @@ and CL in 10 of 10 seeds, two with the CL code's end inside the job) and
 The cost of the bound checkers was measured once on two tracking tests
 (``test_top_trk``: ``closed_loops_bit_exact`` and ``override_and_release``)
 with the shared build and with a build of the same files less
-``dv/checkers`` (``long_run.py --no-checkers``), run side by side. They took
-53.9 s and 44.6 s of processor time, so the checkers add about 21 %.
+``dv/checkers`` (``long_run.py --no-checkers``), run side by side on an
+otherwise quiet machine. They took 52.7 s and 44.7 s of processor time,
+so the checkers add about 18 %.
 The loss of lock at full C/A length is run on the model only
 (``dv/model/tests/test_trk_model.py``).
 
