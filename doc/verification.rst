@@ -2229,13 +2229,11 @@ Tests
 Results
 ~~~~~~~
 
-The release netlist came from RTL identical to commit ``16049c8``, the
-final RTL (the C/N0 change in ``rtl/lpa``, the restart change in
-``rtl/fe`` and ``rtl/icm``, and the port wiring in ``rtl/mgn_top.v``). It
-has 1,067,542 cells and 158,189 registers, and synthesis estimates its
-worst setup slack at +3.06 ns. The machine was shared, at a load average
-of 14 to 22 on its 8 cores, with up to three unit layouts beside the
-simulations.
+The release netlist came from commit ``1c1fb5e``, whose ``rtl/`` is
+that of the release. It has 1,065,062 cells and 158,187 registers, and
+synthesis estimates its worst setup slack at +3.21 ns (a notch stage of
+``mgn_fe``). The machine was shared with the unit layouts and the long
+simulations, at a load average of 3 to 30 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -2243,16 +2241,16 @@ simulations.
 
    * - Run
      - Outcome
-   * - ``make synth SYNTH_THREADS=3``
-     - 18.5 minutes, 4.0 GB at most
+   * - ``make synth SYNTH_THREADS=1``
+     - 56 minutes on the shared machine
    * - ``make gls-sim GLS_MODULES=test_gls_reset``, ``GLS_THREADS=1``
      - Passes. Every control output is known from the first cycle and
        stays known, the in-reset values and the fixed AXI fields are right,
        and all 548 registers read their reset values. ``wdata`` and
        ``wlast`` had X bits in all 3,409 sampled cycles (no write was
        made), ``prdata``, ``awaddr`` and ``awlen`` in none. The register
-       reads took 3,210 core cycles, and the run 2,400 s at 1.2 to 1.5
-       cycles a second, 10.8 GB at most.
+       reads took 3,210 core cycles, and the simulation 2,736 s at 1.3
+       cycles a second, 7.4 GB at most.
    * - ``make gls-sim GLS_MODULES=test_gls_job``, ``GLS_THREADS=1``
      - Not finished. The first 500 of the 12,704 core cycles took 618 s
        (0.81 cycles a second), and the next 500 had not finished 11
@@ -2267,7 +2265,7 @@ test modules passed on the RTL of that time in the simulator from X
 (15.5 s), but they were not run on the RTL of this release.
 
 The probe found 54,878 flops of the release netlist still X 16 cycles
-after reset, in 2,103 registers (54,862 in 2,104 on the earlier netlist).
+after reset, 132 of them in registers with an asynchronous reset.
 Every unit except the code generator and the tracking channels has some.
 54,746 of them have no reset: memories built from flops (the writer's
 word FIFO, the queue RAM's output stage), pipeline data and the first and
@@ -2289,11 +2287,10 @@ and the grid's ``first_cell_q`` and ``left_full_q`` are data beside a
 reset valid flag. The fill unit's ``pending_steps_q`` is read only by the
 later blocks of a job, after the job's first block has written it. The
 screen found no control register left X, so no case is raised, but it
-went by names and did not open the RTL of every register. On the release
-netlist only the registers of ``u_fe``, ``u_icm`` and ``u_lpa`` were
-screened again, with flush, restart, pending and busy added to the names.
-The screen found the notch stages' flags again and the row select and
-read data of the loop-assist state RAM, and no control register.
+went by names and did not open the RTL of every register. The RTL review
+(:doc:`rtl_review`) then classified every register without reset from the
+RTL itself and found ten control registers of the carrier wipe among them,
+each loaded at job start before any use (row U2 of :doc:`design_review`).
 
 Synthesis reports 1,832 register bits that it turned into constants, and it
 takes an unreset one among them to power up at its constant. Those flops
