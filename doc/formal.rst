@@ -1017,16 +1017,26 @@ each simulation checks it too. ``mgn_ctl_progress_chk`` (in
 It checks a phase only
 while the slave keeps to the limits above and ``RING_ROOM`` and the
 holding store are free, because a slower slave or a full ring stretches
-the phase legally. ``mgn_<unit>_abort_chk`` holds ``abort_bounded`` for
-each chain unit, and the det twin ends its check at a register request as
-the proof does. ``mgn_gpc_done_chk`` holds ``follow_done_bounded`` and
-``done_bounded``, the latter only for a GPCDD job with M = 2 and one
-candidate and no tap after ``det_done``.
-``mgn_pk_done_chk`` holds the stated 256-cycle bound of ``pk_prog:done``,
-counted from a ``det_done`` that follows ``det_acc_done``, and
-``mgn_det_done_chk`` the stated bound of ``det_prog:done`` for a job at the
-smallest grid, ending its check at a register request or a zone request
-later than 6 cycles. These three twins check bounds that are not proved.
+the phase legally. The checker of each chain unit holds ``abort_bounded``,
+and the det twin ends its check at a register request as the proof does.
+``mgn_gpc_chk`` holds ``follow_done_bounded`` and ``done_bounded``, the
+latter only for a GPCDD job with M = 2 and one candidate and no tap after
+``det_done``.
+``mgn_pk_chk`` holds ``done_bounded`` at the stated 256-cycle bound of
+``pk_prog:done``, counted from a ``det_done`` that follows
+``det_acc_done``, and ``mgn_det_chk`` holds ``done_bounded`` at the stated
+bound of ``det_prog:done`` for a job at the smallest grid, ending its check
+at a register request or a zone request later than 6 cycles. These three
+done twins check bounds that are not proved.
+
+The chain-unit twins are instances of ``mgn_cycle_bound_chk``
+(``dv/checkers/mgn_cycle_bound_chk.sv``), named after the bound they hold.
+It counts the cycles from a start event until the event that ends the wait
+and asserts the count against the bound while the unit's condition holds,
+so a failure shows the twin's name in its scope (for example
+``u_mgn_pk_chk.done_bounded.held``). Each unit checker takes its bounds as
+parameters (``AbortBound``, ``DoneBound`` and, in ``mgn_gpc_chk``,
+``FollowBound``).
 
 Seeded bugs
 -----------

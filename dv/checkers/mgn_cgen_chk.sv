@@ -1,6 +1,8 @@
 // Code generator invariants: register bus answers, seek, step and bookmark rules
 
-module mgn_cgen_chk (
+module mgn_cgen_chk #(
+    parameter int AbortBound = 0
+) (
     input logic        clk_core,
     input logic        core_rst_n,
     input logic        ctl_rb_req,
@@ -110,6 +112,21 @@ module mgn_cgen_chk (
   assert property (ctl_job_start || ctl_job_abort |=> !cgen_acq_ready && cgen_idle)
   else $error("mgn_cgen: ready or seek survived a job start or abort");
 
+  // Abort bound, the concurrent twin of cgen_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_cgen: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || cgen_idle),
+      .check     (1'b1),
+      .counting  ()
+  );
+
 endmodule
 
 bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
@@ -133,48 +150,4 @@ bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
     .cgen_l2c_sel_q  (cgen_l2c_sel_q),
     .wipe_gen_mark   (wipe_gen_mark),
     .wipe_gen_restore(wipe_gen_restore)
-);
-
-// Abort bound, the concurrent twin of cgen_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-module mgn_cgen_abort_chk #(
-    parameter int AbortBound = 0
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_cgen: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_cgen mgn_cgen_abort_chk u_mgn_cgen_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .unit_idle    (cgen_idle)
 );

@@ -1,6 +1,10 @@
 // Grid accumulation invariants: register bus, store port sharing, streams and job steps
 
-module mgn_det_chk (
+module mgn_det_chk #(
+    parameter int AbortBound = 9,
+    parameter int DoneBound  = 4095,
+    parameter int ZoneWait   = 6
+) (
     input logic        clk_core,
     input logic        core_rst_n,
     input logic        ctl_rb_req,
@@ -27,7 +31,15 @@ module mgn_det_chk (
     input logic        sum_write,
     input logic        seg_read,
     input logic        seg_write,
-    input logic        seg_store_en
+    input logic        seg_store_en,
+    input logic        last_frame_end,
+    input logic        pk_zone_req,
+    input logic [12:0] cfg_point_mask,
+    input logic [ 7:0] cfg_nrot,
+    input logic [ 3:0] cfg_nsub,
+    input logic [ 6:0] cfg_planes,
+    input logic [ 7:0] cfg_segments,
+    input logic        cfg_dump
 );
 
   default clocking @(posedge clk_core);
@@ -107,6 +119,70 @@ module mgn_det_chk (
   cover_dump_stall :
   cover property (det_dump_valid && !ctl_dump_ready);
 
+  // Abort bound, the concurrent twin of det_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  // A register request may start a debug read that holds the scan for three
+  // cycles, so one during the wait ends the check, as in the proof.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_det: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || det_idle || ctl_rb_req),
+      .check     (1'b1),
+      .counting  ()
+  );
+
+  // Done bound, the concurrent twin of det_prog:done. At the smallest grid
+  // (N = 256, one rotation, one sub-offset, one plane, no segments, no dump)
+  // det_done follows the last frame within DoneBound + 1 cycles. A late zone
+  // request from mgn_pk or a register request ends the check, as the proof
+  // assumes neither.
+  logic done_counting;
+  logic done_acc_seen_q;
+  logic zone_asked_q;
+  logic excused_q;
+  int zone_wait_q;
+
+  wire smallest = cfg_point_mask == 13'd255 && cfg_nrot == 8'd1 && cfg_nsub == 4'd1 &&
+      cfg_planes == 7'd1 && cfg_segments == 8'd0 && !cfg_dump;
+  wire done_ends = ctl_job_start || ctl_job_abort || det_done;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      done_acc_seen_q <= 1'b0;
+      zone_asked_q    <= 1'b0;
+      excused_q       <= 1'b0;
+      zone_wait_q     <= 0;
+    end else if (done_ends) begin
+      done_acc_seen_q <= 1'b0;
+      zone_asked_q    <= 1'b0;
+      excused_q       <= 1'b0;
+      zone_wait_q     <= 0;
+    end else begin
+      if (det_acc_done) done_acc_seen_q <= 1'b1;
+      if (pk_zone_req) zone_asked_q <= 1'b1;
+      if (done_acc_seen_q && !zone_asked_q && !pk_zone_req) zone_wait_q <= zone_wait_q + 1;
+      if (ctl_rb_req || zone_wait_q > ZoneWait) excused_q <= 1'b1;
+    end
+  end
+
+  mgn_cycle_bound_chk #(
+      .Bound  (DoneBound),
+      .Waiting("mgn_det: no det_done"),
+      .Since  ("the last frame")
+  ) done_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (last_frame_end && !done_counting && !done_ends),
+      .stop      (done_ends),
+      .check     (smallest && !excused_q),
+      .counting  (done_counting)
+  );
+
 endmodule
 
 bind mgn_det mgn_det_chk u_mgn_det_chk (
@@ -136,127 +212,13 @@ bind mgn_det mgn_det_chk u_mgn_det_chk (
     .sum_write     (u_grid.u_accum.access_7),
     .seg_read      (u_grid.u_seg.access_r),
     .seg_write     (u_grid.u_seg.access_p[9]),
-    .seg_store_en  (u_grid.seg_sum_en || u_grid.seg_prev_en)
-);
-
-// Abort bound, the concurrent twin of det_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-// A register request may start a debug read that holds the scan for three
-// cycles, so one during the wait ends the check, as in the proof.
-module mgn_det_abort_chk #(
-    parameter int AbortBound = 9
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic ctl_rb_req,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle || ctl_rb_req) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_det: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_det mgn_det_abort_chk u_mgn_det_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .ctl_rb_req   (ctl_rb_req),
-    .unit_idle    (det_idle)
-);
-
-// Done bound, the concurrent twin of det_prog:done. At the smallest grid
-// (N = 256, one rotation, one sub-offset, one plane, no segments, no dump)
-// det_done follows the last frame within DoneBound + 1 cycles. A late zone
-// request from mgn_pk or a register request ends the check, as the proof
-// assumes neither.
-module mgn_det_done_chk #(
-    parameter int DoneBound = 4095,
-    parameter int ZoneWait  = 6
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic ctl_rb_req,
-    input logic last_frame_end,
-    input logic det_acc_done,
-    input logic pk_zone_req,
-    input logic det_done,
-    input logic smallest
-);
-
-  logic last_seen_q;
-  logic acc_seen_q;
-  logic zone_asked_q;
-  logic excused_q;
-  int   zone_wait_q;
-  int   done_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      last_seen_q   <= 1'b0;
-      acc_seen_q    <= 1'b0;
-      zone_asked_q  <= 1'b0;
-      excused_q     <= 1'b0;
-      zone_wait_q   <= 0;
-      done_cycles_q <= 0;
-    end else if (ctl_job_start || ctl_job_abort || det_done) begin
-      last_seen_q   <= 1'b0;
-      acc_seen_q    <= 1'b0;
-      zone_asked_q  <= 1'b0;
-      excused_q     <= 1'b0;
-      zone_wait_q   <= 0;
-      done_cycles_q <= 0;
-    end else begin
-      if (last_frame_end) last_seen_q <= 1'b1;
-      if (last_seen_q) done_cycles_q <= done_cycles_q + 1;
-      if (det_acc_done) acc_seen_q <= 1'b1;
-      if (pk_zone_req) zone_asked_q <= 1'b1;
-      if (acc_seen_q && !zone_asked_q && !pk_zone_req) zone_wait_q <= zone_wait_q + 1;
-      if (ctl_rb_req || zone_wait_q > ZoneWait) excused_q <= 1'b1;
-    end
-  end
-
-  done_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !last_seen_q || !smallest || excused_q || done_cycles_q <= DoneBound)
-  else $error("mgn_det: no det_done %0d cycles after the last frame", done_cycles_q + 1);
-
-endmodule
-
-bind mgn_det mgn_det_done_chk u_mgn_det_done_chk (
-    .clk_core(clk_core),
-    .core_rst_n(core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .ctl_rb_req(ctl_rb_req),
+    .seg_store_en  (u_grid.seg_sum_en || u_grid.seg_prev_en),
     .last_frame_end(in_last_eof),
-    .det_acc_done(det_acc_done),
-    .pk_zone_req(pk_zone_req),
-    .det_done(det_done),
-    .smallest      (cfg_point_mask == 13'd255 && cfg_nrot == 8'd1 && cfg_nsub == 4'd1 &&
-                    cfg_planes == 7'd1 && cfg_segments == 8'd0 && !cfg_dump)
+    .pk_zone_req   (pk_zone_req),
+    .cfg_point_mask(cfg_point_mask),
+    .cfg_nrot      (cfg_nrot),
+    .cfg_nsub      (cfg_nsub),
+    .cfg_planes    (cfg_planes),
+    .cfg_segments  (cfg_segments),
+    .cfg_dump      (cfg_dump)
 );

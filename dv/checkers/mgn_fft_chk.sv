@@ -1,6 +1,8 @@
 // Correlation engine invariants: register bus, block takes, frame issue and output frames
 
-module mgn_fft_chk (
+module mgn_fft_chk #(
+    parameter int AbortBound = 1
+) (
     input logic        clk_core,
     input logic        core_rst_n,
     input logic        ctl_rb_req,
@@ -156,6 +158,21 @@ module mgn_fft_chk (
   cover_padded_code_frame :
   cover property (pad_active ##1 !pad_active);
 
+  // Abort bound, the concurrent twin of fft_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_fft: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || fft_idle),
+      .check     (1'b1),
+      .counting  ()
+  );
+
 endmodule
 
 bind mgn_fft mgn_fft_chk u_mgn_fft_chk (
@@ -199,48 +216,4 @@ bind mgn_fft mgn_fft_chk u_mgn_fft_chk (
     .fft_out_seg      (fft_out_seg),
     .fft_out_row      (fft_out_row),
     .job_active       (job_active)
-);
-
-// Abort bound, the concurrent twin of fft_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-module mgn_fft_abort_chk #(
-    parameter int AbortBound = 1
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_fft: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_fft mgn_fft_abort_chk u_mgn_fft_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .unit_idle    (fft_idle)
 );

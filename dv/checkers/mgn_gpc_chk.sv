@@ -1,6 +1,10 @@
 // Confirmation invariants: register bus, tap FIFO bound, lag RAM port sharing and job steps
 
-module mgn_gpc_chk (
+module mgn_gpc_chk #(
+    parameter int AbortBound  = 6,
+    parameter int FollowBound = 1,
+    parameter int DoneBound   = 4095
+) (
     input logic       clk_core,
     input logic       core_rst_n,
     input logic       ctl_rb_req,
@@ -17,8 +21,13 @@ module mgn_gpc_chk (
     input logic       lag_read,
     input logic       lag_write,
     input logic       combining,
-    input logic       mac_busy
+    input logic       mac_busy,
+    input logic [2:0] cfg_detector,
+    input logic [4:0] cfg_m,
+    input logic [6:0] cfg_cand_n
 );
+
+  `include "mgn_defs.vh"
 
   default clocking @(posedge clk_core);
   endclocking
@@ -86,6 +95,64 @@ module mgn_gpc_chk (
   cover_fifo_deep :
   cover property (fifo_count > 10'd64);
 
+  // Abort bound, the concurrent twin of gpc_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_gpc: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || gpc_idle),
+      .check     (1'b1),
+      .counting  ()
+  );
+
+  // Done bounds, the concurrent twins of gpc_prog:follow and gpc_prog:done.
+  // A job without confirmation ends two cycles after det_done. A GPCDD job
+  // with M = 2 and one candidate ends within DoneBound + 1 cycles, provided no
+  // tap arrives after det_done. Larger GPCDD and MCDD jobs are not checked.
+  wire  follow = cfg_detector != MGN_DET_GPCDD && cfg_detector != MGN_DET_MCDD;
+  wire  smallest = cfg_detector == MGN_DET_GPCDD && cfg_m == 5'd2 && cfg_cand_n == 7'd1;
+  logic done_counting;
+  logic tap_late_q;
+  wire  done_ends = ctl_job_start || ctl_job_abort || gpc_done;
+  wire  done_start = det_done && job_live && !done_counting && !done_ends;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) tap_late_q <= 1'b0;
+    else if (done_ends) tap_late_q <= 1'b0;
+    else if (done_counting && det_tap_valid) tap_late_q <= 1'b1;
+  end
+
+  mgn_cycle_bound_chk #(
+      .Bound  (FollowBound),
+      .Waiting("mgn_gpc: no gpc_done"),
+      .Since  ("det_done")
+  ) follow_done_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (done_start),
+      .stop      (done_ends),
+      .check     (follow),
+      .counting  (done_counting)
+  );
+
+  mgn_cycle_bound_chk #(
+      .Bound  (DoneBound),
+      .Waiting("mgn_gpc: no gpc_done"),
+      .Since  ("det_done")
+  ) done_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (done_start),
+      .stop      (done_ends),
+      .check     (smallest && !tap_late_q),
+      .counting  ()
+  );
+
 endmodule
 
 bind mgn_gpc mgn_gpc_chk u_mgn_gpc_chk (
@@ -105,122 +172,7 @@ bind mgn_gpc mgn_gpc_chk u_mgn_gpc_chk (
     .lag_read     (u_mac.issue_read),
     .lag_write    (u_mac.write_valid),
     .combining    (combining),
-    .mac_busy     (u_mac.busy)
-);
-
-// Abort bound, the concurrent twin of gpc_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-module mgn_gpc_abort_chk #(
-    parameter int AbortBound = 6
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_gpc: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_gpc mgn_gpc_abort_chk u_mgn_gpc_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .unit_idle    (gpc_idle)
-);
-
-// Done bounds, the concurrent twins of gpc_prog:follow and gpc_prog:done.
-// A job without confirmation ends two cycles after det_done. A GPCDD job
-// with M = 2 and one candidate ends within DoneBound + 1 cycles, provided no
-// tap arrives after det_done. Larger GPCDD and MCDD jobs are not checked.
-module mgn_gpc_done_chk #(
-    parameter int FollowBound = 1,
-    parameter int DoneBound   = 4095
-) (
-    input logic       clk_core,
-    input logic       core_rst_n,
-    input logic       ctl_job_start,
-    input logic       ctl_job_abort,
-    input logic       det_done,
-    input logic       gpc_done,
-    input logic       det_tap_valid,
-    input logic [2:0] cfg_detector,
-    input logic [4:0] cfg_m,
-    input logic [6:0] cfg_cand_n
-);
-
-  `include "mgn_defs.vh"
-
-  logic job_live_q;
-  logic det_seen_q;
-  logic tap_late_q;
-  int   done_cycles_q;
-
-  wire  follow = cfg_detector != MGN_DET_GPCDD && cfg_detector != MGN_DET_MCDD;
-  wire  smallest = cfg_detector == MGN_DET_GPCDD && cfg_m == 5'd2 && cfg_cand_n == 7'd1;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      job_live_q    <= 1'b0;
-      det_seen_q    <= 1'b0;
-      tap_late_q    <= 1'b0;
-      done_cycles_q <= 0;
-    end else if (ctl_job_start || ctl_job_abort || gpc_done) begin
-      job_live_q <= ctl_job_start;
-      det_seen_q <= 1'b0;
-      tap_late_q <= 1'b0;
-    end else if (det_done && job_live_q && !det_seen_q) begin
-      det_seen_q    <= 1'b1;
-      done_cycles_q <= 0;
-    end else if (det_seen_q) begin
-      done_cycles_q <= done_cycles_q + 1;
-      if (det_tap_valid) tap_late_q <= 1'b1;
-    end
-  end
-
-  follow_done_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !det_seen_q || !follow || done_cycles_q <= FollowBound)
-  else $error("mgn_gpc: no gpc_done %0d cycles after det_done", done_cycles_q + 1);
-
-  done_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !det_seen_q || !smallest || tap_late_q || done_cycles_q <= DoneBound)
-  else $error("mgn_gpc: no gpc_done %0d cycles after det_done", done_cycles_q + 1);
-
-endmodule
-
-bind mgn_gpc mgn_gpc_done_chk u_mgn_gpc_done_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .det_done     (det_done),
-    .gpc_done     (gpc_done),
-    .det_tap_valid(det_tap_valid),
+    .mac_busy     (u_mac.busy),
     .cfg_detector (cfg_detector),
     .cfg_m        (cfg_m),
     .cfg_cand_n   (cfg_cand_n)

@@ -1,6 +1,9 @@
 // Peak search invariants: register bus, list order, zone request and done
 
-module mgn_pk_chk (
+module mgn_pk_chk #(
+    parameter int AbortBound = 0,
+    parameter int DoneBound  = 255
+) (
     input logic            clk_core,
     input logic            core_rst_n,
     input logic            ctl_rb_req,
@@ -8,6 +11,7 @@ module mgn_pk_chk (
     input logic            ctl_job_start,
     input logic            ctl_job_abort,
     input logic            pk_idle,
+    input logic            det_acc_done,
     input logic            det_done,
     input logic            pk_done,
     input logic            pk_zone_req,
@@ -71,6 +75,53 @@ module mgn_pk_chk (
   cover_full_list :
   cover property (entries[60*7+59]);
 
+  // Abort bound, the concurrent twin of pk_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_pk: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || pk_idle),
+      .check     (1'b1),
+      .counting  ()
+  );
+
+  // Done bound, the concurrent twin of pk_prog:done. Once det_done has come
+  // after det_acc_done in a job, pk_done follows within DoneBound + 1 cycles.
+  wire  done_ends = ctl_job_start || ctl_job_abort || pk_done;
+  logic done_job_live_q;
+  logic done_acc_seen_q;
+  logic done_counting;
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      done_job_live_q <= 1'b0;
+      done_acc_seen_q <= 1'b0;
+    end else if (done_ends) begin
+      done_job_live_q <= ctl_job_start;
+      done_acc_seen_q <= 1'b0;
+    end else if (det_acc_done && done_job_live_q) begin
+      done_acc_seen_q <= 1'b1;
+    end
+  end
+
+  mgn_cycle_bound_chk #(
+      .Bound  (DoneBound),
+      .Waiting("mgn_pk: no pk_done"),
+      .Since  ("det_done")
+  ) done_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (det_done && done_acc_seen_q && !done_counting && !done_ends),
+      .stop      (done_ends),
+      .check     (1'b1),
+      .counting  (done_counting)
+  );
+
 endmodule
 
 bind mgn_pk mgn_pk_chk u_mgn_pk_chk (
@@ -81,109 +132,9 @@ bind mgn_pk mgn_pk_chk u_mgn_pk_chk (
     .ctl_job_start(ctl_job_start),
     .ctl_job_abort(ctl_job_abort),
     .pk_idle      (pk_idle),
+    .det_acc_done (det_acc_done),
     .det_done     (det_done),
     .pk_done      (pk_done),
     .pk_zone_req  (pk_zone_req),
     .entries      (peak_entries)
-);
-
-// Abort bound, the concurrent twin of pk_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-module mgn_pk_abort_chk #(
-    parameter int AbortBound = 0
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_pk: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_pk mgn_pk_abort_chk u_mgn_pk_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .unit_idle    (pk_idle)
-);
-
-// Done bound, the concurrent twin of pk_prog:done. Once det_done has come
-// after det_acc_done in a job, pk_done follows within DoneBound + 1 cycles.
-module mgn_pk_done_chk #(
-    parameter int DoneBound = 255
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic det_acc_done,
-    input logic det_done,
-    input logic pk_done
-);
-
-  logic job_live_q;
-  logic acc_seen_q;
-  logic det_seen_q;
-  int   done_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      job_live_q    <= 1'b0;
-      acc_seen_q    <= 1'b0;
-      det_seen_q    <= 1'b0;
-      done_cycles_q <= 0;
-    end else if (ctl_job_start || ctl_job_abort || pk_done) begin
-      job_live_q <= ctl_job_start;
-      acc_seen_q <= 1'b0;
-      det_seen_q <= 1'b0;
-    end else begin
-      if (det_acc_done && job_live_q) acc_seen_q <= 1'b1;
-      if (det_done && acc_seen_q && !det_seen_q) begin
-        det_seen_q    <= 1'b1;
-        done_cycles_q <= 0;
-      end else if (det_seen_q) begin
-        done_cycles_q <= done_cycles_q + 1;
-      end
-    end
-  end
-
-  done_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !det_seen_q || done_cycles_q <= DoneBound)
-  else $error("mgn_pk: no pk_done %0d cycles after det_done", done_cycles_q + 1);
-
-endmodule
-
-bind mgn_pk mgn_pk_done_chk u_mgn_pk_done_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .det_acc_done (det_acc_done),
-    .det_done     (det_done),
-    .pk_done      (pk_done)
 );

@@ -1,6 +1,8 @@
 // Handshake and store invariants of the carrier wipe, bound to mgn_wipe
 
-module mgn_wipe_chk (
+module mgn_wipe_chk #(
+    parameter int AbortBound = 8
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        ctl_job_start,
@@ -186,6 +188,21 @@ module mgn_wipe_chk (
   assert property (wipe_idle |-> !wipe_rd_req && !wipe_rd_ready && !wipe_blk_ready)
   else $error("mgn_wipe: activity while idle");
 
+  // Abort bound, the concurrent twin of wipe_prog:abort. After ctl_job_abort the
+  // unit must show idle within AbortBound + 1 cycles, unless a new job starts.
+  mgn_cycle_bound_chk #(
+      .Bound  (AbortBound),
+      .Waiting("mgn_wipe: still busy"),
+      .Since  ("an abort")
+  ) abort_bounded (
+      .clk_core  (clk),
+      .core_rst_n(rst_n),
+      .start     (ctl_job_abort),
+      .stop      (ctl_job_start || wipe_idle),
+      .check     (1'b1),
+      .counting  ()
+  );
+
 endmodule
 
 bind mgn_wipe mgn_wipe_chk u_wipe_chk (
@@ -233,48 +250,4 @@ bind mgn_wipe mgn_wipe_chk u_wipe_chk (
     .head_bank       (u_fill.u_update.head_bank),
     .write_valid     (u_fill.u_update.upd_valid_s3),
     .write_bank      (u_fill.u_update.upd_word_s3[0])
-);
-
-// Abort bound, the concurrent twin of wipe_prog:abort. After ctl_job_abort the
-// unit must show idle within AbortBound + 1 cycles, unless a new job starts.
-module mgn_wipe_abort_chk #(
-    parameter int AbortBound = 8
-) (
-    input logic clk_core,
-    input logic core_rst_n,
-    input logic ctl_job_start,
-    input logic ctl_job_abort,
-    input logic unit_idle
-);
-
-  logic aborting_q;
-  int   abort_cycles_q;
-
-  always_ff @(posedge clk_core or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      aborting_q     <= 1'b0;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_abort) begin
-      aborting_q     <= 1'b1;
-      abort_cycles_q <= 0;
-    end else if (ctl_job_start || unit_idle) begin
-      aborting_q <= 1'b0;
-    end else if (aborting_q) begin
-      abort_cycles_q <= abort_cycles_q + 1;
-    end
-  end
-
-  abort_bounded :
-  assert property (@(posedge clk_core) disable iff (!core_rst_n)
-      !aborting_q || abort_cycles_q <= AbortBound)
-  else $error("mgn_wipe: still busy %0d cycles after an abort", abort_cycles_q + 1);
-
-endmodule
-
-bind mgn_wipe mgn_wipe_abort_chk u_mgn_wipe_abort_chk (
-    .clk_core     (clk_core),
-    .core_rst_n   (core_rst_n),
-    .ctl_job_start(ctl_job_start),
-    .ctl_job_abort(ctl_job_abort),
-    .unit_idle    (wipe_idle)
 );

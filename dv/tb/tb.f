@@ -3,6 +3,7 @@
 dv/checkers/mgn_lib_chk.sv
 dv/checkers/mgn_fe_chk.sv
 dv/checkers/mgn_snap_chk.sv
+dv/checkers/mgn_cycle_bound_chk.sv
 dv/checkers/mgn_cgen_chk.sv
 dv/checkers/mgn_wipe_chk.sv
 dv/checkers/mgn_fft_chk.sv

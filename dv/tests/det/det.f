@@ -2,5 +2,6 @@
 -f rtl/det/det.f
 -f rtl/pk/pk.f
 dv/tests/det/mgn_det_tb.v
+dv/checkers/mgn_cycle_bound_chk.sv
 dv/checkers/mgn_det_chk.sv
 dv/checkers/mgn_pk_chk.sv
