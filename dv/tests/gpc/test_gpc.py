@@ -5,13 +5,13 @@ import math
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from gpc_ref import Confirmation
 from mgn_watchdog import wait_until, watchdog
+import regbus
+from unit_reset import start_unit
 
-CLOCK_PS = 16290
 DET_GPCDD = 3
 DET_MCDD = 4
 DET_PCND = 1
@@ -59,20 +59,11 @@ class GpcBench:
         self.done = 0
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_core, CLOCK_PS, unit="ps").start())
-        dut.core_rst_n.value = 0
-        for name in ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start",
-                     "ctl_job_desc", "ctl_job_seq", "ctl_job_abort", "det_done", "det_tap_cands",
-                     "det_tap_valid", "det_tap_cand", "det_tap_pass", "det_tap_re", "det_tap_im",
-                     "det_tap_ctr_valid", "det_tap_ctr_cand", "det_tap_lo_valid", "det_tap_lo_cand",
-                     "det_tap_hi_valid", "det_tap_hi_cand", "det_tap_stat", "ctl_rpt_idx"):
-            getattr(dut, name).value = 0
-        await Timer(5 * CLOCK_PS, unit="ps")
-        await RisingEdge(dut.clk_core)
-        dut.core_rst_n.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.clk_core)
+        await start_unit(self.dut, ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start",
+                                    "ctl_job_desc", "ctl_job_seq", "ctl_job_abort", "det_done", "det_tap_cands",
+                                    "det_tap_valid", "det_tap_cand", "det_tap_pass", "det_tap_re", "det_tap_im",
+                                    "det_tap_ctr_valid", "det_tap_ctr_cand", "det_tap_lo_valid", "det_tap_lo_cand",
+                                    "det_tap_hi_valid", "det_tap_hi_cand", "det_tap_stat", "ctl_rpt_idx"))
         cocotb.start_soon(self.monitor())
 
     async def monitor(self):
@@ -87,21 +78,8 @@ class GpcBench:
             await RisingEdge(self.dut.clk_core)
 
     async def access(self, address, write=False, data=0):
-        dut = self.dut
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = address
-        dut.ctl_rb_wdata.value = data
-        await RisingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            await ReadOnly()
-            if dut.gpc_rb_ack.value:
-                value, error = int(dut.gpc_rb_rdata.value), int(dut.gpc_rb_err.value)
-                await RisingEdge(dut.clk_core)
-                return value, error
-            await RisingEdge(dut.clk_core)
-        raise AssertionError(f"no ack for register 0x{address:03x}")
+        value, error, _ = await regbus.access_rising(self.dut, "gpc", address, write, data)
+        return value, error
 
     async def read(self, address):
         value, error = await self.access(address)

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from mgn_watchdog import watchdog
+import regbus
 from snap_model import ERR_GAP, ERR_LAPPED, ERR_NO_DATA, SAMPLES, SnapModel
 
 CLOCK_PS = 16290
@@ -73,18 +74,7 @@ class Bench:
 
     # register bus
     async def reg_access(self, addr, write, data=0):
-        dut = self.dut
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_wdata.value = data
-        dut.ctl_rb_req.value = 1
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.snap_rb_ack.value):
-                return int(dut.snap_rb_rdata.value), int(dut.snap_rb_err.value)
-            await FallingEdge(dut.clk_core)
-        raise AssertionError(f"no ack for offset {addr:#x}")
+        return await regbus.access_falling(self.dut, "snap", addr, write, data)
 
     async def reg_write(self, addr, data):
         _, err = await self.reg_access(addr, True, data)

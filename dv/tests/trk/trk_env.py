@@ -7,6 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from trk_stream import write_player_file
+import regbus
 
 CLOCK_PS = 16290
 
@@ -73,19 +74,8 @@ class TrkEnv:
 
     # register bus
     async def access(self, offset, write, data=0):
-        dut = self.dut
         await FallingEdge(self.clk)
-        dut.ctl_rb_addr.value = offset
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_wdata.value = data & 0xFFFFFFFF
-        dut.ctl_rb_req.value = 1
-        await FallingEdge(self.clk)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.trk_rb_ack.value):
-                return int(dut.trk_rb_rdata.value), int(dut.trk_rb_err.value)
-            await FallingEdge(self.clk)
-        raise AssertionError(f"tracking window gave no ack for offset {offset:#x} within 16 cycles")
+        return await regbus.access_falling(self.dut, "trk", offset, write, data & 0xFFFFFFFF, clock=self.clk)
 
     async def write(self, offset, data):
         _, err = await self.access(offset, True, data)

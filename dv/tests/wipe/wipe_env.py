@@ -9,6 +9,7 @@ from mgn_model import segment as model_segment
 from mgn_model import wipe as model_wipe
 
 import wipe_ref as ref
+import regbus
 
 CORE_PERIOD_PS = 16292
 
@@ -278,18 +279,7 @@ class WipeEnv:
 
     # register bus
     async def reg_access(self, address, write=False, data=0):
-        dut = self.dut
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = address
-        dut.ctl_rb_wdata.value = data
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.wipe_rb_ack.value):
-                return int(dut.wipe_rb_rdata.value), int(dut.wipe_rb_err.value)
-            await FallingEdge(dut.clk_core)
-        raise AssertionError(f"no register ack for 0x{address:03x}")
+        return await regbus.access_falling(self.dut, "wipe", address, write, data)
 
     async def reg_read(self, address):
         value, err = await self.reg_access(address)
