@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import icm_ref
 from mgn_watchdog import watchdog
+import regbus
 
 CTRL = 0x000
 STATUS = 0x004
@@ -65,17 +66,7 @@ class Env:
                 self.seeds.append((seeds, int(self.dut.icm_tone_freq.value)))
 
     async def access(self, addr, write=False, data=0):
-        dut = self.dut
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_wdata.value = data
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        dut.ctl_rb_write.value = 0
-        assert int(dut.icm_rb_ack.value) == 1, f"no acknowledge for {addr:#x}"
-        return int(dut.icm_rb_rdata.value), int(dut.icm_rb_err.value)
+        return await regbus.access_next_cycle(self.dut, "icm", addr, write, data)
 
     async def read(self, addr):
         data, err = await self.access(addr)
@@ -93,6 +84,40 @@ class Env:
                 return
         raise AssertionError(f"sweep {count} did not complete")
 
+    async def wait_state(self, state, limit, message):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk_core)
+            if int(self.dut.u_icm.state_q.value) == state:
+                return
+        raise AssertionError(message)
+
+    async def wait_sent(self, count):
+        while self.sent <= count:
+            await FallingEdge(self.dut.clk_core)
+
+    async def send_gap(self, flush):
+        """Flags the next tap sample of stream A as a gap and waits until the driver has sent it."""
+        self.gap_request = {"a": flush}
+        while self.gap_request:
+            await FallingEdge(self.dut.clk_core)
+
+    async def check_sweep_info(self, shift, count, source=None):
+        info = await self.read(SWEEP_INFO)
+        got = (info & 0x1F, (info >> 8) & 7) + (() if source is None else ((info >> 16) & 3,))
+        expected = (shift, count) + (() if source is None else (source,))
+        assert got == expected, f"SWEEP_INFO {info:#x}, model shift {shift}, {count} peaks"
+
+    async def first_sweep(self, xi, xq, firsts, thresh, min_seeded=1):
+        """Waits for the first sweep and checks the stream A table against the reference sweep of the samples
+        from firsts[0] on, which the driver notes once the sweep has started."""
+        await self.wait_sweeps(1)
+        _, _, top = icm_ref.sweep(xi[firsts[0]:], xq[firsts[0]:], K, thresh)
+        table = icm_ref.ToneTable()
+        seeded, _, _ = table.update(top, 1, 2)
+        assert len(seeded) >= min_seeded, f"the first sweep seeded {seeded}, model peaks {top}"
+        await self.check_table(0, table)
+        return table, seeded, top
+
     async def check_table(self, stream, table):
         base = TONE_BASE[stream]
         for t in range(4):
@@ -106,6 +131,16 @@ class Env:
                 assert freq == table.bin[t] << 22, f"entry {t}: frequency {freq:#x}"
             else:
                 assert got[0] == 0, f"entry {t} valid, model has it empty"
+
+
+async def sweep_env(dut, thresh, writes=()):
+    """A started bench with THRESH and then the given registers written."""
+    env = Env(dut)
+    await env.start()
+    await env.write(THRESH, thresh)
+    for addr, data in writes:
+        await env.write(addr, data)
+    return env
 
 
 def tone_signal(rng, count, tones, noise, stop=None):
@@ -161,13 +196,8 @@ async def tap_driver(env, stream, xi, xq, spacing, firsts, gaps=None):
 async def sweeps_and_tables(dut):
     """Two tap sweeps bit-exact to the reference; fill, seed, match, age-out, status and interrupt."""
     rng = random.Random(11 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 20
-    await env.write(THRESH, thresh)
-    await env.write(TONE_CFG, 0x0201)
-    await env.write(NOTCH_CFG, 0xC6 | 1 << 16)
-    await env.write(IRQ_EN, NEW_A | LOST_A)
+    env = await sweep_env(dut, thresh, [(TONE_CFG, 0x0201), (NOTCH_CFG, 0xC6 | 1 << 16), (IRQ_EN, NEW_A | LOST_A)])
     tones = [(30, (75 + 0.3) / 1024), (12, -(200 + 0.1) / 1024)]
     total = 2 * SWEEP_LEN + 20000
     stop = [None, SWEEP_LEN + 2000]
@@ -184,8 +214,7 @@ async def sweeps_and_tables(dut):
     seeded, new, lost = table.update(top, 1, 2)
     dut._log.info("sweep 1 from sample %d: shift %d, %d peaks %s", firsts[0], s, count, top)
     assert len(top) >= 2 and {b for _, b in top[:2]} == {75, 824}, f"model peaks {top}"
-    info = await env.read(SWEEP_INFO)
-    assert (info & 0x1F, (info >> 8) & 7, (info >> 16) & 3) == (s, count, 0), f"SWEEP_INFO {info:#x}"
+    await env.check_sweep_info(s, count, 0)
     await env.check_table(0, table)
     status = await env.read(STATUS)
     assert status & (NEW_A | SWEEP) == NEW_A | SWEEP and not status & (LOST_A | NEW_B | LOST_B), f"STATUS {status:#x}"
@@ -265,17 +294,22 @@ def snap_code(value):
     return (2 if value < 0 else 0) | (1 if abs(value) >= 2 else 0)
 
 
+def snapshot_codes(fi, fq):
+    """Reader 1 codes of a signal, and the levels the monitor reads them as."""
+    codes_i = [snap_code(v) for v in fi]
+    codes_q = [snap_code(v) for v in fq]
+    levels_i = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_i]
+    levels_q = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_q]
+    return codes_i, codes_q, levels_i, levels_q
+
+
 @cocotb.test()
 @watchdog(600_000)
 async def snapshot_sweep(dut):
     """A snapshot sweep updates stream B's table and clears ENABLE; a reader error ends a sweep with no update."""
     rng = random.Random(23 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 22
-    await env.write(THRESH, thresh)
-    await env.write(SNAP_TICK_LO, 0x89ABCDEF)
-    await env.write(SNAP_TICK_HI, 0x0123)
+    env = await sweep_env(dut, thresh, [(SNAP_TICK_LO, 0x89ABCDEF), (SNAP_TICK_HI, 0x0123)])
 
     # reader error first
     cocotb.start_soon(snapshot_reader(env, [0] * SWEEP_LEN, [0] * SWEEP_LEN, error_at=300))
@@ -290,10 +324,7 @@ async def snapshot_sweep(dut):
 
     # a whole snapshot sweep
     fi, fq = tone_signal(rng, SWEEP_LEN, [(1.5, (-300 + 0.4) / 1024)], 1.0)
-    codes_i = [snap_code(v) for v in fi]
-    codes_q = [snap_code(v) for v in fq]
-    levels_i = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_i]
-    levels_q = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_q]
+    codes_i, codes_q, levels_i, levels_q = snapshot_codes(fi, fq)
     cocotb.start_soon(snapshot_reader(env, codes_i, codes_q))
     await env.write(CTRL, ctrl_word(1, 2, snap_stream=1))
     await env.wait_sweeps(1)
@@ -304,8 +335,7 @@ async def snapshot_sweep(dut):
     table.update(top, 1, 2)
     await env.check_table(1, table)
     await env.check_table(0, icm_ref.ToneTable())
-    info = await env.read(SWEEP_INFO)
-    assert (info & 0x1F, (info >> 8) & 7, (info >> 16) & 3) == (s, count, 2), f"SWEEP_INFO {info:#x}"
+    await env.check_sweep_info(s, count, 2)
     for _ in range(10):
         await RisingEdge(dut.clk_core)
     assert (await env.read(CTRL)) & 1 == 0, "ENABLE still set after the snapshot sweep"
@@ -466,20 +496,13 @@ async def excision_ranges(dut):
 async def ctrl_write_meets_table_update(dut):
     """A CTRL write that meets the table update lets it finish: the sweep counts and the table holds the tone."""
     rng = random.Random(41 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 20
-    await env.write(THRESH, thresh)
+    env = await sweep_env(dut, thresh)
     xi, xq = tone_signal(rng, SWEEP_LEN + 20000, [(30, (-40 + 0.2) / 1024)], 20)
     firsts = []
     cocotb.start_soon(tap_driver(env, "a", xi, xq, 2, firsts))
     await env.write(CTRL, ctrl_word(1, 0))
-    for _ in range(300_000):
-        await FallingEdge(dut.clk_core)
-        if int(dut.u_icm.state_q.value) == 4:
-            break
-    else:
-        raise AssertionError("the sweep never reached its table update")
+    await env.wait_state(4, 300_000, "the sweep never reached its table update")
     # the request is taken at the next rising edge, inside the update
     dut.ctl_rb_req.value = 1
     dut.ctl_rb_write.value = 1
@@ -506,12 +529,8 @@ async def gap_clears_and_restarts(dut):
     """A flush gap on the swept stream empties its table and restarts the sweep at the gap-flagged sample;
     a flush gap on the other stream leaves the sweep alone; one in the spectrum phase discards the sweep."""
     rng = random.Random(61 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 20
-    await env.write(THRESH, thresh)
-    await env.write(TONE_CFG, 0x0201)
-    await env.write(NOTCH_CFG, 0xC6 | 1 << 16)
+    env = await sweep_env(dut, thresh, [(TONE_CFG, 0x0201), (NOTCH_CFG, 0xC6 | 1 << 16)])
     gap_b = SWEEP_LEN + 25000
     gap_a = SWEEP_LEN + 35000
     total = gap_a + 2 * SWEEP_LEN + 30000
@@ -521,18 +540,12 @@ async def gap_clears_and_restarts(dut):
     await env.write(CTRL, ctrl_word(1, 0))
 
     # first sweep fills the table
-    await env.wait_sweeps(1)
-    s, count, top = icm_ref.sweep(xi[firsts[0]:], xq[firsts[0]:], K, thresh)
-    table = icm_ref.ToneTable()
-    seeded, _, _ = table.update(top, 1, 2)
-    assert seeded, f"the first sweep seeded no entry, model peaks {top}"
-    await env.check_table(0, table)
+    table, seeded, _ = await env.first_sweep(xi, xq, firsts, thresh)
     assert int(dut.icm_notch_engage.value) & 0xF == sum(1 << t for t in seeded)
     await env.write(STATUS, 0x7F)
 
     # the second sweep is collecting when the gap on B and then the gap on A arrive
-    while env.sent <= gap_a + 4:
-        await FallingEdge(dut.clk_core)
+    await env.wait_sent(gap_a + 4)
     assert firsts[1] < gap_b, f"second sweep started at sample {firsts[1]}, after the gap on B"
     await env.check_table(0, icm_ref.ToneTable())
     status = await env.read(STATUS)
@@ -546,23 +559,15 @@ async def gap_clears_and_restarts(dut):
     table = icm_ref.ToneTable()
     table.update(top, 1, 2)
     dut._log.info("sweep restarted at sample %d: shift %d, %d peaks %s", gap_a, s, count, top)
-    info = await env.read(SWEEP_INFO)
-    assert (info & 0x1F, (info >> 8) & 7) == (s, count), f"SWEEP_INFO {info:#x}, model shift {s}, {count} peaks"
+    await env.check_sweep_info(s, count)
     await env.check_table(0, table)
     assert await env.read(SWEEP_COUNT) == 2
     assert (await env.read(STATUS)) & NEW_A
 
     # a gap while the third sweep is in its spectrum phase discards it
-    for _ in range(400_000):
-        await FallingEdge(dut.clk_core)
-        if int(dut.u_icm.state_q.value) == 3:
-            break
-    else:
-        raise AssertionError("the third sweep never reached its spectrum phase")
+    await env.wait_state(3, 400_000, "the third sweep never reached its spectrum phase")
     await env.write(STATUS, 0x7F)
-    env.gap_request = {"a": True}
-    while env.gap_request:
-        await FallingEdge(dut.clk_core)
+    await env.send_gap(True)
     for _ in range(30_000):
         await FallingEdge(dut.clk_core)
     await env.check_table(0, icm_ref.ToneTable())
@@ -579,12 +584,8 @@ async def plain_gap_keeps_table(dut):
     """A plain gap keeps the table and the engaged notches and restarts only a collecting sweep;
     a sweep with all its samples still updates the table; a flush gap then empties it."""
     rng = random.Random(71 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 20
-    await env.write(THRESH, thresh)
-    await env.write(TONE_CFG, 0x0201)
-    await env.write(NOTCH_CFG, 0xC6 | 3 << 16)
+    env = await sweep_env(dut, thresh, [(TONE_CFG, 0x0201), (NOTCH_CFG, 0xC6 | 3 << 16)])
     gap_b = SWEEP_LEN + 25000
     gap_a = SWEEP_LEN + 35000
     total = gap_a + 2 * SWEEP_LEN + 60000
@@ -594,28 +595,21 @@ async def plain_gap_keeps_table(dut):
     await env.write(CTRL, ctrl_word(1, 0))
 
     # first sweep fills the table
-    await env.wait_sweeps(1)
-    s, count, top = icm_ref.sweep(xi[firsts[0]:], xq[firsts[0]:], K, thresh)
-    table = icm_ref.ToneTable()
-    seeded, _, _ = table.update(top, 1, 2)
-    assert len(seeded) >= 2, f"the first sweep seeded {seeded}, model peaks {top}"
-    await env.check_table(0, table)
+    table, seeded, _ = await env.first_sweep(xi, xq, firsts, thresh, min_seeded=2)
     engaged = sum(1 << t for t in seeded)
     assert int(dut.icm_notch_engage.value) == engaged
     await env.write(STATUS, 0x7F)
     env.seeds.clear()
 
     # a flush gap on B leaves stream A alone
-    while env.sent <= gap_b + 4:
-        await FallingEdge(dut.clk_core)
+    await env.wait_sent(gap_b + 4)
     await env.check_table(0, table)
     assert int(dut.icm_notch_engage.value) == engaged, "a gap on B changed the A notches"
     assert int(dut.u_icm.state_q.value) == 2 and int(dut.u_icm.pushed_q.value) > gap_b - firsts[1], \
         "a gap on B disturbed the A sweep"
 
     # a plain gap on A keeps the table, the notches and the status, and restarts the sweep
-    while env.sent <= gap_a + 4:
-        await FallingEdge(dut.clk_core)
+    await env.wait_sent(gap_a + 4)
     assert firsts[1] < gap_b, f"second sweep started at sample {firsts[1]}, after the gaps"
     assert int(dut.u_icm.pushed_q.value) < 16, "the sweep did not restart at the plain gap"
     await env.check_table(0, table)
@@ -629,8 +623,7 @@ async def plain_gap_keeps_table(dut):
     s, count, top = icm_ref.sweep(xi[gap_a:], xq[gap_a:], K, thresh)
     seeded, new, lost = table.update(top, 1, 2)
     dut._log.info("sweep restarted at sample %d: shift %d, %d peaks %s, seeded %s", gap_a, s, count, top, seeded)
-    info = await env.read(SWEEP_INFO)
-    assert (info & 0x1F, (info >> 8) & 7) == (s, count), f"SWEEP_INFO {info:#x}, model shift {s}, {count} peaks"
+    await env.check_sweep_info(s, count)
     await env.check_table(0, table)
     status = await env.read(STATUS)
     assert bool(status & NEW_A) == new and bool(status & LOST_A) == lost, f"STATUS {status:#x}, new {new}, lost {lost}"
@@ -638,24 +631,16 @@ async def plain_gap_keeps_table(dut):
     await env.write(STATUS, 0x7F)
 
     # a plain gap while the third sweep is in its spectrum phase lets it finish
-    for _ in range(400_000):
-        await FallingEdge(dut.clk_core)
-        if int(dut.u_icm.state_q.value) == 3:
-            break
-    else:
-        raise AssertionError("the third sweep never reached its spectrum phase")
+    await env.wait_state(3, 400_000, "the third sweep never reached its spectrum phase")
     third = firsts[2]
-    env.gap_request = {"a": False}
-    while env.gap_request:
-        await FallingEdge(dut.clk_core)
+    await env.send_gap(False)
     await FallingEdge(dut.clk_core)
     assert int(dut.u_icm.state_q.value) == 3, "a plain gap ended the spectrum phase"
     await env.wait_sweeps(3)
     s, count, top = icm_ref.sweep(xi[third:], xq[third:], K, thresh)
     seeded, new, lost = table.update(top, 1, 2)
     dut._log.info("third sweep from sample %d: shift %d, %d peaks %s", third, s, count, top)
-    info = await env.read(SWEEP_INFO)
-    assert (info & 0x1F, (info >> 8) & 7) == (s, count), f"SWEEP_INFO {info:#x}, model shift {s}, {count} peaks"
+    await env.check_sweep_info(s, count)
     await env.check_table(0, table)
     assert await env.read(SWEEP_COUNT) == 3
     status = await env.read(STATUS)
@@ -663,9 +648,7 @@ async def plain_gap_keeps_table(dut):
     await env.write(STATUS, 0x7F)
 
     # a flush gap empties the table
-    env.gap_request = {"a": True}
-    while env.gap_request:
-        await FallingEdge(dut.clk_core)
+    await env.send_gap(True)
     for _ in range(4):
         await FallingEdge(dut.clk_core)
     await env.check_table(0, icm_ref.ToneTable())
@@ -680,26 +663,15 @@ async def plain_gap_keeps_table(dut):
 async def plain_gap_restarts_snapshot_sweep(dut):
     """A plain gap on the snapshot sweep's stream cancels and repeats the window request and keeps the table."""
     rng = random.Random(83 + cocotb.RANDOM_SEED)
-    env = Env(dut)
-    await env.start()
     thresh = 1 << 22
-    await env.write(THRESH, thresh)
-    await env.write(NOTCH_CFG, 0xC6 | 1 << 16)
+    env = await sweep_env(dut, thresh, [(NOTCH_CFG, 0xC6 | 1 << 16)])
     fi, fq = tone_signal(rng, SWEEP_LEN, [(1.5, (140 + 0.3) / 1024)], 1.0)
-    codes_i = [snap_code(v) for v in fi]
-    codes_q = [snap_code(v) for v in fq]
-    levels_i = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_i]
-    levels_q = [(-1 if c & 2 else 1) * (3 if c & 1 else 1) for c in codes_q]
+    codes_i, codes_q, levels_i, levels_q = snapshot_codes(fi, fq)
 
     # a first snapshot sweep fills the A table
     cocotb.start_soon(snapshot_reader(env, codes_i, codes_q))
     await env.write(CTRL, ctrl_word(1, 2, snap_stream=0))
-    await env.wait_sweeps(1)
-    s, count, top = icm_ref.sweep(levels_i, levels_q, K, thresh)
-    table = icm_ref.ToneTable()
-    seeded, _, _ = table.update(top, 1, 2)
-    assert seeded, f"the snapshot sweep seeded no entry, model peaks {top}"
-    await env.check_table(0, table)
+    table, seeded, top = await env.first_sweep(levels_i, levels_q, [0], thresh)
     engaged = sum(1 << t for t in seeded)
     assert int(dut.icm_notch_engage.value) == engaged
     await env.write(STATUS, 0x7F)
