@@ -184,6 +184,13 @@ class Bench:
         self.wipe_task = None
         self.segmented = False
 
+    @classmethod
+    async def started(cls, dut, seed, offset=0):
+        """A bench out of reset, and the NumPy generator of one test (seed + offset)."""
+        bench = cls(dut, seed)
+        await bench.start()
+        return bench, np.random.default_rng(seed + offset)
+
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_core, CORE_PERIOD_PS, unit="ps").start())
@@ -312,6 +319,12 @@ class Bench:
         assert int(dut.fft_idle.value) == 1, "engine not idle after its last frame"
         return self.frames
 
+    async def run_checked(self, job, busy=0.0, gap=6):
+        """Run a job and check its frames against NumPy; returns the frames."""
+        frames = await self.run(job, busy=busy, gap=gap)
+        check_frames(job, frames, self.dut._log)
+        return frames
+
     async def read_reg(self, offset):
         dut = self.dut
         await RisingEdge(dut.clk_core)
@@ -389,6 +402,11 @@ def data_blocks(rng, n, count, amplitude, nsub=1, exp=0, plane=0):
                                    plane=plane, sub=sub, last_pass=int(index >= count - nsub),
                                    last=int(index == count - 1)))
     return blocks
+
+
+def code_and_data(rng, n, count, exp, amplitude=16384):
+    """A random code block and count random data blocks, one pass each."""
+    return [random_block(rng, n, amplitude, KIND_CODE, exp=exp)] + data_blocks(rng, n, count, amplitude, exp=exp)
 
 
 def exponent_for(log2n):

@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from mgn_watchdog import watchdog
 import fft_env
-from fft_env import (FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, check_frames, data_blocks, exponent_for,
+from fft_env import (FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, code_and_data, data_blocks, exponent_for,
                      random_block, segmented_blocks)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -17,15 +17,12 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 @watchdog(20_000)
 async def smoke(dut):
     """One 256-point job with two rotations."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED)
+    bench, rng = await Bench.started(dut, SEED)
     n = 256
     exp = exponent_for(8)
-    blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 1, 16384, exp=exp)
+    blocks = code_and_data(rng, n, 1, exp)
     job = Job(8, 2, 1, 3, 5, FULL, FULL, blocks)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)
     assert int(dut.fft_sat_count.value) == 0
 
 
@@ -33,17 +30,14 @@ async def smoke(dut):
 @watchdog(360_000)
 async def sizes_both_directions(dut):
     """Every size from 256 to 8192, halving at every stage, against NumPy."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 10)
+    bench, rng = await Bench.started(dut, SEED, 10)
     for log2n in range(8, 14):
         n = 1 << log2n
         exp = exponent_for(log2n)
         nrot = 1 if log2n == 13 else 2
-        blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 1, 16384, exp=exp)
+        blocks = code_and_data(rng, n, 1, exp)
         job = Job(log2n, nrot, 1, int(rng.integers(-n, n)), int(rng.integers(-50, 50)), FULL, FULL, blocks)
-        frames = await bench.run(job)
-        check_frames(job, frames, dut._log)
+        await bench.run_checked(job)
         assert int(dut.fft_sat_count.value) == 0, "saturation where the arithmetic cannot overflow"
 
 
@@ -51,9 +45,7 @@ async def sizes_both_directions(dut):
 @watchdog(160_000)
 async def random_schedules(dut):
     """Random schedules, sub-offsets, planes and grid stalls at 256 and 512 points."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 20)
+    bench, rng = await Bench.started(dut, SEED, 20)
     for trial in range(5):
         log2n = int(rng.choice([8, 9]))
         n = 1 << log2n
@@ -77,8 +69,7 @@ async def random_schedules(dut):
                   schedule_fwd, schedule_inv, blocks)
         dut._log.info("trial %d: N = %d, schedules 0x%04x 0x%04x, NSUB %d", trial, n, schedule_fwd,
                       schedule_inv, nsub)
-        frames = await bench.run(job, busy=0.02)
-        check_frames(job, frames, dut._log)
+        await bench.run_checked(job, busy=0.02)
         assert int(dut.fft_sat_count.value) == 0, "saturation where the arithmetic cannot overflow"
 
 
@@ -86,9 +77,7 @@ async def random_schedules(dut):
 @watchdog(56_000)
 async def full_scale_inputs(dut):
     """Inputs on the full-scale circle with every stage halving, against NumPy."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 30)
+    bench, rng = await Bench.started(dut, SEED, 30)
     for log2n in (8, 11):
         n = 1 << log2n
         exp = exponent_for(log2n)
@@ -101,8 +90,7 @@ async def full_scale_inputs(dut):
         code = Block(KIND_CODE, *circle(), exp)
         data = Block(KIND_DATA, *circle(), exp, last_pass=1, last=1)
         job = Job(log2n, 2, 1, 7, -3, FULL, FULL, [code, data])
-        frames = await bench.run(job)
-        check_frames(job, frames, dut._log)
+        await bench.run_checked(job)
         assert int(dut.fft_sat_count.value) == 0
 
 
@@ -110,9 +98,7 @@ async def full_scale_inputs(dut):
 @watchdog(20_000)
 async def saturating_inputs(dut):
     """Extreme corner values with every stage halving: clamps are counted, frames stay whole."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 35)
+    bench, rng = await Bench.started(dut, SEED, 35)
     n = 512
     corners = [-32768, 32767]
     code = Block(KIND_CODE, rng.choice(corners, n), rng.choice(corners, n), -12)
@@ -150,9 +136,7 @@ def wipe_like_block(rng, n):
 @watchdog(60_000)
 async def saturation_flag_meaning(dut):
     """Wipe-normalized blocks: the default schedule never clips, a weak one does."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 45)
+    bench, rng = await Bench.started(dut, SEED, 45)
     for log2n in (8, 11):
         n = 1 << log2n
         chips = rng.choice([-16384, 16384], n)
@@ -163,8 +147,7 @@ async def saturation_flag_meaning(dut):
 
         # default schedule: every forward stage halved, no inverse halving
         job = Job(log2n, 3, 1, -1, 1, FULL, 0, [code, data])
-        frames = await bench.run(job)
-        check_frames(job, frames, dut._log)
+        await bench.run_checked(job)
         count = int(dut.fft_sat_count.value)
         assert count == 0, f"N = {n}: default schedule saturated {count} times"
 
@@ -180,17 +163,14 @@ async def saturation_flag_meaning(dut):
 @watchdog(120_000)
 async def segmented_frames(dut):
     """Segmented job: padded code frames, one unrotated inverse frame per data block, tags."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 47)
+    bench, rng = await Bench.started(dut, SEED, 47)
     for log2n, segments, rows, bins, first_row in ((8, 3, 2, 2, 2), (9, 4, 3, 1, 1)):
         n = 1 << log2n
         exp = exponent_for(log2n)
         blocks = segmented_blocks(rng, log2n, segments, rows, bins, 16384, exp, seed_rows=first_row)
         job = Job(log2n, bins, 1, 5, 3, FULL, FULL, blocks, segments=segments,
                   win_start=first_row * n // 2, win_len=rows * n // 2)
-        frames = await bench.run(job, busy=0.01 if log2n == 9 else 0.0)
-        check_frames(job, frames, dut._log)
+        frames = await bench.run_checked(job, busy=0.01 if log2n == 9 else 0.0)
         assert int(dut.fft_sat_count.value) == 0
         assert len(frames) == segments * rows * bins
         # the last frame of the last code segment, row and bin closes the pass
@@ -202,9 +182,7 @@ async def segmented_frames(dut):
 @watchdog(20_000)
 async def saturation_counts(dut):
     """No halving: constants and impulses whose clamp counts are known by hand."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 40)
+    bench, rng = await Bench.started(dut, SEED, 40)
     n = 256
 
     # a full-scale constant clamps every sum of every stage: N - 1 per forward frame
@@ -234,8 +212,7 @@ async def saturation_counts(dut):
     code = random_block(rng, n, 32, KIND_CODE, exp=exp)
     data = data_blocks(rng, n, 1, 64, exp=exp)
     job = Job(8, 2, 1, 5, 9, 0, FULL, [code] + data)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)
     assert int(dut.fft_sat_count.value) == 0
 
 
@@ -243,18 +220,15 @@ async def saturation_counts(dut):
 @watchdog(170_000)
 async def rotation_edges(dut):
     """Rotations at the wrap: first -1 and N - 1, steps 0x8000 and 0x7FFF, 128 rotations."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 50)
+    bench, rng = await Bench.started(dut, SEED, 50)
     n = 256
     exp = exponent_for(8)
     cases = ((-1, 1, 4), (n - 1, -1, 4), (0, -32768, 3), (0x7FFF, 0x7FFF, 3), (-n, 3, 128))
     for rot_first, rot_step, nrot in cases:
-        blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 1, 16384, exp=exp)
+        blocks = code_and_data(rng, n, 1, exp)
         job = Job(8, nrot, 1, rot_first, rot_step, FULL, FULL, blocks)
         dut._log.info("ROT_FIRST %d, ROT_STEP %d, NROT %d", rot_first, rot_step, nrot)
-        frames = await bench.run(job, gap=0)
-        check_frames(job, frames, dut._log)
+        await bench.run_checked(job, gap=0)
 
 
 async def abort_when(bench, dut, condition, limit=200000):
@@ -289,14 +263,12 @@ async def abort_when(bench, dut, condition, limit=200000):
 @watchdog(110_000)
 async def abort_mid_frame(dut):
     """Abort inside an output frame and inside a wipe block, then run clean jobs."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 60)
+    bench, rng = await Bench.started(dut, SEED, 60)
     n = 512
     exp = exponent_for(9)
 
     def job_of(nrot, count):
-        blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, count, 16384, exp=exp)
+        blocks = code_and_data(rng, n, count, exp)
         return Job(9, nrot, 1, 11, 7, FULL, FULL, blocks)
 
     # inside the second output frame
@@ -304,34 +276,29 @@ async def abort_mid_frame(dut):
     await abort_when(bench, dut, lambda: len(bench.frames) == 1 and bench.current is not None
                      and len(bench.current["cells"]) > 100)
     job = job_of(3, 2)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)
 
     # inside the code block, while wipe streams it
     await bench.start_job(job_of(2, 2))
     await abort_when(bench, dut, lambda: int(dut.wipe_out_valid.value) == 1)
     job = job_of(2, 1)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)
 
     # just after a forward frame was taken, between take and first sample
     await bench.start_job(job_of(2, 2))
     await abort_when(bench, dut, lambda: len(bench.take_cycles) == 2)
     job = job_of(2, 2)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)
 
 
 @cocotb.test()
 @watchdog(20_000)
 async def registers(dut):
     """Register values after a job, and errors on writes and holes."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 70)
+    bench, rng = await Bench.started(dut, SEED, 70)
     n = 256
     exp = exponent_for(8)
-    blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 3, 16384, exp=exp)
+    blocks = code_and_data(rng, n, 3, exp)
     job = Job(8, 3, 1, 0, 1, FULL, FULL, blocks)
     frames = await bench.run(job)
     status, err = await bench.read_reg(fft_env.REG_STATUS)
@@ -358,14 +325,12 @@ async def registers(dut):
 @watchdog(20_000)
 async def reset_mid_job(dut):
     """Core reset inside a job, a register access in the first cycle after it, then a clean job."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 90)
+    bench, rng = await Bench.started(dut, SEED, 90)
     n = 256
     exp = exponent_for(8)
 
     def job_of(count):
-        blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, count, 16384, exp=exp)
+        blocks = code_and_data(rng, n, count, exp)
         return Job(8, 3, 1, 2, 9, FULL, FULL, blocks)
 
     await bench.start_job(job_of(3))
@@ -392,5 +357,4 @@ async def reset_mid_job(dut):
     value, err = await bench.read_reg(fft_env.REG_STATUS)
     assert err == 0 and value == 1, f"STATUS 0x{value:x} after reset"
     job = job_of(2)
-    frames = await bench.run(job)
-    check_frames(job, frames, dut._log)
+    await bench.run_checked(job)

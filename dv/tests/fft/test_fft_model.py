@@ -1,37 +1,15 @@
 """mgn_fft against the bit-accurate model, cell by cell, on its block interface."""
 import os
-import random
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+import fft_env
+from fft_env import KIND_CODE, KIND_DATA, Block, signed
 from mgn_model import fft as model
 from mgn_model import firmware, floatmodel, scenario, wipe
 from mgn_model import job as model_job
-
-CORE_PERIOD_PS = 16292
-KIND_CODE = 0
-KIND_DATA = 1
-
-
-def to_signed(value, bits):
-    value = int(value)
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-class Block:
-    def __init__(self, kind, re, im, exp, pass_index=0, plane=0, sub=0, last_pass=0, last=0):
-        self.kind = kind
-        self.re = np.asarray(re, dtype=np.int64)
-        self.im = np.asarray(im, dtype=np.int64)
-        self.exp = exp
-        self.pass_index = pass_index
-        self.plane = plane
-        self.sub = sub
-        self.last_pass = last_pass
-        self.last = last
 
 
 class Job:
@@ -82,31 +60,9 @@ class Job:
         return frames, saturations
 
 
-class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.frames = []
-        self.current = None
-        self.streaming = False
-        self.wipe_task = None
-
-    async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_core, CORE_PERIOD_PS, unit="ps").start())
-        dut.core_rst_n.value = 0
-        for name in ("ctl_job_start", "ctl_job_abort", "wipe_blk_ready", "wipe_out_valid", "ctl_rb_req"):
-            getattr(dut, name).value = 0
-        for name in ("wipe_blk_kind", "wipe_blk_pass", "wipe_blk_plane", "wipe_blk_sub",
-                     "wipe_blk_last_pass", "wipe_blk_last", "wipe_blk_exp", "wipe_out_re",
-                     "wipe_out_im", "ctl_job_desc", "ctl_job_seq", "ctl_rb_write", "ctl_rb_addr",
-                     "ctl_rb_wdata"):
-            getattr(dut, name).value = 0
-        dut.det_frame_ready.value = 1
-        await ClockCycles(dut.clk_core, 5)
-        dut.core_rst_n.value = 1
-        await ClockCycles(dut.clk_core, 3)
-        cocotb.start_soon(self.monitor())
+class Bench(fft_env.Bench):
+    """The reset and the wipe and frame-ready drivers of fft_env, with cells kept by name and checked against
+    the model."""
 
     async def monitor(self):
         dut = self.dut
@@ -116,15 +72,15 @@ class Bench:
             if not int(dut.fft_out_valid.value):
                 continue
             cell = {
-                "re": to_signed(dut.fft_out_re.value, 16),
-                "im": to_signed(dut.fft_out_im.value, 16),
+                "re": signed(dut.fft_out_re.value, 16),
+                "im": signed(dut.fft_out_im.value, 16),
                 "idx": int(dut.fft_out_idx.value),
                 "sof": int(dut.fft_out_sof.value),
                 "eof": int(dut.fft_out_eof.value),
                 "pass": int(dut.fft_out_pass.value),
                 "plane": int(dut.fft_out_plane.value),
                 "bin": int(dut.fft_out_bin.value),
-                "exp": to_signed(dut.fft_out_exp.value, 6),
+                "exp": signed(dut.fft_out_exp.value, 6),
                 "last_pass": int(dut.fft_out_last_pass.value),
                 "last": int(dut.fft_out_last.value),
             }
@@ -138,55 +94,20 @@ class Bench:
                 self.frames.append(self.current)
                 self.current = None
 
-    async def frame_ready(self, busy):
-        """Drop det_frame_ready for short random spells."""
+    async def start_job(self, job):
         dut = self.dut
-        while True:
-            await RisingEdge(dut.clk_core)
-            if self.rng.random() < busy:
-                dut.det_frame_ready.value = 0
-                await ClockCycles(dut.clk_core, self.rng.randint(1, 300))
-                dut.det_frame_ready.value = 1
-
-    async def wipe(self, blocks):
-        """Offer each block, stream it after its take, then offer the next."""
-        dut = self.dut
-        n = len(blocks[0].re)
-        for block in blocks:
-            await ClockCycles(dut.clk_core, self.rng.randint(0, 6))
-            dut.wipe_blk_kind.value = block.kind
-            dut.wipe_blk_pass.value = block.pass_index
-            dut.wipe_blk_plane.value = block.plane
-            dut.wipe_blk_sub.value = block.sub
-            dut.wipe_blk_last_pass.value = block.last_pass
-            dut.wipe_blk_last.value = block.last
-            dut.wipe_blk_exp.value = block.exp & 0x3F
-            dut.wipe_blk_ready.value = 1
-            while True:
-                await RisingEdge(dut.clk_core)
-                await ReadOnly()
-                if int(dut.fft_blk_take.value):
-                    break
-            await RisingEdge(dut.clk_core)
-            dut.wipe_blk_ready.value = 0
-            await ClockCycles(dut.clk_core, self.rng.randint(0, 3))
-            for k in range(n):
-                dut.wipe_out_valid.value = 1
-                dut.wipe_out_re.value = int(block.re[k]) & 0xFFFF
-                dut.wipe_out_im.value = int(block.im[k]) & 0xFFFF
-                await RisingEdge(dut.clk_core)
-            dut.wipe_out_valid.value = 0
+        dut.ctl_job_desc.value = sum(w << (32 * i) for i, w in enumerate(job.descriptor()))
+        await RisingEdge(dut.clk_core)
+        dut.ctl_job_start.value = 1
+        await RisingEdge(dut.clk_core)
+        dut.ctl_job_start.value = 0
 
     async def run(self, job, busy=0.02, timeout_cycles=None):
         dut = self.dut
         n = 1 << job.log2n
         expected, saturations = job.expected()
         self.frames = []
-        dut.ctl_job_desc.value = sum(w << (32 * i) for i, w in enumerate(job.descriptor()))
-        await RisingEdge(dut.clk_core)
-        dut.ctl_job_start.value = 1
-        await RisingEdge(dut.clk_core)
-        dut.ctl_job_start.value = 0
+        await self.start_job(job)
         ready_task = cocotb.start_soon(self.frame_ready(busy)) if busy else None
         self.wipe_task = cocotb.start_soon(self.wipe(job.blocks))
 
@@ -263,9 +184,7 @@ def seed():
 @cocotb.test()
 async def sizes_full_scaling(dut):
     """Every size, both directions halving at every stage, so nothing saturates."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed())
+    bench, rng = await Bench.started(dut, seed())
     failures = []
     for log2n in range(8, 14):
         n = 1 << log2n
@@ -292,9 +211,7 @@ async def sizes_full_scaling(dut):
 @cocotb.test()
 async def random_schedules(dut):
     """Random forward and inverse schedules at small sizes, with frame-ready stalls."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 100)
+    bench, rng = await Bench.started(dut, seed(), 100)
     for trial in range(6):
         log2n = int(rng.choice([8, 9, 10]))
         n = 1 << log2n
@@ -310,9 +227,7 @@ async def random_schedules(dut):
 @cocotb.test()
 async def saturating_inputs(dut):
     """Full-scale and extreme inputs with no halving: stage, product and code store clamps."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 200)
+    bench, rng = await Bench.started(dut, seed(), 200)
     for log2n in (8, 9):
         n = 1 << log2n
         code = Block(KIND_CODE, np.full(n, -32768), np.where(np.arange(n) % 3, 32767, -32768), 0)
@@ -330,9 +245,7 @@ async def saturating_inputs(dut):
 @cocotb.test()
 async def rotation_edges(dut):
     """Rotations at the wrap: first -1 and N-1, steps of 0x8000 and 0x7FFF, 128 rows."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 300)
+    bench, rng = await Bench.started(dut, seed(), 300)
     n = 256
     scale = firmware.scale_word(0x00FF, 0x00AA)
     cases = ((-1, 1, 4), (n - 1, -1, 4), (0, -32768, 3), (0x7FFF, 0x7FFF, 3), (-n, 3, 128))
@@ -346,9 +259,7 @@ async def rotation_edges(dut):
 @cocotb.test()
 async def exponent_clamp(dut):
     """Block exponents at both ends push the frame exponent past [-32, 31]."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 400)
+    bench, rng = await Bench.started(dut, seed(), 400)
     n = 256
     for exp in (31, -32):
         code = random_block(rng, n, 1000, KIND_CODE)
@@ -373,9 +284,7 @@ def satellite_blocks(rate, log2n, periods, cn0, rng):
 @cocotb.test()
 async def strong_signal_default_schedule(dut):
     """55 dB-Hz C/A blocks at P = 1 and P = 20 through the default schedules: no saturation."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 600)
+    bench, rng = await Bench.started(dut, seed(), 600)
     cases = ((firmware.RATE_2M, 11, 1), (firmware.RATE_4M, 13, 1), (firmware.RATE_4M, 13, 20),
              (firmware.RATE_20M, 12, 20))
     for rate, log2n, periods in cases:
@@ -394,20 +303,14 @@ async def strong_signal_default_schedule(dut):
 @cocotb.test()
 async def abort_then_new_job(dut):
     """An abort in the middle of a job, then a new job that must come out bit-exact."""
-    bench = Bench(dut, seed())
-    await bench.start()
-    rng = np.random.default_rng(seed() + 500)
+    bench, rng = await Bench.started(dut, seed(), 500)
     n = 512
     scale = firmware.scale_word(0x1FF, 0x0AA)
     first = Job(9, 4, 1, -2, 1, scale, [random_block(rng, n, 9000, KIND_CODE)] + data_blocks(rng, n, 3, 9000))
     second = Job(9, 3, 1, 5, -7, scale, [random_block(rng, n, 9000, KIND_CODE)] + data_blocks(rng, n, 2, 9000))
 
     for abort_cycle in (300, 2 * n + 100, 5 * n + 17):
-        dut.ctl_job_desc.value = sum(w << (32 * i) for i, w in enumerate(first.descriptor()))
-        await RisingEdge(dut.clk_core)
-        dut.ctl_job_start.value = 1
-        await RisingEdge(dut.clk_core)
-        dut.ctl_job_start.value = 0
+        await bench.start_job(first)
         bench.wipe_task = cocotb.start_soon(bench.wipe(first.blocks))
         await ClockCycles(dut.clk_core, abort_cycle)
 

@@ -8,8 +8,7 @@ from mgn_watchdog import watchdog
 import fft_env
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from fft_env import (FULL, KIND_CODE, Bench, Job, check_frames, data_blocks, exponent_for, random_block,
-                     segmented_blocks)
+from fft_env import FULL, Bench, Job, check_frames, code_and_data, exponent_for, segmented_blocks
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
@@ -18,14 +17,12 @@ SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 @watchdog(1_500_000)
 async def pass_time(dut):
     """2048 points, 16 bins, 9 passes: interval between pass completions, and one isolated pass."""
-    bench = Bench(dut, SEED)
-    await bench.start()
-    rng = np.random.default_rng(SEED + 80)
+    bench, rng = await Bench.started(dut, SEED, 80)
     n = 2048
     exp = exponent_for(11)
     nrot = 16
     passes = 9
-    blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, passes, 16384, exp=exp)
+    blocks = code_and_data(rng, n, passes, exp)
     job = Job(11, nrot, 1, -8, 1, FULL, FULL, blocks)
     frames = await bench.run(job, gap=0)
     ends = [frame["end"] for number, frame in enumerate(frames) if number % nrot == nrot - 1]
@@ -39,7 +36,7 @@ async def pass_time(dut):
     check_frames(job, frames, dut._log)
 
     # one pass on its own, from job start to its last cell
-    blocks = [random_block(rng, n, 16384, KIND_CODE, exp=exp)] + data_blocks(rng, n, 1, 16384, exp=exp)
+    blocks = code_and_data(rng, n, 1, exp)
     job = Job(11, nrot, 1, -8, 1, FULL, FULL, blocks)
     frames = await bench.run(job, gap=0)
     first, _ = await bench.read_reg(fft_env.REG_PASS_FIRST)
