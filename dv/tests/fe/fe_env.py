@@ -7,6 +7,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import fe_ref
+import regbus
 
 CORE_PERIOD_PS = 16290
 # A few picoseconds short of three core periods, so the phase between the clocks
@@ -212,17 +213,7 @@ class FeEnv:
     # register bus, driven between clk_core edges
 
     async def access(self, offset, write=False, data=0):
-        dut = self.dut
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = offset
-        dut.ctl_rb_wdata.value = data
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        dut.ctl_rb_write.value = 0
-        assert int(dut.fe_rb_ack.value) == 1, f"no ack in the cycle after the request to {offset:#x}"
-        return int(dut.fe_rb_rdata.value), int(dut.fe_rb_err.value)
+        return await regbus.access_next_cycle(self.dut, "fe", offset, write, data)
 
     async def read(self, offset):
         data, err = await self.access(offset)

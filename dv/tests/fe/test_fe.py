@@ -212,22 +212,33 @@ def check_tap_flushes(env, stream, ticks):
     got = env.tap_flush_ticks[stream]
     assert got == ticks, f"stream {stream}: tap flush flags at ticks {got[:8]}, expected {ticks[:8]}"
 
+
+def check_tap_flags(env, stream, expected):
+    """The gap and flush flags on the notch input fall on the ticks of the model's flagged outputs."""
+    check_tap_gaps(env, stream, [out.tick for out in expected if out.gap])
+    check_tap_flushes(env, stream, [out.tick for out in expected if out.flush])
+
+
+async def gap_case(dut, salt, rate_a, count, dc_shift=0):
+    """Stream A at rate_a with a random IF on random samples, stream B at 20.46 Msps on a counter.
+    Returns the generator, the bench and the samples of both streams, not yet queued."""
+    rng = seeded(salt)
+    env = FeEnv(dut)
+    await env.start()
+    await env.configure("a", rate_a, freq=rng.randrange(1 << 32), dc_shift=dc_shift)
+    await env.configure("b", fe_ref.RATE_20M)
+    return rng, env, random_samples(rng, count), counter_samples(0, count)
+
 @cocotb.test()
 @watchdog(20_000, clock="clk_fe")
 async def gap_missing_sample(dut):
     """Valid low for one or more cycles restarts stream A, flags its next sample and counts the misses."""
-    rng = seeded(20)
-    env = FeEnv(dut)
-    await env.start()
-    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32), dc_shift=4)
-    await env.configure("b", fe_ref.RATE_20M)
-    samples_a = random_samples(rng, 1200)
+    rng, env, samples_a, samples_b = await gap_case(dut, 20, fe_ref.RATE_4M, 1200, dc_shift=4)
     for position in rng.sample(range(50, 1150), 10):
         samples_a[position].valid = 0
     for position in range(600, 607):
         samples_a[position].valid = 0
     missing = sum(1 - s.valid for s in samples_a)
-    samples_b = counter_samples(0, 1200)
     env.queue(samples_a, samples_b)
     await env.wait_fed(20)
 
@@ -263,13 +274,7 @@ async def gap_missing_sample(dut):
 @watchdog(20_000, clock="clk_fe")
 async def gap_fe_reset(dut):
     """A front-end reset alone mid-stream: the tick stands still, both streams restart with a gap flag."""
-    rng = seeded(30)
-    env = FeEnv(dut)
-    await env.start()
-    await env.configure("a", fe_ref.RATE_2M, freq=rng.randrange(1 << 32))
-    await env.configure("b", fe_ref.RATE_20M)
-    samples_a = random_samples(rng, 2000)
-    samples_b = counter_samples(0, 2000)
+    _, env, samples_a, samples_b = await gap_case(dut, 30, fe_ref.RATE_2M, 2000)
     env.queue(samples_a, samples_b)
     for _ in range(700):
         await FallingEdge(dut.clk_fe)
@@ -298,9 +303,8 @@ async def gap_fe_reset(dut):
     expected = model.run(entries + after)
     compare("stream A", env.outputs["a"], expected)
     assert [out.gap for out in env.outputs["a"]].count(1) == 2
-    check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
+    check_tap_flags(env, "a", expected)
     check_tap_gaps(env, "b", [runs_b[0][0].tick, runs_b[1][0].tick])
-    check_tap_flushes(env, "a", [out.tick for out in expected if out.flush])
     check_tap_flushes(env, "b", [runs_b[0][0].tick, runs_b[1][0].tick])
     assert len(env.tap_flush_ticks["a"]) == 2
     assert env.events["gap_a"] == 2 and env.events["gap_b"] == 2
@@ -310,13 +314,7 @@ async def gap_fe_reset(dut):
 @watchdog(20_000, clock="clk_fe")
 async def gap_core_reset(dut):
     """A core reset alone mid-stream: registers and tick restart, access in the first cycle after it."""
-    rng = seeded(40)
-    env = FeEnv(dut)
-    await env.start()
-    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
-    await env.configure("b", fe_ref.RATE_20M)
-    samples_a = random_samples(rng, 1500)
-    samples_b = counter_samples(0, 1500)
+    _, env, samples_a, samples_b = await gap_case(dut, 40, fe_ref.RATE_4M, 1500)
     env.queue(samples_a, samples_b)
     for _ in range(500):
         await FallingEdge(dut.clk_fe)
@@ -536,8 +534,7 @@ async def flush_in_holes(dut):
         if out is not None:
             expected.append(out)
     compare("stream A", env.outputs["a"], expected)
-    check_tap_gaps(env, "a", [out.tick for out in expected if out.gap])
-    check_tap_flushes(env, "a", [out.tick for out in expected if out.flush])
+    check_tap_flags(env, "a", expected)
     check_tap_flushes(env, "b", [env.outputs["b"][0].tick])
     # the flush of a hole and the plain restart after it met before an output at least once
     carried = 0
@@ -558,13 +555,7 @@ async def flush_in_holes(dut):
 @watchdog(20_000, clock="clk_fe")
 async def overflow_drop_count(dut):
     """Core clock stopped: entries are dropped, the tick stays exact, status, count and event are set."""
-    rng = seeded(60)
-    env = FeEnv(dut)
-    await env.start()
-    await env.configure("a", fe_ref.RATE_4M, freq=rng.randrange(1 << 32))
-    await env.configure("b", fe_ref.RATE_20M)
-    samples_a = random_samples(rng, 1000)
-    samples_b = counter_samples(0, 1000)
+    _, env, samples_a, samples_b = await gap_case(dut, 60, fe_ref.RATE_4M, 1000)
     env.queue(samples_a, samples_b)
     for _ in range(300):
         await FallingEdge(dut.clk_fe)
