@@ -196,6 +196,15 @@ class GridResult:
     passes_done: int = 0
 
 
+def near(job, plane_a, bin_a, point_a, plane_b, bin_b, point_b):
+    """Two cells in one exclusion zone: one plane, bins and points (circularly) within the job's limits."""
+    if plane_a != plane_b or abs(bin_a - bin_b) > job.excl_bins:
+        return False
+    ahead = (point_a - point_b) % job.points
+    behind = (point_b - point_a) % job.points
+    return min(ahead, behind) <= job.excl_points
+
+
 class Grid:
     def __init__(self, job):
         self.job = job
@@ -289,12 +298,7 @@ class Grid:
         return words
 
     def near(self, plane_a, bin_a, point_a, plane_b, bin_b, point_b):
-        job = self.job
-        if plane_a != plane_b or abs(bin_a - bin_b) > job.excl_bins:
-            return False
-        ahead = (point_a - point_b) % job.points
-        behind = (point_b - point_a) % job.points
-        return min(ahead, behind) <= job.excl_points
+        return near(self.job, plane_a, bin_a, point_a, plane_b, bin_b, point_b)
 
     def zone_values(self, plane, bin_index, point):
         job = self.job

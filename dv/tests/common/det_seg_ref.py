@@ -1,7 +1,7 @@
 """Segment sums of long-code jobs, written from the Segmented jobs section of doc/det.rst."""
 from dataclasses import dataclass, field
 
-from det_ref import (DW_CTRL, DW_DET_SCALE, MODE_PCND, Cell, Grid, GridResult, Job, bit_reverse,
+from det_ref import (DW_CTRL, DW_DET_SCALE, Cell, Grid, GridResult, Job, bit_reverse,
                      clip_signed, round_shift)
 
 CTRL_SEGMENT = 10
@@ -122,21 +122,6 @@ class SegGrid(Grid):
         if (period_end and q == job.rows - 1 and frame.plane == job.planes - 1
                 and frame.bin_index == job.bins - 1):
             self.result.passes_done += 1
-
-    def dump(self):
-        job = self.job
-        words = []
-        for plane in range(job.planes):
-            for bin_index in range(job.bins):
-                for c in range(job.window):
-                    cell = self.cells.get((plane, bin_index, c))
-                    if cell is None:
-                        words.append(None)
-                    elif job.mode == MODE_PCND:
-                        words.append(cell.sum_re & 0xFFFFFFFF)
-                    else:
-                        words.append(((cell.sum_im & 0xFFFFFFFF) << 32) | (cell.sum_re & 0xFFFFFFFF))
-        return words
 
     def zone_values(self, plane, bin_index, point):
         """point is the window index c of the peak; distances are taken modulo S x H."""

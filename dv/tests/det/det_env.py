@@ -2,13 +2,13 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from det_ref import Frame, Grid, signed
 from mgn_watchdog import wait_until
+import regbus
+from unit_reset import start_unit
 
-CLOCK_PS = 16290
 WAIT_CYCLES = 100_000
 
 
@@ -33,6 +33,13 @@ def random_frames(job, rng, amplitude=2000, exp_choices=(0,), signal=None):
     return frames
 
 
+INPUTS = ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start", "ctl_job_desc",
+          "ctl_job_abort", "fft_out_valid", "fft_out_re", "fft_out_im", "fft_out_idx", "fft_out_sof", "fft_out_eof",
+          "fft_out_pass", "fft_out_plane", "fft_out_bin", "fft_out_seg", "fft_out_row", "fft_out_exp",
+          "fft_out_last_pass", "fft_out_last", "pk_zone_req", "pk_zone_none", "pk_zone_plane", "pk_zone_bin",
+          "pk_zone_point", "use_pk", "ctl_rb_req_pk", "fft_sat_count", "ctl_rpt_idx")
+
+
 class DetBench:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -49,46 +56,14 @@ class DetBench:
         self.wb_after_abort = 0
         self.watch_abort = False
 
+    @classmethod
+    async def started(cls, dut, seed=1):
+        bench = cls(dut, seed)
+        await bench.start()
+        return bench
+
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_core, CLOCK_PS, unit="ps").start())
-        dut.core_rst_n.value = 0
-        dut.ctl_rb_req.value = 0
-        dut.ctl_rb_write.value = 0
-        dut.ctl_rb_addr.value = 0
-        dut.ctl_rb_wdata.value = 0
-        dut.ctl_job_start.value = 0
-        dut.ctl_job_desc.value = 0
-        dut.ctl_job_abort.value = 0
-        dut.fft_out_valid.value = 0
-        dut.fft_out_re.value = 0
-        dut.fft_out_im.value = 0
-        dut.fft_out_idx.value = 0
-        dut.fft_out_sof.value = 0
-        dut.fft_out_eof.value = 0
-        dut.fft_out_pass.value = 0
-        dut.fft_out_plane.value = 0
-        dut.fft_out_bin.value = 0
-        dut.fft_out_seg.value = 0
-        dut.fft_out_row.value = 0
-        dut.fft_out_exp.value = 0
-        dut.fft_out_last_pass.value = 0
-        dut.fft_out_last.value = 0
-        dut.pk_zone_req.value = 0
-        dut.pk_zone_none.value = 0
-        dut.pk_zone_plane.value = 0
-        dut.pk_zone_bin.value = 0
-        dut.pk_zone_point.value = 0
-        dut.ctl_dump_ready.value = 1
-        dut.use_pk.value = 0
-        dut.ctl_rb_req_pk.value = 0
-        dut.fft_sat_count.value = 0
-        dut.ctl_rpt_idx.value = 0
-        await Timer(5 * CLOCK_PS, unit="ps")
-        await RisingEdge(dut.clk_core)
-        dut.core_rst_n.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.clk_core)
+        await start_unit(self.dut, INPUTS, ones=["ctl_dump_ready"])
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.dump_sink())
 
@@ -201,21 +176,8 @@ class DetBench:
         return False
 
     async def reg_access(self, addr, write=False, data=0):
-        dut = self.dut
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_wdata.value = data
-        await RisingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for cycles in range(1, 17):
-            await ReadOnly()
-            if dut.det_rb_ack.value:
-                result = (int(dut.det_rb_rdata.value), bool(dut.det_rb_err.value), cycles)
-                await RisingEdge(dut.clk_core)
-                return result
-            await RisingEdge(dut.clk_core)
-        raise AssertionError(f"register access at 0x{addr:03x} not answered within 16 cycles")
+        value, error, cycles = await regbus.access_rising(self.dut, "det", addr, write, data)
+        return value, bool(error), cycles
 
 
 async def run_job(bench, job, frames, gaps=(0,), zone=None, zone_none=False, limit=200000,
@@ -240,6 +202,34 @@ async def run_job(bench, job, frames, gaps=(0,), zone=None, zone_none=False, lim
     assert await bench.wait_for("done", start_done + 1, limit), "det_done never came"
     return dict(grid=grid, writebacks=bench.writebacks[start_wb:], zone=bench.zone[start_zone:],
                 dump=bench.dump_words[start_dump:], zone_cell=zone)
+
+
+async def abort_settles(bench, quiet_cycles):
+    """After an abort from send_frames: idle within 40 cycles, then quiet_cycles more with no write-back from
+    the second cycle after the abort on and no done pulse."""
+    dut = bench.dut
+    bench.watch_abort = False
+    for cycle in range(40):
+        await ReadOnly()
+        if cycle == 1:
+            bench.watch_abort = True
+        if dut.det_idle.value:
+            break
+        await RisingEdge(dut.clk_core)
+    else:
+        raise AssertionError("not idle 40 cycles after the abort")
+    for _ in range(quiet_cycles):
+        await RisingEdge(dut.clk_core)
+    assert bench.wb_after_abort == 0, f"{bench.wb_after_abort} write-backs after the abort"
+    bench.watch_abort = False
+    assert bench.done == 0 and bench.acc_done == 0
+
+
+async def run_checked(bench, job, frames, expect_dump=False, zone_none=False, **options):
+    """Run a whole job and check it against the reference; returns what run_job returns."""
+    result = await run_job(bench, job, frames, zone_none=zone_none, **options)
+    check_job(result, job, expect_dump=expect_dump, zone_none=zone_none)
+    return result
 
 
 def check_job(result, job, expect_dump=False, zone_none=False):

@@ -5,7 +5,7 @@ import cocotb
 import numpy as np
 
 from mgn_watchdog import watchdog
-from det_env import DetBench, check_job, run_job
+from det_env import DetBench, run_checked
 from det_ref import MODE_PCDD, MODE_PCND, Frame, Job
 
 PASSES = 2000
@@ -29,12 +29,10 @@ def noise_frames(job, rng):
 @cocotb.test()
 @watchdog(2_500_000)
 async def pcnd_2000_passes(dut):
-    bench = DetBench(dut, seed=41)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=41)
     ref_exp = round(2 * LEVEL + 1 + math.log2(PASSES) - 24)
     job = Job(log2n=8, detector=MODE_PCND, passes=PASSES, ref_exp=ref_exp, excl_points=2)
-    result = await run_job(bench, job, noise_frames(job, np.random.default_rng(41)), limit=2_000_000)
-    check_job(result, job)
+    result = await run_checked(bench, job, noise_frames(job, np.random.default_rng(41)), limit=2_000_000)
     assert int(dut.det_sat_count.value) == 0, "PCND noise saturated"
     finals = [wb[0] for wb in result["writebacks"] if wb[4]]
     mean = sum(finals) / len(finals)
@@ -45,14 +43,12 @@ async def pcnd_2000_passes(dut):
 @cocotb.test()
 @watchdog(2_500_000)
 async def pcdd_2000_passes(dut):
-    bench = DetBench(dut, seed=42)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=42)
     ref_exp = round(2 * LEVEL + 0.5 + math.log2(PASSES - 1) / 2 - 20)
     prev_exp = math.ceil(LEVEL) - 11
     job = Job(log2n=8, detector=MODE_PCDD, passes=PASSES, ref_exp=ref_exp, prev_exp=prev_exp,
               excl_points=2, pcdd_real=True)
-    result = await run_job(bench, job, noise_frames(job, np.random.default_rng(42)), limit=2_000_000)
-    check_job(result, job)
+    result = await run_checked(bench, job, noise_frames(job, np.random.default_rng(42)), limit=2_000_000)
     assert int(dut.det_sat_count.value) == 0, "PCDD noise saturated"
     grid = result["grid"]
     real = np.array([cell.sum_re for cell in grid.cells.values()], dtype=float)

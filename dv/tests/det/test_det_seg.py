@@ -2,7 +2,7 @@
 import cocotb
 
 from mgn_watchdog import watchdog
-from det_env import DetBench, check_job, run_job
+from det_env import DetBench, abort_settles, check_job, run_checked, run_job
 from det_ref import MODE_COH, MODE_PCDD, MODE_PCND
 from det_seg_ref import SegGrid, SegJob, seg_frames
 
@@ -28,8 +28,7 @@ async def run_seg_job(bench, job, frames, gaps=(0,)):
 @watchdog(200_000)
 async def seg_each_mode(dut):
     """Three segments, two kept rows that wrap past the end of the code period, two bins."""
-    bench = DetBench(dut, seed=11)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=11)
     for detector, ref_exp, prev_exp, planes in ((MODE_COH, -2, 0, 1), (MODE_PCND, 9, 0, 2),
                                                 (MODE_PCDD, 5, 1, 1), (3, 9, 0, 1)):
         job = SegJob(log2n=8, detector=detector, nrot=2, nsub=1, planes=planes, passes=3,
@@ -45,8 +44,7 @@ async def seg_each_mode(dut):
 @watchdog(200_000)
 async def seg_pcdd_real_wide_window(dut):
     """PCDD with the real-part statistic, every row kept, 512-point frames, no dump."""
-    bench = DetBench(dut, seed=12)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=12)
     job = SegJob(log2n=9, detector=MODE_PCDD, pcdd_real=True, nrot=1, nsub=1, planes=1, passes=4,
                  segments=2, win_start=256, win_len=512, seg_exp=1, ref_exp=6, prev_exp=1,
                  excl_points=300, excl_bins=0)
@@ -58,8 +56,7 @@ async def seg_pcdd_real_wide_window(dut):
 @watchdog(200_000)
 async def seg_saturation_and_cell_read(dut):
     """Clips of the segment term, the segment sum and the detector input, then debug reads."""
-    bench = DetBench(dut, seed=13)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=13)
     job = SegJob(log2n=8, detector=MODE_COH, nrot=1, nsub=1, planes=1, passes=2, segments=4,
                  win_start=3 * 128, win_len=4 * 128, seg_exp=-3, ref_exp=-3, stat_shift=12,
                  excl_points=2, excl_bins=0, dump=True)
@@ -82,11 +79,9 @@ async def seg_pcnd_after_short_job(dut):
     """A segmented PCND job straight after a short-code job, with a segment exponent above the frame's."""
     from det_env import random_frames
     from det_ref import Job
-    bench = DetBench(dut, seed=14)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=14)
     short = Job(log2n=8, detector=MODE_PCDD, nrot=2, nsub=1, planes=1, passes=2, ref_exp=6)
-    result = await run_job(bench, short, random_frames(short, bench.rng, amplitude=3000))
-    check_job(result, short)
+    await run_checked(bench, short, random_frames(short, bench.rng, amplitude=3000))
     job = SegJob(log2n=8, detector=MODE_PCND, nrot=3, nsub=1, planes=1, passes=2, segments=5,
                  win_start=128, win_len=128, seg_exp=2, ref_exp=10, excl_points=40, excl_bins=2,
                  dump=True)
@@ -98,30 +93,14 @@ async def seg_pcnd_after_short_job(dut):
 @watchdog(40_000)
 async def seg_abort_in_period_end(dut):
     """Abort inside a last-segment frame, then a fresh segmented job on the same cells."""
-    from cocotb.triggers import ReadOnly, RisingEdge
-    bench = DetBench(dut, seed=15)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=15)
     job = SegJob(log2n=8, detector=MODE_PCDD, nrot=1, nsub=1, planes=1, passes=3, segments=2,
                  win_start=0, win_len=256, seg_exp=0, ref_exp=5)
     frames = seg_frames(job, bench.rng, amplitude=3000)
     await bench.job_start(job)
     # frames 2 and 3 are segment 1 of pass 0; the abort lands while frame 2 writes back
     await bench.send_frames(job, frames, abort_at=(3, 20))
-    bench.watch_abort = False
-    for cycle in range(40):
-        await ReadOnly()
-        if cycle == 1:
-            bench.watch_abort = True
-        if dut.det_idle.value:
-            break
-        await RisingEdge(dut.clk_core)
-    else:
-        raise AssertionError("not idle 40 cycles after the abort")
-    for _ in range(80):
-        await RisingEdge(dut.clk_core)
-    assert bench.wb_after_abort == 0, f"{bench.wb_after_abort} write-backs after the abort"
-    bench.watch_abort = False
-    assert bench.done == 0 and bench.acc_done == 0
+    await abort_settles(bench, 80)
     job = SegJob(log2n=8, detector=MODE_PCDD, nrot=1, nsub=1, planes=1, passes=3, segments=2,
                  win_start=0, win_len=256, seg_exp=0, ref_exp=5, dump=True)
     await run_seg_job(bench, job, seg_frames(job, bench.rng, amplitude=3000))
@@ -131,8 +110,7 @@ async def seg_abort_in_period_end(dut):
 @watchdog(600_000)
 async def seg_full_grid(dut):
     """8192-point frames and the full 16,384 segmented cells, so every store bank is used."""
-    bench = DetBench(dut, seed=16)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=16)
     job = SegJob(log2n=13, detector=MODE_COH, nrot=2, nsub=1, planes=1, passes=2, segments=3,
                  win_start=2 * 4096, win_len=2 * 4096, seg_exp=0, ref_exp=0, stat_shift=8,
                  excl_points=9, excl_bins=1, dump=True)
@@ -145,8 +123,7 @@ async def seg_full_grid(dut):
 @watchdog(250_000)
 async def seg_many_planes(dut):
     """Forty planes, as a code-planes job gives, so the plane tags need all seven bits."""
-    bench = DetBench(dut, seed=17)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=17)
     job = SegJob(log2n=8, detector=MODE_PCND, nrot=1, nsub=1, planes=40, passes=2, segments=2,
                  win_start=128, win_len=128, seg_exp=0, ref_exp=9, prev_exp=0, stat_shift=6,
                  excl_points=3, excl_bins=0, dump=True)

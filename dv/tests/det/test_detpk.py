@@ -38,8 +38,7 @@ async def run_full_job(bench, job, frames, fft_sat=0, gaps=(0,)):
 @watchdog(25_000)
 async def multi_plane_peak_in_plane_zero(dut):
     """Peaks of every plane in one list; the zone of the plane-0 peak leaves the noise."""
-    bench = DetBench(dut, seed=31)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=31)
     job = Job(log2n=8, detector=MODE_PCND, nrot=2, nsub=1, planes=3, passes=3, ref_exp=8,
               win_start=20, win_len=150, excl_points=4, excl_bins=1, dump=True, rot_first=-1,
               rot_step=2, code_slip=0x0050_0000, thresh=0x0600, rate=0, start_tick=987654,
@@ -62,8 +61,7 @@ async def multi_plane_peak_in_plane_zero(dut):
 @cocotb.test()
 @watchdog(20_000)
 async def pcdd_quarter_bin_detected(dut):
-    bench = DetBench(dut, seed=32)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=32)
     job = Job(log2n=8, detector=MODE_PCDD, nrot=1, nsub=2, planes=1, passes=8, ref_exp=8,
               excl_points=2, excl_bins=0, thresh=0x0400)
     frames = random_frames(job, bench.rng, amplitude=1500, signal=(0, 1, 140, 2500, 1))
@@ -77,8 +75,7 @@ async def pcdd_quarter_bin_detected(dut):
 @watchdog(20_000)
 async def pcdd_real_detected(dut):
     """The real-part statistic through the peak search: PSNR from the offset values."""
-    bench = DetBench(dut, seed=34)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=34)
     job = Job(log2n=8, detector=MODE_PCDD, nrot=1, nsub=2, planes=1, passes=8, ref_exp=8,
               excl_points=2, excl_bins=0, thresh=0x0400, pcdd_real=True)
     frames = random_frames(job, bench.rng, amplitude=1500, signal=(0, 0, 33, 2500, 0))
@@ -92,8 +89,7 @@ async def pcdd_real_detected(dut):
 @cocotb.test()
 @watchdog(20_000)
 async def coherent_window_outer_bins(dut):
-    bench = DetBench(dut, seed=33)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=33)
     job = Job(log2n=9, detector=MODE_COH, nrot=3, nsub=1, planes=1, passes=2, ref_exp=-2,
               stat_shift=12, win_start=400, win_len=300, rot_first=-40, rot_step=40,
               code_slip=-0x0123_4567, excl_points=6, excl_bins=1, rate=1, start_tick=5,
@@ -107,8 +103,7 @@ async def coherent_window_outer_bins(dut):
 async def high_planes_and_peak_candidate(dut):
     """A plain job of 40 planes keeps every plane bit, and a GPCDD job after it taps the cell
     of the plane-37 peak that it takes as candidate 0 (CAND_SRC = 1)."""
-    bench = DetBench(dut, seed=35)
-    await bench.start()
+    bench = await DetBench.started(dut, seed=35)
     geometry = dict(log2n=8, nrot=1, nsub=1, planes=40, passes=2, ref_exp=8, win_start=20, win_len=16)
     job = Job(detector=MODE_PCND, excl_points=2, excl_bins=0, thresh=0x0400, **geometry)
     frames = random_frames(job, bench.rng, amplitude=1200, signal=(37, 0, 30, 6000, 0))

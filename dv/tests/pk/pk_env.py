@@ -2,13 +2,14 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from det_ref import near
 from pk_ref import PeakSearch
 from mgn_watchdog import wait_until
+import regbus
+from unit_reset import start_unit
 
-CLOCK_PS = 16290
 WAIT_CYCLES = 100_000
 
 
@@ -20,12 +21,7 @@ class FinalCells:
         self.values = {}
 
     def near(self, plane_a, bin_a, point_a, plane_b, bin_b, point_b):
-        job = self.job
-        if plane_a != plane_b or abs(bin_a - bin_b) > job.excl_bins:
-            return False
-        ahead = (point_a - point_b) % job.points
-        behind = (point_b - point_a) % job.points
-        return min(ahead, behind) <= job.excl_points
+        return near(self.job, plane_a, bin_a, point_a, plane_b, bin_b, point_b)
 
     def zone_values(self, plane, bin_index, point):
         return [value for (cell_plane, cell_bin, cell_point), value in self.values.items()
@@ -40,20 +36,11 @@ class PkBench:
         self.zone_requests = []
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_core, CLOCK_PS, unit="ps").start())
-        dut.core_rst_n.value = 0
-        for name in ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start",
-                     "ctl_job_desc", "ctl_job_abort", "det_wb_valid", "det_wb_value", "det_wb_point",
-                     "det_wb_bin", "det_wb_plane", "det_wb_final", "det_wb_eof", "det_acc_done",
-                     "det_passes_done", "det_zone_valid", "det_zone_value", "det_done",
-                     "det_sat_count", "fft_sat_count", "ctl_rpt_idx"):
-            getattr(dut, name).value = 0
-        await Timer(5 * CLOCK_PS, unit="ps")
-        await RisingEdge(dut.clk_core)
-        dut.core_rst_n.value = 1
-        for _ in range(3):
-            await RisingEdge(dut.clk_core)
+        await start_unit(self.dut, ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start",
+                                    "ctl_job_desc", "ctl_job_abort", "det_wb_valid", "det_wb_value", "det_wb_point",
+                                    "det_wb_bin", "det_wb_plane", "det_wb_final", "det_wb_eof", "det_acc_done",
+                                    "det_passes_done", "det_zone_valid", "det_zone_value", "det_done",
+                                    "det_sat_count", "fft_sat_count", "ctl_rpt_idx"))
         cocotb.start_soon(self.monitor())
 
     async def monitor(self):
@@ -140,21 +127,8 @@ class PkBench:
         return words
 
     async def reg_access(self, addr, write=False, data=0):
-        dut = self.dut
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_wdata.value = data
-        await RisingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            await ReadOnly()
-            if dut.pk_rb_ack.value:
-                result = (int(dut.pk_rb_rdata.value), bool(dut.pk_rb_err.value))
-                await RisingEdge(dut.clk_core)
-                return result
-            await RisingEdge(dut.clk_core)
-        raise AssertionError(f"register access at 0x{addr:03x} not answered")
+        value, error, _ = await regbus.access_rising(self.dut, "pk", addr, write, data)
+        return value, bool(error)
 
 
 async def run_pk_job(bench, job, cells, passes_done=None, fft_sat=0, grid_sat=0, gap_prob=0.0):
