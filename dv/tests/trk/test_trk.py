@@ -16,6 +16,48 @@ RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
 DRAIN = 200
 
 
+def check_problems(env, problems, kind):
+    for text in problems[:20]:
+        env.log.error(text)
+    assert not problems, f"{len(problems)} {kind}, first: {problems[0]}"
+
+
+def latch_from(chip, code, cycles, carr):
+    return trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F, code=code, cycles=cycles,
+                     carr=carr)
+
+
+async def read_latch(env, channel):
+    """The four latch words of a channel, LATCH_CARR last."""
+    chip = await env.read(LATCH_CHIP + 4 * channel)
+    return latch_from(chip, await env.read(LATCH_CODE + 4 * channel), await env.read(LATCH_CYCLES + 4 * channel),
+                      await env.read(LATCH_CARR + 4 * channel))
+
+
+async def pulse_handoff(env, channel, s):
+    """Offers a hand-off to a channel for one cycle; returns the cycle it was offered in."""
+    dut = env.dut
+    values = dict(lpa_ho_ch=channel, lpa_ho_tick=s.tick, lpa_ho_chip=s.chip, lpa_ho_code_phase=s.code_phase,
+                  lpa_ho_code_freq=s.code_freq, lpa_ho_carr_freq=s.carr_freq, lpa_ho_carr_phase=s.carr_phase)
+    for name, value in values.items():
+        getattr(dut, name).value = value
+    dut.lpa_ho_valid.value = 1
+    sent = env.now()
+    await FallingEdge(env.clk)
+    dut.lpa_ho_valid.value = 0
+    return sent
+
+
+async def handoff_answer(env, limit):
+    """The error code of the next hand-off answer, within limit cycles."""
+    dut = env.dut
+    await with_timeout(RisingEdge(dut.trk_ho_ack), limit * CLOCK_PS, "ps")
+    await ReadOnly()
+    err = int(dut.trk_ho_err.value)
+    await FallingEdge(env.clk)
+    return err
+
+
 class Scenario:
     """Streams, plans and the run of one test."""
 
@@ -86,9 +128,7 @@ class Scenario:
             expected = plan.model().run(self.streams[plan.stream]).dumps
             assert len(expected) >= minimum, f"channel {plan.channel}: model gives only {len(expected)} dumps"
             problems += compare_dumps(dumps, expected, plan.channel)
-        for text in problems[:20]:
-            self.env.log.error(text)
-        assert not problems, f"{len(problems)} dump mismatches, first: {problems[0]}"
+        check_problems(self.env, problems, "dump mismatches")
         self.env.log.info(f"{len(dumps)} dumps of {len(plans or self.plans)} channels equal the model")
         return dumps
 
@@ -105,11 +145,7 @@ class Scenario:
         seen = {}
         for channel in channels:
             if valid >> channel & 1:
-                chip = await self.env.read(LATCH_CHIP + 4 * channel)
-                seen[channel] = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
-                                          code=await self.env.read(LATCH_CODE + 4 * channel),
-                                          cycles=await self.env.read(LATCH_CYCLES + 4 * channel),
-                                          carr=await self.env.read(LATCH_CARR + 4 * channel))
+                seen[channel] = await read_latch(self.env, channel)
         low = await self.env.read(EPOCH_TICK_LO)
         high = await self.env.read(EPOCH_TICK_HI)
         assert low | high << 32 == tick, f"EPOCH_TICK {low | high << 32}, armed {tick}"
@@ -130,9 +166,14 @@ class Scenario:
                                         f"model {model[tick]}")
                 elif valid >> plan.channel & 1:
                     problems.append(f"channel {plan.channel}: latch valid at tick {tick} without a sample")
-        for text in problems[:20]:
-            self.env.log.error(text)
-        assert not problems, f"{len(problems)} latch mismatches, first: {problems[0]}"
+        check_problems(self.env, problems, "latch mismatches")
+
+
+async def open_scenario(dut, name, salt, first_tick, last_tick):
+    """A started bench, the test's generator and its scenario over the given ticks."""
+    env = TrkEnv(dut)
+    await env.start(name)
+    return env, np.random.default_rng(env.seed * 11 + salt), Scenario(env, first_tick, last_tick)
 
 
 def short_plan(channel, stream, rate, rng, start_tick, length=127, steps=None, dump_ms=1, pilot=False,
@@ -193,10 +234,7 @@ async def registers(dut):
 @watchdog(150_000)
 async def all_channels(dut):
     """24 channels at once on both streams, test codes, every stream rate, dumps bit-exact."""
-    env = TrkEnv(dut)
-    await env.start("all_channels")
-    rng = np.random.default_rng(env.seed * 11 + 1)
-    scenario = Scenario(env, 1000, 1000 + 36_000)
+    env, rng, scenario = await open_scenario(dut, "all_channels", 1, 1000, 1000 + 36_000)
     rate_b = RATES[1 + env.seed % 2]
     signals = {0: [], 1: []}
     for channel in range(24):
@@ -224,11 +262,7 @@ async def all_channels(dut):
 @watchdog(700_000)
 async def standard_codes(dut):
     """L1 C/A on stream A, L5 I5 with NH10 and Q5 with NH20 pilot wipe on stream B, 1 ms dumps."""
-    env = TrkEnv(dut)
-    await env.start("standard_codes")
-    rng = np.random.default_rng(env.seed * 11 + 2)
-    first, last = 0, 3 * 20460 + 8000
-    scenario = Scenario(env, first, last)
+    _, rng, scenario = await open_scenario(dut, "standard_codes", 2, 0, 3 * 20460 + 8000)
     rate_hz = trksig.TICK_HZ
     ca = [trksig.l1ca(prn, cn0_dbhz=50.0, doppler=rng.uniform(-3000, 3000), code_phase=rng.uniform(0, 1023),
                       carrier_phase=rng.random(), data=np.array([0, 1])) for prn in (3, 17)]
@@ -266,13 +300,9 @@ async def standard_codes(dut):
 @watchdog(600_000)
 async def l2c_cm_cl(dut):
     """L2C with both codes at 2.046 Msps: CM slots, CL slots and both, 1 ms epochs."""
-    env = TrkEnv(dut)
-    await env.start("l2c_cm_cl")
-    rng = np.random.default_rng(env.seed * 11 + 3)
+    env, rng, scenario = await open_scenario(dut, "l2c_cm_cl", 3, 0, 2 * 20460 + 4000)
     rate = trksig.RATE_2M
     rate_hz = RATE_HZ[rate]
-    first, last = 0, 2 * 20460 + 4000
-    scenario = Scenario(env, first, last)
     signal = trksig.l2c(7, cl_chips=4 * codes.CM_LENGTH, cn0_dbhz=52.0, doppler=rng.uniform(-2000, 2000),
                         code_phase=2 * 200 + 0.4, carrier_phase=rng.random())
     scenario.add_stream(1, [signal], rate, rng)
@@ -295,11 +325,7 @@ async def l2c_cm_cl(dut):
 @watchdog(400_000)
 async def dump_lengths_and_bit_sync(dut):
     """Dumps of 1, 5, 10 and 20 epochs, then bit sync moves every dump onto the bit edge."""
-    env = TrkEnv(dut)
-    await env.start("dump_lengths")
-    rng = np.random.default_rng(env.seed * 11 + 4)
-    first, last = 0, 60_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "dump_lengths", 4, 0, 60_000)
     signals = []
     for channel, dump_ms in zip((0, 7, 15, 22), (1, 5, 10, 20)):
         plan, signal = short_plan(channel, 0, trksig.RATE_20M, rng, 900, steps=0.95, dump_ms=dump_ms)
@@ -338,11 +364,7 @@ async def dump_lengths_and_bit_sync(dut):
 async def reprogram_frequency(dut):
     """Frequency words change at random sample boundaries by register and by loop update; the
     latched phases equal the integral of the words at every epoch."""
-    env = TrkEnv(dut)
-    await env.start("reprogram")
-    rng = np.random.default_rng(env.seed * 11 + 5)
-    first, last = 0, 40_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "reprogram", 5, 0, 40_000)
     signals = {0: [], 1: []}
     rate_b = trksig.RATE_4M
     for channel, stream in ((1, 0), (2, 1), (9, 0), (20, 1)):
@@ -369,7 +391,7 @@ async def reprogram_frequency(dut):
         return tick
 
     epoch_tick = 2009
-    while epoch_tick < last - 3000:
+    while epoch_tick < scenario.last_tick - 3000:
         await scenario.wait_tick(epoch_tick - 1500 + int(rng.integers(0, 600)))
         # one change per channel, by register or by loop update, at a random cycle
         for plan in scenario.plans:
@@ -413,11 +435,7 @@ async def reprogram_frequency(dut):
 @watchdog(150_000)
 async def overrun_and_dump_page(dut):
     """Unread dumps are superseded and counted; the dump page matches the model, VE and VL included."""
-    env = TrkEnv(dut)
-    await env.start("overrun")
-    rng = np.random.default_rng(env.seed * 11 + 6)
-    first, last = 0, 30_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "overrun", 6, 0, 30_000)
     plan, signal = short_plan(11, 0, trksig.RATE_20M, rng, 700, steps=0.9)
     scenario.plans.append(plan)
     scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
@@ -473,11 +491,7 @@ async def overrun_and_dump_page(dut):
 async def restart_while_others_run(dut):
     """One channel is stopped at a tick and restarted on the other stream while five run on; a gap
     on stream A is flagged in the next dump."""
-    env = TrkEnv(dut)
-    await env.start("restart")
-    rng = np.random.default_rng(env.seed * 11 + 7)
-    first, last = 0, 45_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "restart", 7, 0, 45_000)
     signals = {0: [], 1: []}
     for channel, stream in ((0, 0), (4, 0), (5, 1), (12, 0), (18, 1), (23, 0)):
         rate = trksig.RATE_20M if stream == 0 else trksig.RATE_4M
@@ -516,9 +530,7 @@ async def restart_while_others_run(dut):
             problems += compare_dumps(dumps, plan.model().run(scenario.streams[plan.stream]).dumps, plan.channel)
     expected = first_run.model().run(scenario.streams[0]).dumps + second.model().run(scenario.streams[1]).dumps
     problems += compare_dumps(dumps, expected, 4)
-    for text in problems[:20]:
-        env.log.error(text)
-    assert not problems, f"{len(problems)} dump mismatches, first: {problems[0]}"
+    check_problems(env, problems, "dump mismatches")
     flagged = [d for d in dumps if d.ch in (0, 12, 23) and d.flags & 1 and d.tick >= gap_tick]
     assert len(flagged) == 3, f"gap on stream A flagged in {len(flagged)} of 3 channels"
     assert (await env.read(reg(0, "STATUS"))) >> 11 & 1
@@ -529,11 +541,7 @@ async def restart_while_others_run(dut):
 @watchdog(120_000)
 async def handoff(dut):
     """A hand-off starts a channel with its own words; a busy channel and a missed start are refused."""
-    env = TrkEnv(dut)
-    await env.start("handoff")
-    rng = np.random.default_rng(env.seed * 11 + 8)
-    first, last = 0, 25_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "handoff", 8, 0, 25_000)
     plan, signal = short_plan(8, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
     plan.gens = [(0, 1)]
     late, late_signal = short_plan(16, 0, trksig.RATE_20M, rng, 9_000, length=255, steps=0.7)
@@ -547,25 +555,10 @@ async def handoff(dut):
 
     async def hand_off(channel, s):
         await FallingEdge(env.clk)
-        values = dict(lpa_ho_ch=channel, lpa_ho_tick=s.tick, lpa_ho_chip=s.chip, lpa_ho_code_phase=s.code_phase,
-                      lpa_ho_code_freq=s.code_freq, lpa_ho_carr_freq=s.carr_freq, lpa_ho_carr_phase=s.carr_phase)
-        for name, value in values.items():
-            getattr(dut, name).value = value
-        dut.lpa_ho_valid.value = 1
-        sent = env.now()
-        await FallingEdge(env.clk)
-        dut.lpa_ho_valid.value = 0
-        return sent
-
-    async def answer(limit):
-        await with_timeout(RisingEdge(dut.trk_ho_ack), limit * CLOCK_PS, "ps")
-        await ReadOnly()
-        err = int(dut.trk_ho_err.value)
-        await FallingEdge(env.clk)
-        return err
+        return await pulse_handoff(env, channel, s)
 
     await scenario.wait_tick(4_000)
-    watch = cocotb.start_soon(answer(3 * 2000 + 2000))
+    watch = cocotb.start_soon(handoff_answer(env, 3 * 2000 + 2000))
     await hand_off(8, plan.start)
     assert await watch == 0
     await env.cycles(2)
@@ -576,7 +569,7 @@ async def handoff(dut):
     assert await env.read(reg(8, "CARR_FREQ")) == plan.start.carr_freq
     assert await env.read(reg(8, "CODE_FREQ")) == plan.start.code_freq
 
-    watch = cocotb.start_soon(answer(8))
+    watch = cocotb.start_soon(handoff_answer(env, 8))
     sent = await hand_off(8, plan.start)
     assert await watch == 1, "hand-off to a running channel not refused as busy"
     await env.cycles(2)
@@ -587,7 +580,7 @@ async def handoff(dut):
     # start tick already behind the stream and a long seek: missed
     missed = trk.Start(tick=scenario.first_tick + 100, chip=200, code_phase=0, carr_phase=0, carr_freq=0,
                        code_freq=code_rate_word(0.5))
-    watch = cocotb.start_soon(answer(600))
+    watch = cocotb.start_soon(handoff_answer(env, 600))
     await hand_off(16, missed)
     assert await watch == 2, "hand-off with a passed start tick not answered as missed"
     status = await env.read(reg(16, "STATUS"))
@@ -601,11 +594,7 @@ async def handoff(dut):
 async def data_wipe(dut):
     """Five-epoch dumps with the data wipe on: the bits of DATA_BITS undo the signal's data epoch by
     epoch, so the prompt adds coherently, bit-exact to the model."""
-    env = TrkEnv(dut)
-    await env.start("data_wipe")
-    rng = np.random.default_rng(env.seed * 11 + 9)
-    first, last = 0, 30_000
-    scenario = Scenario(env, first, last)
+    _, rng, scenario = await open_scenario(dut, "data_wipe", 9, 0, 30_000)
     bits = (0, 1, 1, 0, 1)
     plan, signal = short_plan(10, 0, trksig.RATE_20M, rng, 700, steps=0.8, dump_ms=5, cn0=58.0)
     period = int(np.floor(signal.code_chips([700])[0] / 127)) + 1
@@ -634,11 +623,7 @@ async def data_wipe(dut):
 async def latch_valid_rule(dut):
     """LATCH_VALID stays set after the epoch until LATCH_CARR is read after LATCH_CHIP, and an epoch end
     clears only the channels that did not latch at it."""
-    env = TrkEnv(dut)
-    await env.start("latch_valid")
-    rng = np.random.default_rng(env.seed * 11 + 10)
-    first, last = 0, 16_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "latch_valid", 10, 0, 16_000)
     signals = []
     for channel in (3, 7):
         plan, signal = short_plan(channel, 0, trksig.RATE_20M, rng, 500, steps=rng.uniform(0.3, 0.8))
@@ -683,17 +668,12 @@ async def latch_valid_rule(dut):
     await FallingEdge(env.clk)
     dut.lpa_epoch_arm.value = 0
     assert await env.read(LATCH_VALID) == 1 << 3, "epoch end kept the valid bit of a channel that did not latch"
-    chip = await env.read(LATCH_CHIP + 4 * 3)
-    second = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
-                       code=await env.read(LATCH_CODE + 4 * 3), cycles=await env.read(LATCH_CYCLES + 4 * 3),
-                       carr=await env.read(LATCH_CARR + 4 * 3))
+    second = await read_latch(env, 3)
     assert await env.read(LATCH_VALID) == 0
     await scenario.finish()
 
     model = scenario.plans[0].model().run(scenario.streams[0], [4_009, 9_009]).latches
-    chip, code, cycles, carr = first_words
-    first = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F, code=code, cycles=cycles,
-                      carr=carr)
+    first = latch_from(*first_words)
     assert first == model[4_009], f"latch at 4009 {first}, model {model[4_009]}"
     assert second == model[9_009], f"latch at 9009 {second}, model {model[9_009]}"
     scenario.check_dumps(plans=scenario.plans[:1], minimum=2)
@@ -704,11 +684,7 @@ async def latch_valid_rule(dut):
 async def handoff_both_codes(dut):
     """A hand-off to a channel in mode 2 with both codes is refused with error 3 and leaves the channel
     idle; the same channel set to CM only is started."""
-    env = TrkEnv(dut)
-    await env.start("handoff_both")
-    rng = np.random.default_rng(env.seed * 11 + 11)
-    first, last = 0, 12_000
-    scenario = Scenario(env, first, last)
+    env, rng, scenario = await open_scenario(dut, "handoff_both", 11, 0, 12_000)
     plan, signal = short_plan(20, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
     scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
     writes = dict(plan.config.register_writes(0))
@@ -719,25 +695,12 @@ async def handoff_both_codes(dut):
 
     async def hand_off(s):
         await FallingEdge(env.clk)
-        values = dict(lpa_ho_ch=20, lpa_ho_tick=s.tick, lpa_ho_chip=s.chip, lpa_ho_code_phase=s.code_phase,
-                      lpa_ho_code_freq=s.code_freq, lpa_ho_carr_freq=s.carr_freq, lpa_ho_carr_phase=s.carr_phase)
-        for name, value in values.items():
-            getattr(dut, name).value = value
-        dut.lpa_ho_valid.value = 1
-        await FallingEdge(env.clk)
-        dut.lpa_ho_valid.value = 0
-
-    async def answer(limit):
-        await with_timeout(RisingEdge(dut.trk_ho_ack), limit * CLOCK_PS, "ps")
-        await ReadOnly()
-        err = int(dut.trk_ho_err.value)
-        await FallingEdge(env.clk)
-        return err
+        await pulse_handoff(env, 20, s)
 
     gen_ctrl = writes["GEN_CTRL"] & ~(3 | 3 << 20)
     await env.write(reg(20, "GEN_CTRL"), gen_ctrl | 2)
     await scenario.wait_tick(2_000)
-    watch = cocotb.start_soon(answer(8))
+    watch = cocotb.start_soon(handoff_answer(env, 8))
     await hand_off(plan.start)
     assert await watch == 3, "hand-off to a both-codes channel not refused with error 3"
     status = await env.read(reg(20, "STATUS"))
@@ -748,7 +711,7 @@ async def handoff_both_codes(dut):
 
     # CM only (L2C_SEL 1) in mode 2 is started
     await env.write(reg(20, "GEN_CTRL"), gen_ctrl | 2 | 1 << 20)
-    watch = cocotb.start_soon(answer(3 * 5000))
+    watch = cocotb.start_soon(handoff_answer(env, 3 * 5000))
     await hand_off(plan.start)
     assert await watch == 0, "hand-off to a CM-only channel not taken"
     assert await env.read(reg(20, "CARR_FREQ")) == plan.start.carr_freq
@@ -760,10 +723,7 @@ async def handoff_both_codes(dut):
 async def handoff_meets_gen_ctrl_write(dut):
     """A hand-off that arrives in the cycle a GEN_CTRL write to its channel is decoded sees the new mode: a
     switch from CM only to both codes in that cycle refuses the hand-off."""
-    env = TrkEnv(dut)
-    await env.start("handoff_gen_ctrl")
-    rng = np.random.default_rng(env.seed * 11 + 12)
-    scenario = Scenario(env, 0, 12_000)
+    env, rng, scenario = await open_scenario(dut, "handoff_gen_ctrl", 12, 0, 12_000)
     plan, signal = short_plan(20, 0, trksig.RATE_20M, rng, 6_000, length=255, steps=0.7)
     scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
     writes = dict(plan.config.register_writes(0))
@@ -794,15 +754,7 @@ async def handoff_meets_gen_ctrl_write(dut):
     dut.ctl_rb_req.value = 1
     await FallingEdge(env.clk)
     dut.ctl_rb_req.value = 0
-    start_point = plan.start
-    values = dict(lpa_ho_ch=20, lpa_ho_tick=start_point.tick, lpa_ho_chip=start_point.chip,
-                  lpa_ho_code_phase=start_point.code_phase, lpa_ho_code_freq=start_point.code_freq,
-                  lpa_ho_carr_freq=start_point.carr_freq, lpa_ho_carr_phase=start_point.carr_phase)
-    for name, value in values.items():
-        getattr(dut, name).value = value
-    dut.lpa_ho_valid.value = 1
-    await FallingEdge(env.clk)
-    dut.lpa_ho_valid.value = 0
+    await pulse_handoff(env, 20, plan.start)
     for _ in range(20):
         if answers:
             break
