@@ -13,7 +13,7 @@ from mgn_model import firmware as model_fw
 from mgn_model import lpa, trk, trkloop, trksig
 from top_trk import (LPA_CH_STATUS, dump_from_page, LPA_IRQ_DROP, LPA_IRQ_HO_DONE, LPA_IRQ_HO_ERR, TRK_IRQ_REFUSED, PAGE,
                      TRK_PAGE_OFFSETS, TRK_LATCH_CARR, TRK_LATCH_CHIP, TRK_LATCH_CODE, TRK_LATCH_CYCLES, TRK_LATCH_VALID,
-                     TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick,
+                     TRK_REG, TRK_RUNNING, RATE_HZ, TrackingTop, Watched, first_sample_tick, job_fields,
                      short_signal_and_start)
 
 
@@ -85,9 +85,7 @@ async def closed_loops_bit_exact(tb):
         found, _ = top.check_loop_words(w, expected, assist)
         problems += found
         assert len(w.dumps) >= 20, f"channel {w.channel}: only {len(w.dumps)} dumps read"
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    top.check_problems(problems)
     top.env.log.info(f"{sum(len(w.dumps) for w in watched)} dumps and {sum(len(w.words) - 1 for w in watched)} "
                      "loop words equal the model")
     for w in watched:
@@ -98,6 +96,36 @@ async def closed_loops_bit_exact(tb):
         assert abs(hz - truth[w.channel]) < 150.0, f"channel {w.channel} carrier {hz:.0f} Hz, signal {truth[w.channel]:.0f} Hz"
         overruns = (await top.trk_read(PAGE * w.channel + TRK_REG["STATUS"])) >> 16
         assert overruns == 0, f"channel {w.channel}: {overruns} dumps overwritten before the bench read them"
+
+
+async def start_epochs(top, period, start_tick):
+    await top.lpa_write("EPOCH_PERIOD", period)
+    await top.lpa_write("EPOCH_START_LO", start_tick)
+    await top.lpa_write("EPOCH_START_HI", 0)
+    await top.lpa_write("EPOCH_CTRL", 1)
+
+
+async def follow_dumps(top, watched, count, loops):
+    """Follow one channel until the bench has read count more of its dumps."""
+    target = len(watched.dumps) + count
+    limit = top.now_tick() + (count + 5) * 300
+    while len(watched.dumps) < target:
+        assert top.now_tick() < limit, f"{len(watched.dumps)} of {target} dumps"
+        await top.follow([watched.channel], top.now_tick() + 100, loops=loops)
+
+
+def set_sign_changes(signal, start_local, changes, chips=127):
+    """Data on the signal's first component whose sign changes at the starts of the given code periods,
+    counted from the first whole period after start_local."""
+    first_period = int(np.floor(signal.code_chips([start_local])[0] / chips)) + 1
+    data = np.zeros(first_period + 200, dtype=np.int64)
+    bit = 0
+    for period in range(first_period, len(data)):
+        if period - first_period in changes:
+            bit ^= 1
+        data[period] = bit
+    signal.components[0].data = data
+    signal.components[0].data_chips = chips
 
 
 async def firmware_words(top, watched, carr, code):
@@ -140,10 +168,7 @@ async def epochs_on_both_streams(tb):
         await start_on(top, watched, signal, 1_500)
         watched.gen = 1
     period = 40
-    await top.lpa_write("EPOCH_PERIOD", period)
-    await top.lpa_write("EPOCH_START_LO", top.t0 + 2_003)
-    await top.lpa_write("EPOCH_START_HI", 0)
-    await top.lpa_write("EPOCH_CTRL", 1)
+    await start_epochs(top, period, top.t0 + 2_003)
 
     await top.wait_tick(top.t0 + 1_800)
     running = await top.trk_read(TRK_RUNNING)
@@ -162,12 +187,7 @@ async def epochs_on_both_streams(tb):
             last = await top.lpa_read("EPOCH_LAST_LO") | (await top.lpa_read("EPOCH_LAST_HI")) << 32
             latches = {}
             for watched, _ in chosen:
-                c = watched.channel
-                chip = await top.trk_read(TRK_LATCH_CHIP + 4 * c)
-                latches[c] = trk.Latch(index=chip & 0xFFFFF, slot=chip >> 20 & 1, period=chip >> 24 & 0x1F,
-                                       code=await top.trk_read(TRK_LATCH_CODE + 4 * c),
-                                       cycles=await top.trk_read(TRK_LATCH_CYCLES + 4 * c),
-                                       carr=await top.trk_read(TRK_LATCH_CARR + 4 * c))
+                latches[watched.channel] = await read_latch(top, watched.channel)
             assert await top.lpa_read("EPOCH_COUNT") == now, "the next epoch came before the latches were read"
             assert now == count + 1, f"EPOCH_COUNT moved from {count} to {now} between polls"
             seen[last] = latches
@@ -186,9 +206,7 @@ async def epochs_on_both_streams(tb):
             if model.get(tick) != seen[tick][watched.channel]:
                 problems.append(f"channel {watched.channel} (stream {watched.stream}) tick {tick}: design "
                                 f"{seen[tick][watched.channel]}, model {model.get(tick)}")
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} latch mismatches, first: {problems[0]}"
+    top.check_problems(problems, "latch mismatches")
     changes = sum(len(w.words) - 1 for w, _ in chosen)
     top.env.log.info(f"{len(ticks)} epochs of 4 channels on two streams equal the integral, {changes} word changes")
 
@@ -211,33 +229,26 @@ async def override_and_release(tb):
     await start_on(top, watched, signal, 1_000, freq_error=60.0)
     rate_hz = RATE_HZ[trksig.RATE_20M]
 
-    async def follow_dumps(count, loops):
-        target = len(watched.dumps) + count
-        limit = top.now_tick() + (count + 5) * 300
-        while len(watched.dumps) < target:
-            assert top.now_tick() < limit, f"{len(watched.dumps)} of {target} dumps"
-            await top.follow([5], top.now_tick() + 100, loops=loops)
-
-    await follow_dumps(40, True)
+    await follow_dumps(top, watched, 40, True)
     assert (await top.lpa_read(0x280 + 4 * 5)) & 1, "channel not in phase lock before the override"
     stale_before = await top.lpa_read("STALE_COUNT")
 
     # take the channel over halfway through a dump, once the last update has been read
-    await follow_dumps(1, True)
+    await follow_dumps(top, watched, 1, True)
     await top.follow([5], watched.dumps[-1].tick + 150)
     override_tick = top.now_tick()
     await top.lpa_write("OVERRIDE", 1 << 5)
     override_at = len(watched.dumps)
-    await follow_dumps(100, False)
+    await follow_dumps(top, watched, 100, False)
     carr = (watched.words[-1][1] + trk.hz_to_word(40.0, rate_hz)) & 0xFFFFFFFF
     manual = set(await firmware_words(top, watched, carr, watched.words[-1][2]))
-    await follow_dumps(100, False)
+    await follow_dumps(top, watched, 100, False)
     stale_mid = await top.lpa_read("STALE_COUNT")
     assert await top.trk_read(PAGE * 5 + TRK_REG["CARR_FREQ"]) == carr, "a loop update reached an overridden channel"
     release_tick = top.now_tick()
     await top.lpa_write("OVERRIDE", 0)
     release_at = len(watched.dumps)
-    await follow_dumps(30, True)
+    await follow_dumps(top, watched, 30, True)
     stale_after = await top.lpa_read("STALE_COUNT")
     assert stale_mid - stale_before <= 1 and stale_after - stale_mid <= 1, \
         f"STALE_COUNT {stale_before}, {stale_mid}, {stale_after}"
@@ -274,9 +285,7 @@ async def override_and_release(tb):
     model_words = [out.update for _, out in updates]
     if loop_words != model_words[:len(loop_words)]:
         problems.append(f"loop words differ from the model: first design {loop_words[:2]}, model {model_words[:2]}")
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    top.check_problems(problems)
     assert not any(override_at < k < release_at for k, _ in updates[:-1] if gens[k] == 2), \
         "the model sent an update under override"
     first_after = next(out for k, out in updates if k >= release_at)
@@ -349,28 +358,12 @@ async def handoff_from_outer_bin(tb):
         await top.trk_write(PAGE * 20 + TRK_PAGE_OFFSETS[name], value)
     await top.lpa_write("HO_SEQ", report.seq)
     command_tick = top.now_tick()
-    await top.lpa_write("HO_CTRL", 20 | 0 << 8 | 1 << 31)
-    waited = 0
-    while (status := await top.lpa_read("HO_STATUS")) & 1:
-        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
-        await top.env.cycles(50)
-        waited += 50
+    status = await top.handoff(20)
     assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
 
-    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
-               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
-               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
-    unpack = model_fw.unpack
-    assert unpack(desc, "carr_rate") == 2**32 - 65536, f"CARR_RATE {unpack(desc, 'carr_rate'):#x}"
-    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
-                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
-                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
-                               gen_len=unpack(desc, "gen_len"))
-    ratio = await top.lpa_read("HO_RATIO")
-    model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"], ratio)
-    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
-                carr_freq=model.carr_freq)
-    assert got == want, f"hand-off words {got}, model {want}"
+    carr_rate = model_fw.unpack(desc, "carr_rate")
+    assert carr_rate == 2**32 - 65536, f"CARR_RATE {carr_rate:#x}"
+    got = await top.check_handoff(desc, report, peak)
     margin = await top.lpa_read("HO_MARGIN")
     assert got["tick"] % 10 == 9 and got["tick"] >= command_tick + margin
     assert got["tick"] - command_tick < 127 / codes.CA_CHIP_RATE * rate_hz, \
@@ -448,16 +441,7 @@ async def lock_loss_and_bit_sync(tb):
     sync, sync_signal = make_channel(top, rng, 3, 0, steps)
     # sign changes at the starts of dumps 25, 31, 37, 45 and 65, which the channel numbers 26, 32, 38, 46
     # and 66 (the first dump begins on epoch 1), so epochs 6, 12, 18, 6 and 6 modulo 20
-    first_period = int(np.floor(sync_signal.code_chips([start_local])[0] / 127)) + 1
-    changes = (25, 31, 37, 45, 65)
-    data = np.zeros(first_period + 200, dtype=np.int64)
-    bit = 0
-    for period in range(first_period, len(data)):
-        if period - first_period in changes:
-            bit ^= 1
-        data[period] = bit
-    sync_signal.components[0].data = data
-    sync_signal.components[0].data_chips = 127
+    set_sign_changes(sync_signal, start_local, (25, 31, 37, 45, 65))
     for channel in (3, 8):
         await top.set_coefficients(channel, coefficients)
     await top.play([cut_signal, sync_signal], [], samples, rng)
@@ -491,9 +475,7 @@ async def lock_loss_and_bit_sync(tb):
         problems += top.compare_dumps(w, expected)
         found, _ = top.check_loop_words(w, expected, loop_assist(w.channel, coefficients))
         problems += found
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} mismatches, first: {problems[0]}"
+    top.check_problems(problems)
     status = await top.lpa_read(0x280 + 4 * 3)
     assert status >> 2 & 1 and status >> 4 & 0x1F == 6, f"CH_STATUS {status:#x}: no decision on epoch 6"
     assert decided_at is not None and decided_at >= sync.dumps[65].seq, \
@@ -513,22 +495,19 @@ async def lock_loss_and_bit_sync(tb):
     assert not cut_status & 3, f"channel 8 CH_STATUS {cut_status:#x} after the cut"
 
 
-@cocotb.test()
-async def handoff_on_decimated_stream(tb):
-    """A short PCND job on stream A at 2.046 Msps, then a hand-off of channel 0 on its peak after the bench
-    writes the channel's page: the bound checkers stay quiet through the page writes and the start, the
-    loaded words equal the model of the hand-off arithmetic, and the dumps of the new run are bit-exact."""
+async def decimated_report(tb, seed_offset, samples, tag, doppler_bins):
+    """A short PCND job on stream A at 2.046 Msps over a test-code target some bins off; returns the bench,
+    the code's fields, the descriptor and the report."""
     top = TrackingTop(tb)
     rate = trksig.RATE_2M
     await top.start(rate_a=rate, rate_b=trksig.RATE_20M)
-    rng = np.random.default_rng(seed() * 7 + 11)
-    samples = 40_000
+    rng = np.random.default_rng(seed() * 7 + seed_offset)
     job = top_jobs.short_job_model(code=127, log2n=8, passes=2, detector=model_fw.DET_PCND, nrot=16,
-                                   rot_first=-8, tag=0x52, thresh_db=6.0, rate=rate)
+                                   rot_first=-8, tag=tag, thresh_db=6.0, rate=rate)
     bin_hz = job.rate_hz / job.spp_exact()
     fields = model_cgen.test127_fields()
     code = model_cgen.Generator(fields).chips(0, 127)
-    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=3 * bin_hz,
+    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=doppler_bins * bin_hz,
                                code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
     await top.play([target], [], samples, rng)
     job.start_tick = top.capture_tick + 200
@@ -538,6 +517,15 @@ async def handoff_on_decimated_stream(tb):
     (report,) = await top.fw.wait_reports(1, timeout_cycles=200_000, poll_cycles=1000)
     await top.fw.consume(1)
     assert report.status == 0 and report.peaks_valid > 0, f"job status {report.status}, {report.peaks_valid} peaks"
+    return top, fields, desc, report
+
+
+@cocotb.test()
+async def handoff_on_decimated_stream(tb):
+    """A short PCND job on stream A at 2.046 Msps, then a hand-off of channel 0 on its peak after the bench
+    writes the channel's page: the bound checkers stay quiet through the page writes and the start, the
+    loaded words equal the model of the hand-off arithmetic, and the dumps of the new run are bit-exact."""
+    top, fields, desc, report = await decimated_report(tb, seed_offset=11, samples=40_000, tag=0x52, doppler_bins=3)
     peak = report.peaks[0]
 
     # the page as acceptance case 6 writes it, then the hand-off
@@ -545,26 +533,9 @@ async def handoff_on_decimated_stream(tb):
     for name, value in config.register_writes(0):
         await top.trk_write(TRK_PAGE_OFFSETS[name], value)
     await top.lpa_write("HO_SEQ", report.seq)
-    await top.lpa_write("HO_CTRL", 0 | 0 << 8 | 1 << 31)
-    waited = 0
-    while (status := await top.lpa_read("HO_STATUS")) & 1:
-        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
-        await top.env.cycles(50)
-        waited += 50
+    status = await top.handoff(0)
     assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
-    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
-               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
-               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
-    unpack = model_fw.unpack
-    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
-                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
-                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
-                               gen_len=unpack(desc, "gen_len"))
-    model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, got["tick"],
-                        await top.lpa_read("HO_RATIO"))
-    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
-                carr_freq=model.carr_freq)
-    assert got == want, f"hand-off words {got}, model {want}"
+    got = await top.check_handoff(desc, report, peak)
 
     # the new run, with the loops left out
     new = Watched(channel=0, stream=0, config=config,
@@ -623,10 +594,7 @@ async def latches_stay_valid_until_read(tb):
         await start_on(top, watched, signal, 1_200)
     period = 300
     first = lpa.first_epoch(top.t0 + 2_000)
-    await top.lpa_write("EPOCH_PERIOD", period)
-    await top.lpa_write("EPOCH_START_LO", top.t0 + 2_000)
-    await top.lpa_write("EPOCH_START_HI", 0)
-    await top.lpa_write("EPOCH_CTRL", 1)
+    await start_epochs(top, period, top.t0 + 2_000)
     mask = sum(1 << w.channel for w in chosen)
     seen = {}
     valid = {w.channel: False for w in chosen}
@@ -676,9 +644,7 @@ async def latches_stay_valid_until_read(tb):
             if model.get(tick) != seen[(w.channel, tick)]:
                 problems.append(f"channel {w.channel} tick {tick}: design {seen[(w.channel, tick)]}, "
                                 f"model {model.get(tick)}")
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.check_problems(problems, "problems")
     top.env.log.info(f"{len(seen)} latches read a third of a period after their epochs, all valid and exact")
 
 
@@ -738,37 +704,21 @@ async def queue_overflow_under_hold(tb):
     sync, signal = make_channel(top, rng, 3, 0, steps)
     # sign changes at the starts of dumps 25, 45, 65 (dropped) and 85, all on epoch 6, and at dump 70,
     # the lost-marked dump on epoch 11, which must not count
-    first_period = int(np.floor(signal.code_chips([start_local])[0] / 127)) + 1
-    changes = (25, 45, 65, 70, 85)
-    data = np.zeros(first_period + 200, dtype=np.int64)
-    bit = 0
-    for period in range(first_period, len(data)):
-        if period - first_period in changes:
-            bit ^= 1
-        data[period] = bit
-    signal.components[0].data = data
-    signal.components[0].data_chips = 127
+    set_sign_changes(signal, start_local, (25, 45, 65, 70, 85))
     await top.set_coefficients(3, coefficients)
     await top.play([signal], [], samples, rng)
     await start_on(top, sync, signal, start_local)
 
-    async def follow_dumps(count, loops):
-        target = len(sync.dumps) + count
-        limit = top.now_tick() + (count + 5) * 300
-        while len(sync.dumps) < target:
-            assert top.now_tick() < limit, f"{len(sync.dumps)} of {target} dumps"
-            await top.follow([3], top.now_tick() + 100, loops=loops)
-
-    await follow_dumps(30, True)
+    await follow_dumps(top, sync, 30, True)
     while top.waiting:
         await top.follow([3], top.now_tick() + 100)
     assert await top.lpa_read("QUEUE") & 0x3F == 0, "queue not empty before HOLD"
     await top.lpa_write("CTRL", 1)
-    await follow_dumps(40, False)
+    await follow_dumps(top, sync, 40, False)
     await top.lpa_write("CTRL", 0)
     held = len(sync.dumps)
     await drain_words(top, sync)
-    await follow_dumps(max(0, 100 - len(sync.dumps)), True)
+    await follow_dumps(top, sync, max(0, 100 - len(sync.dumps)), True)
     while top.waiting:
         await top.follow([3], top.now_tick() + 100)
 
@@ -818,9 +768,7 @@ async def queue_overflow_under_hold(tb):
     status = await top.lpa_read(LPA_CH_STATUS + 4 * 3)
     if not (status >> 2 & 1 and status >> 4 & 0x1F == 6):
         problems.append(f"CH_STATUS {status:#x}: no bit-sync decision on epoch 6")
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.check_problems(problems, "problems")
     top.env.log.info(f"{drops} dumps dropped under HOLD, {len(seen)} loop words and {len(sync.dumps)} dumps equal "
                      "the model, bit sync on epoch 6")
 
@@ -831,31 +779,8 @@ async def handoff_into_each_mode(tb):
     """A hand-off into a channel of every generator mode: all start, except mode 2 with both codes, which is
     refused with RESULT MODE and HO_ERR, leaves the channel idle with its words and generation, and sets
     its REFUSED status. The hand-offs after it are taken as before."""
-    top = TrackingTop(tb)
-    rate = trksig.RATE_2M
-    await top.start(rate_a=rate, rate_b=trksig.RATE_20M)
-    rng = np.random.default_rng(seed() * 7 + 19)
-    samples = 30_000
-    job = top_jobs.short_job_model(code=127, log2n=8, passes=2, detector=model_fw.DET_PCND, nrot=16,
-                                   rot_first=-8, tag=0x53, thresh_db=6.0, rate=rate)
-    bin_hz = job.rate_hz / job.spp_exact()
-    fields = model_cgen.test127_fields()
-    code = model_cgen.Generator(fields).chips(0, 127)
-    target = trksig.short_code(code, chip_rate=codes.CA_CHIP_RATE, cn0_dbhz=60.0, doppler=2 * bin_hz,
-                               code_phase=rng.uniform(0, 127), carrier_phase=rng.random())
-    await top.play([target], [], samples, rng)
-    job.start_tick = top.capture_tick + 200
-    desc = job.descriptor()
-    result = await top.fw.push(desc)
-    assert result.accepted, f"push refused with reason {result.reason}"
-    (report,) = await top.fw.wait_reports(1, timeout_cycles=200_000, poll_cycles=1000)
-    await top.fw.consume(1)
-    assert report.status == 0 and report.peaks_valid > 0, f"job status {report.status}"
-    unpack = model_fw.unpack
-    fields_job = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
-                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
-                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
-                               gen_len=unpack(desc, "gen_len"))
+    top, fields, desc, report = await decimated_report(tb, seed_offset=19, samples=30_000, tag=0x53, doppler_bins=2)
+    fields_job = job_fields(desc)
     ratio = await top.lpa_read("HO_RATIO")
     peak = report.peaks[0]
 
@@ -877,23 +802,17 @@ async def handoff_into_each_mode(tb):
         await top.lpa_write("IRQ_STATUS", LPA_IRQ_HO_DONE | LPA_IRQ_HO_ERR)
         await top.trk_write(0xC00, TRK_IRQ_REFUSED)
         await top.lpa_write("HO_SEQ", report.seq)
-        await top.lpa_write("HO_CTRL", channel | 0 << 8 | 1 << 31)
-        waited = 0
-        while (status := await top.lpa_read("HO_STATUS")) & 1:
-            assert waited < 20_000, "hand-off still busy after 20,000 cycles"
-            await top.env.cycles(50)
-            waited += 50
-        got = status >> 4 & 7
+        got = (await top.handoff(channel)) >> 4 & 7
         events = await top.lpa_read("IRQ_STATUS")
         label = f"channel {channel}, GEN_MODE {mode}, L2C_SEL {l2c}"
         if got != want:
             problems.append(f"{label}: RESULT {got}, expected {want}")
             continue
         if want == lpa.TAKEN:
-            tick = await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32
+            loaded = await top.handoff_words()
+            tick = loaded["tick"]
             model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, tick, ratio)
-            words = (await top.lpa_read("HO_CHIP"), await top.lpa_read("HO_CODE_PHASE"),
-                     await top.lpa_read("HO_CODE_FREQ"), await top.lpa_read("HO_CARR_FREQ"))
+            words = (loaded["chip"], loaded["code_phase"], loaded["code_freq"], loaded["carr_freq"])
             if words != (model.chip, model.code_phase, model.code_freq, model.carr_freq):
                 problems.append(f"{label}: hand-off words {words}, model {model}")
             if not events & LPA_IRQ_HO_DONE or events & LPA_IRQ_HO_ERR:
@@ -916,8 +835,6 @@ async def handoff_into_each_mode(tb):
             words = (await top.trk_read(base + TRK_REG["CARR_FREQ"]), await top.trk_read(base + TRK_REG["CODE_FREQ"]))
             if words != (0x01234567, 0x08000000):
                 problems.append(f"{label}: frequency words changed to {words}")
-    for text in problems[:12]:
-        top.env.log.error(text)
-    assert not problems, f"{len(problems)} problems, first: {problems[0]}"
+    top.check_problems(problems, "problems")
     top.env.log.info(f"{len(plans)} hand-offs: {sum(p[2] == lpa.TAKEN for p in plans)} taken, mode 2 with both "
                      "codes refused with MODE")

@@ -73,26 +73,9 @@ async def acceptance_handoff_to_lock(tb):
         await top.trk_write(PAGE * ch + TRK_PAGE_OFFSETS[name], value)
     await top.lpa_write("HO_SEQ", report.seq)
     command_tick = top.now_tick()
-    await top.lpa_write("HO_CTRL", ch | 0 << 8 | 1 << 31)
-    waited = 0
-    while (status := await top.lpa_read("HO_STATUS")) & 1:
-        assert waited < 20_000, "hand-off still busy after 20,000 cycles"
-        await top.env.cycles(50)
-        waited += 50
+    status = await top.handoff(ch)
     assert status >> 4 & 7 == lpa.TAKEN, f"hand-off result {status >> 4 & 7}"
-    got = dict(tick=await top.lpa_read("HO_TICK_LO") | (await top.lpa_read("HO_TICK_HI")) << 32,
-               chip=await top.lpa_read("HO_CHIP"), code_phase=await top.lpa_read("HO_CODE_PHASE"),
-               code_freq=await top.lpa_read("HO_CODE_FREQ"), carr_freq=await top.lpa_read("HO_CARR_FREQ"))
-    unpack = model_fw.unpack
-    job_fields = lpa.JobFields(start_tick=unpack(desc, "start_tick"), rate=unpack(desc, "rate"),
-                               carr_freq=unpack(desc, "carr_freq"), carr_rate=unpack(desc, "carr_rate"),
-                               point_rate=unpack(desc, "point_rate"), chip_rate=unpack(desc, "chip_rate"),
-                               gen_len=unpack(desc, "gen_len"))
-    model = lpa.handoff(job_fields, report.ref_tick, peak.point, peak.carrier, got["tick"],
-                        await top.lpa_read("HO_RATIO"))
-    want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
-                carr_freq=model.carr_freq)
-    assert got == want, f"hand-off words {got}, model {want}"
+    got = await top.check_handoff(desc, report, peak)
 
     # review case R1: start within a code period, phase within half a sample of the report carried forward
     local, ref_local = got["tick"] - top.t0, report.ref_tick - top.t0

@@ -7,6 +7,7 @@ from cocotb.triggers import First, Lock, RisingEdge, Timer
 import top_jobs
 from top_env import CORE_PERIOD_PS
 from mgn_model import fe as model_fe
+from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
 from mgn_model import lpa, trk, trkloop, trksig
 from top_env import TopEnv
@@ -201,6 +202,32 @@ class TrackingTop:
                     break
         return self.full_tick(stream, low, self.now_tick()), carr, code
 
+    # hand-off
+    async def handoff(self, channel):
+        """Commands the hand-off of the report HO_SEQ names into a channel and waits while HO_STATUS is busy."""
+        await self.lpa_write("HO_CTRL", channel | 0 << 8 | 1 << 31)
+        waited = 0
+        while (status := await self.lpa_read("HO_STATUS")) & 1:
+            assert waited < 20_000, "hand-off still busy after 20,000 cycles"
+            await self.env.cycles(50)
+            waited += 50
+        return status
+
+    async def handoff_words(self):
+        return dict(tick=await self.lpa_read("HO_TICK_LO") | (await self.lpa_read("HO_TICK_HI")) << 32,
+                    chip=await self.lpa_read("HO_CHIP"), code_phase=await self.lpa_read("HO_CODE_PHASE"),
+                    code_freq=await self.lpa_read("HO_CODE_FREQ"), carr_freq=await self.lpa_read("HO_CARR_FREQ"))
+
+    async def check_handoff(self, desc, report, peak):
+        """The words a taken hand-off loaded, checked against the model of the hand-off arithmetic."""
+        got = await self.handoff_words()
+        model = lpa.handoff(job_fields(desc), report.ref_tick, peak.point, peak.carrier, got["tick"],
+                            await self.lpa_read("HO_RATIO"))
+        want = dict(tick=model.tick, chip=model.chip, code_phase=model.code_phase, code_freq=model.code_freq,
+                    carr_freq=model.carr_freq)
+        assert got == want, f"hand-off words {got}, model {want}"
+        return got
+
     async def enable_dump_irq(self):
         """Raise irq on every closed dump: the tracking unit's DUMP enable and its summary bit in the control unit."""
         await self.trk_write(TRK_IRQ_ENABLE, await self.trk_read(TRK_IRQ_ENABLE) | IRQ_DUMP)
@@ -278,6 +305,11 @@ class TrackingTop:
                               gens=gens or [(0, watched.gen)])
         return channel.run(self.outputs[watched.stream], epoch_ticks)
 
+    def check_problems(self, problems, kind="mismatches"):
+        for text in problems[:12]:
+            self.env.log.error(text)
+        assert not problems, f"{len(problems)} {kind}, first: {problems[0]}"
+
     def compare_dumps(self, watched, expected, first_seq=1):
         """Design dumps against the model's, matched by their sequence numbers."""
         problems = []
@@ -312,6 +344,12 @@ class TrackingTop:
         if len(updates) - len(seen) > 1:
             problems.append(f"channel {watched.channel}: {len(seen)} words read back, model sent {len(updates)}")
         return problems, updates
+
+
+def job_fields(desc):
+    """The descriptor fields that the hand-off arithmetic takes."""
+    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len")
+    return lpa.JobFields(**{name: model_fw.unpack(desc, name) for name in names})
 
 
 def dump_from_page(seq, low, high, sums):
