@@ -140,18 +140,24 @@ async def front_end_reset_mid_stream(tb):
     await stream.gap_status_check(expect_a=True, expect_b=True)
 
 
-@cocotb.test()
-async def front_end_reset_mid_job(tb):
-    """A job whose replay window crosses a front-end reset ends with status GAP."""
+async def capturing_noise(tb, noise_cycles):
+    """A started bench with the report ring set up and stream A at 20.46 Msps capturing noise."""
     env = TopEnv(tb)
     await env.start()
     fw = Firmware(env)
     await fw.setup_ring()
     stream = top_jobs.StreamSetup(env)
     await stream.configure(rate=top_jobs.RATE_20M)
-    await stream.play_noise(cycles=200000)
+    await stream.play_noise(cycles=noise_cycles)
     await stream.start_capture()
     await env.cycles(3000)
+    return env, fw, stream
+
+
+@cocotb.test()
+async def front_end_reset_mid_job(tb):
+    """A job whose replay window crosses a front-end reset ends with status GAP."""
+    env, fw, stream = await capturing_noise(tb, 200000)
     job = await top_jobs.short_job(stream, passes=40, tag=0x5A, live=True)
     result = await fw.push(job)
     assert result.accepted, f"job refused with reason {result.reason}"
@@ -167,15 +173,7 @@ async def front_end_reset_mid_job(tb):
 @cocotb.test()
 async def core_reset_with_bursts_in_flight(tb):
     """rst_core_n alone while dump bursts are in flight; the next job's dump and report land correctly."""
-    env = TopEnv(tb)
-    await env.start()
-    fw = Firmware(env)
-    await fw.setup_ring()
-    stream = top_jobs.StreamSetup(env)
-    await stream.configure(rate=top_jobs.RATE_20M)
-    await stream.play_noise(cycles=400000)
-    await stream.start_capture()
-    await env.cycles(3000)
+    env, fw, stream = await capturing_noise(tb, 400000)
     env.mem.set_pause(top_jobs.pause_factory(seed=3, busy=0.6))
     job = await top_jobs.short_job(stream, passes=2, tag=1, dump=True, dump_addr=0x0200_0000)
     result = await fw.push(job)
