@@ -9,6 +9,7 @@ import cocotb.utils
 from cocotb.triggers import FallingEdge, RisingEdge, Timer, with_timeout
 
 from mgn_watchdog import wait_until, watchdog
+import regbus
 from cgen_ref import (CA_FIRST_CHIPS_OCTAL, CA_G1_TAPS, CA_G2_TAPS, L2C_POLY, L2C_STATES, L5_NH10,
                       L5_NH20, L5_XA_TAPS, L5_XB_INIT, L5_XB_TAPS, GenRef, ca_code, fib_state_from_chips,
                       l2c_code, l5_code, tap_mask)
@@ -102,33 +103,23 @@ class Bench:
             edges = None
         return edges
 
-    async def chips(self, count):
-        """Read the current chip and step, count times; returns chip and overlay lists."""
+    async def chips(self, count, beside="cgen_acq_ovl"):
+        """Read the current chip and step, count times; returns the chips and the values of a second output
+        (the overlay unless named)."""
         dut = self.dut
         chips = []
-        ovls = []
+        others = []
         dut.wipe_gen_step.value = 1
         for _ in range(count):
             assert int(dut.cgen_acq_ready.value) == 1
             chips.append(int(dut.cgen_acq_chip.value))
-            ovls.append(int(dut.cgen_acq_ovl.value))
+            others.append(int(getattr(dut, beside).value))
             await FallingEdge(dut.clk_core)
         dut.wipe_gen_step.value = 0
-        return chips, ovls
+        return chips, others
 
     async def chips_and_slots(self, count):
-        """As chips, with the slot instead of the overlay."""
-        dut = self.dut
-        chips = []
-        slots = []
-        dut.wipe_gen_step.value = 1
-        for _ in range(count):
-            assert int(dut.cgen_acq_ready.value) == 1
-            chips.append(int(dut.cgen_acq_chip.value))
-            slots.append(int(dut.cgen_acq_slot.value))
-            await FallingEdge(dut.clk_core)
-        dut.wipe_gen_step.value = 0
-        return chips, slots
+        return await self.chips(count, beside="cgen_acq_slot")
 
     async def pulse(self, name):
         """One-cycle pulse on a bookmark input; returns ready in the two cycles after it."""
@@ -154,18 +145,7 @@ class Bench:
         return (cocotb.utils.get_sim_time(unit="ps") - start) // CLOCK_PS
 
     async def reg_access(self, addr, write, data=0):
-        dut = self.dut
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_wdata.value = data
-        dut.ctl_rb_req.value = 1
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.cgen_rb_ack.value):
-                return int(dut.cgen_rb_rdata.value), int(dut.cgen_rb_err.value)
-            await FallingEdge(dut.clk_core)
-        raise AssertionError(f"no ack for offset {addr:#x}")
+        return await regbus.access_falling(self.dut, "cgen", addr, write, data)
 
     async def reg_write(self, addr, data):
         _, err = await self.reg_access(addr, True, data)
