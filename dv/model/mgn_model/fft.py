@@ -299,7 +299,6 @@ def forward_frames(blocks_re, blocks_im, block_exps, log2n, scale, excised=None)
 def inverse_frames(signals, code, rows, log2n, scale):
     """inverse_frame() for several (signal, rotation) rows at once."""
     n = 1 << log2n
-    schedule = (scale >> 16) & 0xFFFF
     k = np.arange(n, dtype=np.int64)
     rotations = np.array([rot for _, rot in rows], dtype=np.int64)
     source = (k[None, :] + rotations[:, None]) % n
@@ -307,21 +306,7 @@ def inverse_frames(signals, code, rows, log2n, scale):
     x_im = np.stack([signals[i].im << signals[i].shift for i, _ in rows])
     x_re = np.take_along_axis(x_re, source, axis=1)
     x_im = np.take_along_axis(x_im, source, axis=1)
-    y_re = round_shift(x_re * code.re - x_im * code.im, 15)
-    y_im = round_shift(x_re * code.im + x_im * code.re, 15)
-    s_re = np.clip(y_re, DATA_MIN, DATA_MAX)
-    s_im = np.clip(y_im, DATA_MIN, DATA_MAX)
-    product_sat = np.count_nonzero((s_re != y_re) | (s_im != y_im), axis=1)
-    out_re, out_im, stage_sat = frames(s_re, s_im, log2n, schedule, inverse=True)
-    halvings = schedule_halvings(schedule, log2n)
-    idx = bit_reverse(np.arange(n), log2n)
-    result = []
-    for row, (i, rot) in enumerate(rows):
-        e_out = (signals[i].exp - signals[i].shift) + code.exp + 15 + halvings
-        exp, clamp = clamp_exponent(e_out)
-        saturations = int(stage_sat[row] + product_sat[row] + clamp)
-        result.append(InverseFrame(out_re[row], out_im[row], idx, exp, e_out, saturations, int(rot)))
-    return result
+    return inverse_rows(x_re, x_im, code.re, code.im, [(signals[i], code, rot) for i, rot in rows], log2n, scale)
 
 
 def code_frames(blocks_re, blocks_im, block_exp, log2n, scale):
@@ -340,12 +325,19 @@ def code_frames(blocks_re, blocks_im, block_exp, log2n, scale):
 
 def inverse_frames_paired(signals, codes, log2n, scale):
     """Unrotated inverse frames of signal i with code spectrum i, for equal-length lists."""
-    n = 1 << log2n
-    schedule = (scale >> 16) & 0xFFFF
     x_re = np.stack([signal.re << signal.shift for signal in signals])
     x_im = np.stack([signal.im << signal.shift for signal in signals])
     c_re = np.stack([code.re for code in codes])
     c_im = np.stack([code.im for code in codes])
+    return inverse_rows(x_re, x_im, c_re, c_im, [(signal, code, 0) for signal, code in zip(signals, codes)],
+                        log2n, scale)
+
+
+def inverse_rows(x_re, x_im, c_re, c_im, terms, log2n, scale):
+    """Stacked shifted signal spectra times code spectra, through the inverse transform; terms holds the
+    (signal, code, rotation) of each row."""
+    n = 1 << log2n
+    schedule = (scale >> 16) & 0xFFFF
     y_re = round_shift(x_re * c_re - x_im * c_im, 15)
     y_im = round_shift(x_re * c_im + x_im * c_re, 15)
     s_re = np.clip(y_re, DATA_MIN, DATA_MAX)
@@ -355,9 +347,9 @@ def inverse_frames_paired(signals, codes, log2n, scale):
     halvings = schedule_halvings(schedule, log2n)
     idx = bit_reverse(np.arange(n), log2n)
     result = []
-    for row, (signal, code) in enumerate(zip(signals, codes)):
+    for row, (signal, code, rot) in enumerate(terms):
         e_out = (signal.exp - signal.shift) + code.exp + 15 + halvings
         exp, clamp = clamp_exponent(e_out)
         saturations = int(stage_sat[row] + product_sat[row] + clamp)
-        result.append(InverseFrame(out_re[row], out_im[row], idx, exp, e_out, saturations, 0))
+        result.append(InverseFrame(out_re[row], out_im[row], idx, exp, e_out, saturations, int(rot)))
     return result

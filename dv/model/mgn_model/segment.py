@@ -189,15 +189,9 @@ def run(desc, i_codes, q_codes, generator):
                 for (q, r, _), out in zip(blocks, outs):
                     fft_sat += out.saturations
                     written = grid.frame(out, p, h, j, cfg.row(q), r)
-                    if written is not None and p == cfg.passes - 1:
-                        for value, c in zip(written[0].tolist(), written[1].tolist()):
-                            search.cell(value, c, r, h)
-    fft_sat = min(fft_sat, MASK32)
-    if search.peaks:
-        top = search.peaks[0]
-        search.remove_zone(grid.zone(top.plane, top.bin, top.point, search.excl_bins, search.excl_points))
-    report = report_words(desc, search, grid, fft_sat)
-    return SegResult(report=report, dump=grid.dump(), grid=grid, fft_sat_count=fft_sat)
+                    if p == cfg.passes - 1:
+                        search_written(search, written, r, h)
+    return finish(desc, search, grid, fft_sat)
 
 
 def run_code_planes(desc, i_codes, q_codes, generator):
@@ -239,9 +233,20 @@ def run_code_planes(desc, i_codes, q_codes, generator):
                 h, (q, r, _) = divmod(index, len(blocks))[0], blocks[index % len(blocks)]
                 fft_sat += out.saturations
                 written = grid.frame(out, p, h, j, cfg.row(q), r)
-                if written is not None and p == cfg.passes - 1:
-                    for value, c in zip(written[0].tolist(), written[1].tolist()):
-                        search.cell(value, c, r, h)
+                if p == cfg.passes - 1:
+                    search_written(search, written, r, h)
+    return finish(desc, search, grid, fft_sat)
+
+
+def search_written(search, written, r, h):
+    """Final-pass cells that a segment frame completed, to the peak search."""
+    if written is not None:
+        for value, c in zip(written[0].tolist(), written[1].tolist()):
+            search.cell(value, c, r, h)
+
+
+def finish(desc, search, grid, fft_sat):
+    """The job's result: the strongest peak's zone left out of the list, the report and the dump."""
     fft_sat = min(fft_sat, MASK32)
     if search.peaks:
         top = search.peaks[0]
