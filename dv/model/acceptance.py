@@ -81,8 +81,9 @@ def snapshot_codes(stream, count, seed):
     return i_codes, q_codes
 
 
-def run_streamed(desc, i_codes, q_codes):
-    """job.run() without keeping blocks or frames: passes go through in small batches."""
+def run_streamed(desc, i_codes, q_codes, dump=False):
+    """job.run() without keeping blocks or frames: passes go through in small batches. Returns the report
+    words, and with dump the report words and the grid dump."""
     log2n = firmware.unpack(desc, "log2n")
     scale = firmware.unpack(desc, "scale")
     nrot = firmware.unpack(desc, "nrot")
@@ -123,10 +124,12 @@ def run_streamed(desc, i_codes, q_codes):
                     search.cell(value, point, b, block.plane)
 
     fft_sat = min(fft_sat, job.MASK32)
+    words = grid.dump() if dump else None
     if search.peaks:
         top = search.peaks[0]
         search.remove_zone(grid.zone(top.plane, top.bin, top.point, search.excl_bins, search.excl_points))
-    return pk.report_words(desc, search, cfg, grid.passes_done, fft_sat, grid.sat_count)
+    report = pk.report_words(desc, search, cfg, grid.passes_done, fft_sat, grid.sat_count)
+    return (report, words) if dump else report
 
 
 def signed32(value):

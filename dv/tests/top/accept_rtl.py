@@ -12,7 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv/model"))
 
 import acceptance  # noqa: E402
-from mgn_model import det, fe, fft, firmware, gen, job, pk, snap, wipe  # noqa: E402
+from mgn_model import fe, gen, snap, wipe  # noqa: E402
 
 # quiet lines in front of the samples, as the bench's other sample files have
 LEAD_IN = 64
@@ -86,60 +86,13 @@ def prepare(args):
     return 0
 
 
-def run_model(desc, i_codes, q_codes):
-    """The job on the bit-accurate model, passes streamed in batches; report words and dump."""
-    def field(name):
-        return firmware.unpack(desc, name)
-
-    log2n, scale, nrot, nsub = field("log2n"), field("scale"), field("nrot"), field("nsub")
-    planes, passes = field("planes"), field("passes")
-    rotations = [fft.rotation(field("rot_first"), field("rot_step"), r, log2n) for r in range(nrot)]
-    cfg = det.DetConfig.from_descriptor(desc)
-    grid = det.Grid(cfg)
-    search = pk.PeakSearch(cfg.n, field("excl_points"), field("excl_bins"))
-    code_block = wipe.code_block(desc, job.generator(desc))
-    code = fft.code_frame(code_block.re, code_block.im, code_block.exp, log2n, scale)
-    fft_sat = code.saturations
-
-    order = [(p, h, s) for p in range(passes) for h in range(planes) for s in range(nsub)]
-    batch = max(1, 256 // nrot)
-    for first in range(0, len(order), batch):
-        chunk = []
-        for p, h, s in order[first:first + batch]:
-            block = wipe.data_block(desc, i_codes, q_codes, p, h, s)
-            block.last_pass = int(p == passes - 1)
-            chunk.append(block)
-        signals = fft.forward_frames(np.stack([b.re for b in chunk]), np.stack([b.im for b in chunk]),
-                                     [b.exp for b in chunk], log2n, scale)
-        fft_sat += sum(signal.saturations for signal in signals)
-        rows = [(i, rot) for i in range(len(chunk)) for rot in rotations]
-        outs = fft.inverse_frames(signals, code, rows, log2n, scale)
-        for index, out in enumerate(outs):
-            block = chunk[index // nrot]
-            b = (index % nrot) * nsub + block.sub
-            fft_sat += out.saturations
-            writebacks = grid.frame(out.re, out.im, out.idx, out.exp, block.pass_index, block.plane, b,
-                                    block.last_pass)
-            if writebacks.final:
-                for value, point in zip(writebacks.value.tolist(), writebacks.point.tolist()):
-                    search.cell(value, point, b, block.plane)
-
-    fft_sat = min(fft_sat, job.MASK32)
-    dump = grid.dump()
-    if search.peaks:
-        top = search.peaks[0]
-        search.remove_zone(grid.zone(top.plane, top.bin, top.point, search.excl_bins, search.excl_points))
-    report = pk.report_words(desc, search, cfg, grid.passes_done, fft_sat, grid.sat_count)
-    return report, dump
-
-
 def expect(args):
     """Expected report and dump for the job as the bench placed it (start tick, dump address)."""
     out = pathlib.Path(args.out)
     started = time.time()
     desc = descriptor(args.passes, args.thresh_db, args.start_tick, args.dump_addr)
     codes = np.load(out / "codes.npz")
-    report, dump = run_model(desc, codes["i"], codes["q"])
+    report, dump = acceptance.run_streamed(desc, codes["i"], codes["q"], dump=True)
     np.savez(out / "expected_partial.npz", report=np.array([int(w) & (2**64 - 1) for w in report], dtype=np.uint64),
              dump=np.array([int(w) & (2**64 - 1) for w in dump], dtype=np.uint64))
     (out / "expected_partial.npz").rename(out / "expected.npz")
