@@ -278,7 +278,9 @@ def satellite_blocks(rate, log2n, periods, cn0, rng):
     stream, _ = scenario.signal(setup, code, chip_rate, rng, cn0)
     desc = setup.descriptor()
     i_codes, q_codes, _ = floatmodel.snapshot_samples(stream, desc, rng)
-    return wipe.job_blocks(desc, i_codes, q_codes, model_job.generator(desc))
+    return [Block(b.kind, b.re, b.im, b.exp, pass_index=b.pass_index, plane=b.plane, sub=b.sub,
+                  last_pass=b.last_pass, last=b.last)
+            for b in wipe.job_blocks(desc, i_codes, q_codes, model_job.generator(desc))]
 
 
 @cocotb.test()
