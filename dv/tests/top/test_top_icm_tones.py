@@ -72,6 +72,41 @@ async def tone_appears_and_vanishes(tb):
     assert not problems, "; ".join(problems[:8])
 
 
+def excised_descriptor(bench, job):
+    """The job placed after the sweep, with EXCISE set."""
+    desc = bench.place(job, SWEEP)
+    desc[0] |= 1 << 9
+    return desc
+
+
+async def run_excised(bench, desc, expected_job, problems, timeout_cycles, dump=False):
+    """Push the excised job and check its report, and with dump its grid dump, against the model; mismatches
+    go to problems."""
+    result = await bench.fw.push(desc)
+    assert result.accepted, f"push refused with reason {result.reason}"
+    (report,) = await bench.fw.wait_reports(1, timeout_cycles=timeout_cycles)
+    await bench.fw.consume(1)
+    try:
+        check_report(report, expected_job, desc, result.seq)
+    except AssertionError as error:
+        problems.append(str(error))
+    if dump:
+        words = bench.env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected_job.dump))
+        if words != [int(w) & (2**64 - 1) for w in expected_job.dump]:
+            problems.append("grid dump differs from the model")
+
+
+def check_excision(problems, expected_job, plain, centre, points):
+    """An applied range covers the tone's bin, and the excised job finds the tone-free job's peak cell."""
+    covered = [r for r in expected_job.excision if r is not None and (centre - r[0]) % points < r[1]]
+    if not covered:
+        problems.append(f"no applied range covers bin {centre}: {expected_job.excision}")
+    tone_free = (plain.peaks.peaks[0].bin, plain.peaks.peaks[0].point)
+    excised = (expected_job.peaks.peaks[0].bin, expected_job.peaks.peaks[0].point)
+    if excised != tone_free:
+        problems.append(f"excised peak {excised}, tone-free peak {tone_free}")
+
+
 @cocotb.test()
 async def tone_on_spectral_line_excised(tb):
     """A tone on a line of the 127-chip code: found, its bins excised, the tone-free peak cell kept."""
@@ -83,27 +118,12 @@ async def tone_on_spectral_line_excised(tb):
 
     job = top_jobs.short_job_model(code=127, log2n=8, nrot=4, rot_first=-2, passes=3, detector=model_fw.DET_PCND,
                                    tag=0x60, thresh_db=6.0, dump=True)
-    desc = bench.place(job, SWEEP)
-    desc[0] |= 1 << 9
+    desc = excised_descriptor(bench, job)
     tones = [(e.valid, e.freq) for e in table.entries]
     expected_job = model_icm.excised_job(desc, bench.codes_i[SWEEP:], bench.codes_q[SWEEP:], tones)
     plain = model_job.run(desc, clean_i[SWEEP:], clean_q[SWEEP:])
-    result = await bench.fw.push(desc)
-    assert result.accepted, f"push refused with reason {result.reason}"
-    (report,) = await bench.fw.wait_reports(1, timeout_cycles=400000)
-    await bench.fw.consume(1)
-    try:
-        check_report(report, expected_job, desc, result.seq)
-    except AssertionError as error:
-        problems.append(str(error))
-    centre = round(tone.freq / FS * 2540) % 256
-    covered = [r for r in expected_job.excision if r is not None and (centre - r[0]) % 256 < r[1]]
-    if not covered:
-        problems.append(f"no applied range covers bin {centre}: {expected_job.excision}")
-    tone_free = (plain.peaks.peaks[0].bin, plain.peaks.peaks[0].point)
-    excised = (expected_job.peaks.peaks[0].bin, expected_job.peaks.peaks[0].point)
-    if excised != tone_free:
-        problems.append(f"excised peak {excised}, tone-free peak {tone_free}")
+    await run_excised(bench, desc, expected_job, problems, 400000)
+    check_excision(problems, expected_job, plain, round(tone.freq / FS * 2540) % 256, 256)
     assert not problems, "; ".join(problems[:8])
 
 
@@ -130,21 +150,10 @@ async def acceptance_tone_excision_ca(tb):
     job = model_fw.Job(code_length=1023, rate=model_fw.RATE_20M, log2n=11, nrot=3, rot_first=-1, passes=2,
                        detector=model_fw.DET_PCND, tag=0x61, thresh_db=6.0, dump=True, excl_points=3,
                        generator=model_cgen.ca_fields(3))
-    desc = bench.place(job, SWEEP)
-    desc[0] |= 1 << 9
+    desc = excised_descriptor(bench, job)
     tones = [(e.valid, e.freq) for e in table.entries]
     expected_job = model_icm.excised_job(desc, bench.codes_i[SWEEP:], bench.codes_q[SWEEP:], tones, half, widest)
-    result = await bench.fw.push(desc)
-    assert result.accepted, f"push refused with reason {result.reason}"
-    (report,) = await bench.fw.wait_reports(1, timeout_cycles=1_000_000)
-    await bench.fw.consume(1)
-    try:
-        check_report(report, expected_job, desc, result.seq)
-    except AssertionError as error:
-        problems.append(str(error))
-    words = env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected_job.dump))
-    if words != [int(w) & (2**64 - 1) for w in expected_job.dump]:
-        problems.append("grid dump differs from the model")
+    await run_excised(bench, desc, expected_job, problems, 1_000_000, dump=True)
     tb._log.info("ranges %s, peak %s", expected_job.excision, expected_job.peaks.peaks[:1])
     assert not problems, "; ".join(problems[:8])
 
@@ -157,7 +166,6 @@ if LONG:
 async def excision_far_carrier_and_rate(tb):
     """A tone at +150 kHz against a job carrier of -3.2 kHz that moves at 33 MHz/s: bins from the offset, widened."""
     bench = JobBench(tb)
-    env = bench.env
 
     # At this rate the low edge of the range moves by a bin both with the rate term and with the carrier.
     carrier, rate = -3200.0, 33e6
@@ -172,8 +180,7 @@ async def excision_far_carrier_and_rate(tb):
     # excised job
     job = top_jobs.short_job_model(code=127, log2n=8, nrot=4, rot_first=-2, passes=3, detector=model_fw.DET_PCND,
                                    tag=0x62, thresh_db=6.0, dump=True, carrier=carrier, carrier_rate=rate)
-    desc = bench.place(job, SWEEP)
-    desc[0] |= 1 << 9
+    desc = excised_descriptor(bench, job)
     tones = [(e.valid, e.freq) for e in table.entries]
     expected_job = model_icm.excised_job(desc, bench.codes_i[SWEEP:], bench.codes_q[SWEEP:], tones)
     plain = model_job.run(desc, clean_i[SWEEP:], clean_q[SWEEP:])
@@ -191,28 +198,12 @@ async def excision_far_carrier_and_rate(tb):
     assert expected_job.excision != uncarried, \
         f"the job carrier does not move any range: {expected_job.excision} against {uncarried}"
 
-    result = await bench.fw.push(desc)
-    assert result.accepted, f"push refused with reason {result.reason}"
-    (report,) = await bench.fw.wait_reports(1, timeout_cycles=400000)
-    await bench.fw.consume(1)
-    try:
-        check_report(report, expected_job, desc, result.seq)
-    except AssertionError as error:
-        problems.append(str(error))
-    words = env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected_job.dump))
-    if words != [int(w) & (2**64 - 1) for w in expected_job.dump]:
-        problems.append("grid dump differs from the model")
+    await run_excised(bench, desc, expected_job, problems, 400000, dump=True)
 
     # tone bin from the offset and the block duration
     block = job.spp_exact() / FS
     centre = round((tone.freq - carrier) * block) % job.n
-    covered = [r for r in expected_job.excision if r is not None and (centre - r[0]) % job.n < r[1]]
-    if not covered:
-        problems.append(f"no applied range covers bin {centre}: {expected_job.excision}")
-    tone_free = (plain.peaks.peaks[0].bin, plain.peaks.peaks[0].point)
-    excised = (expected_job.peaks.peaks[0].bin, expected_job.peaks.peaks[0].point)
-    if excised != tone_free:
-        problems.append(f"excised peak {excised}, tone-free peak {tone_free}")
+    check_excision(problems, expected_job, plain, centre, job.n)
     tb._log.info("tone bin %d, ranges %s, without the rate %s, peak %s", centre, expected_job.excision, unwidened,
                  expected_job.peaks.peaks[:1])
     assert not problems, "; ".join(problems[:8])
