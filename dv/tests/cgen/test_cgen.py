@@ -57,7 +57,9 @@ def ref_from(cfg, l2c_sel=0):
                   ovl_len=cfg.get("ovl_len", 0), overlay=cfg.get("overlay", 0))
 
 
-class Bench:
+class Bench(regbus.FallingEdgeRegisters):
+    unit = "cgen"
+
     def __init__(self, dut):
         self.dut = dut
 
@@ -143,18 +145,6 @@ class Bench:
             await with_timeout(RisingEdge(dut.cgen_acq_ready), (limit + 8) * CLOCK_PS, "ps")
             await FallingEdge(dut.clk_core)
         return (cocotb.utils.get_sim_time(unit="ps") - start) // CLOCK_PS
-
-    async def reg_access(self, addr, write, data=0):
-        return await regbus.access_falling(self.dut, "cgen", addr, write, data)
-
-    async def reg_write(self, addr, data):
-        _, err = await self.reg_access(addr, True, data)
-        assert err == 0, f"write to {addr:#x} refused"
-
-    async def reg_read(self, addr):
-        data, err = await self.reg_access(addr, False)
-        assert err == 0, f"read of {addr:#x} refused"
-        return data
 
 
 def ca_config(prn):

@@ -61,3 +61,21 @@ async def access_next_cycle(dut, unit, addr, write=False, data=0):
     result = answer(dut, unit)
     assert result is not None, f"{unit}: no answer in the cycle after the request to {addr:#x}"
     return result
+
+
+class FallingEdgeRegisters:
+    """reg_access, reg_read and reg_write of a bench that drives on falling edges; the bench sets unit."""
+
+    unit = None
+
+    async def reg_access(self, addr, write=False, data=0):
+        return await access_falling(self.dut, self.unit, addr, write, data)
+
+    async def reg_write(self, addr, data):
+        _, err = await self.reg_access(addr, True, data)
+        assert err == 0, f"write to {addr:#x} refused"
+
+    async def reg_read(self, addr):
+        data, err = await self.reg_access(addr, False)
+        assert err == 0, f"read of {addr:#x} refused"
+        return data

@@ -42,7 +42,9 @@ def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 
-class Bench:
+class Bench(regbus.FallingEdgeRegisters):
+    unit = "snap"
+
     def __init__(self, dut):
         self.dut = dut
         self.model = SnapModel()
@@ -73,18 +75,6 @@ class Bench:
             await FallingEdge(self.dut.clk_core)
 
     # register bus
-    async def reg_access(self, addr, write, data=0):
-        return await regbus.access_falling(self.dut, "snap", addr, write, data)
-
-    async def reg_write(self, addr, data):
-        _, err = await self.reg_access(addr, True, data)
-        assert err == 0, f"write to {addr:#x} refused"
-
-    async def reg_read(self, addr):
-        data, err = await self.reg_access(addr, False)
-        assert err == 0, f"read of {addr:#x} refused"
-        return data
-
     async def reg_tick(self, low_addr):
         low = await self.reg_read(low_addr)
         high = await self.reg_read(low_addr + 4)

@@ -89,7 +89,9 @@ class SampleSource:
         return self.cache[n]
 
 
-class WipeEnv:
+class WipeEnv(regbus.FallingEdgeRegisters):
+    unit = "wipe"
+
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
@@ -276,15 +278,6 @@ class WipeEnv:
         self.dut.ctl_job_abort.value = 1
         await FallingEdge(self.dut.clk_core)
         self.dut.ctl_job_abort.value = 0
-
-    # register bus
-    async def reg_access(self, address, write=False, data=0):
-        return await regbus.access_falling(self.dut, "wipe", address, write, data)
-
-    async def reg_read(self, address):
-        value, err = await self.reg_access(address)
-        assert err == 0, f"read of 0x{address:03x} refused"
-        return value
 
     # snapshot reader 0
     def _check_nco(self, where, phase, freq):
