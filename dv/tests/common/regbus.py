@@ -23,7 +23,7 @@ def unanswered(unit, addr):
 
 async def access_falling(dut, unit, addr, write=False, data=0, clock=None):
     """Request from now to the next falling edge, then wait on falling edges for the answer."""
-    clock = clock or dut.clk_core
+    clock = dut.clk_core if clock is None else clock
     request(dut, addr, write, data)
     await FallingEdge(clock)
     dut.ctl_rb_req.value = 0
