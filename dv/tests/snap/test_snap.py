@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from mgn_watchdog import watchdog
+import regbus
 from snap_model import ERR_GAP, ERR_LAPPED, ERR_NO_DATA, SAMPLES, SnapModel
 
 CLOCK_PS = 16290
@@ -41,7 +42,9 @@ def seed():
     return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
 
-class Bench:
+class Bench(regbus.FallingEdgeRegisters):
+    unit = "snap"
+
     def __init__(self, dut):
         self.dut = dut
         self.model = SnapModel()
@@ -72,29 +75,6 @@ class Bench:
             await FallingEdge(self.dut.clk_core)
 
     # register bus
-    async def reg_access(self, addr, write, data=0):
-        dut = self.dut
-        dut.ctl_rb_addr.value = addr
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_wdata.value = data
-        dut.ctl_rb_req.value = 1
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.snap_rb_ack.value):
-                return int(dut.snap_rb_rdata.value), int(dut.snap_rb_err.value)
-            await FallingEdge(dut.clk_core)
-        raise AssertionError(f"no ack for offset {addr:#x}")
-
-    async def reg_write(self, addr, data):
-        _, err = await self.reg_access(addr, True, data)
-        assert err == 0, f"write to {addr:#x} refused"
-
-    async def reg_read(self, addr):
-        data, err = await self.reg_access(addr, False)
-        assert err == 0, f"read of {addr:#x} refused"
-        return data
-
     async def reg_tick(self, low_addr):
         low = await self.reg_read(low_addr)
         high = await self.reg_read(low_addr + 4)

@@ -9,6 +9,7 @@ from mgn_model import segment as model_segment
 from mgn_model import wipe as model_wipe
 
 import wipe_ref as ref
+import regbus
 
 CORE_PERIOD_PS = 16292
 
@@ -88,7 +89,9 @@ class SampleSource:
         return self.cache[n]
 
 
-class WipeEnv:
+class WipeEnv(regbus.FallingEdgeRegisters):
+    unit = "wipe"
+
     def __init__(self, dut, seed=1):
         self.dut = dut
         self.rng = random.Random(seed)
@@ -275,26 +278,6 @@ class WipeEnv:
         self.dut.ctl_job_abort.value = 1
         await FallingEdge(self.dut.clk_core)
         self.dut.ctl_job_abort.value = 0
-
-    # register bus
-    async def reg_access(self, address, write=False, data=0):
-        dut = self.dut
-        dut.ctl_rb_req.value = 1
-        dut.ctl_rb_write.value = int(write)
-        dut.ctl_rb_addr.value = address
-        dut.ctl_rb_wdata.value = data
-        await FallingEdge(dut.clk_core)
-        dut.ctl_rb_req.value = 0
-        for _ in range(16):
-            if int(dut.wipe_rb_ack.value):
-                return int(dut.wipe_rb_rdata.value), int(dut.wipe_rb_err.value)
-            await FallingEdge(dut.clk_core)
-        raise AssertionError(f"no register ack for 0x{address:03x}")
-
-    async def reg_read(self, address):
-        value, err = await self.reg_access(address)
-        assert err == 0, f"read of 0x{address:03x} refused"
-        return value
 
     # snapshot reader 0
     def _check_nco(self, where, phase, freq):
