@@ -1135,15 +1135,16 @@ test-top-icm`` (seed 1) on a machine loaded with other simulations, and
        starts in the last two groups, each within 0.01 ms of the model's
        time and under the 52 ms bound. The figures are listed in
        :doc:`icm` (Detection time). 130.6 ms of simulated time (8.0 million
-       core cycles) took 1,980 s, and 2,074 s in a second run that gave the
-       same figures.
+       core cycles) took 857 s on the release RTL (commit ``309b5ce``, on
+       the build of the long runs), which gave the same figures as the
+       runs before it.
    * - ``sweep_beside_job_keeps_pass_time``
      - Passes in the same run. Without the monitor, beside tap sweeps and
        beside snapshot sweeps the job read the same ``PASS_FIRST`` (63,566
        cycles), ``PASS_LAST`` (32,768) and ``PASS_MAX`` (34,818), with one
        sweep completed during the job in both monitor runs. Every report
-       equals the model's. 27.2 ms of simulated time took 354 s (423 s in
-       the second run).
+       equals the model's. 27.2 ms of simulated time took 208 s on the
+       release RTL.
 
 The five tests of ``test_top_icm_gaps`` (seed 1) passed under Verilator
 in the coverage build, each alone and then as one module in a coverage
