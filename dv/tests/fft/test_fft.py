@@ -7,8 +7,8 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from mgn_watchdog import watchdog
 import fft_env
-from fft_env import (FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, code_and_data, data_blocks, exponent_for,
-                     random_block, segmented_blocks)
+from fft_env import (FULL, KIND_CODE, KIND_DATA, Bench, Block, Job, check_frames, code_and_data, data_blocks,
+                     exponent_for, random_block, segmented_blocks)
 
 SEED = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
 
