@@ -1471,21 +1471,26 @@ minutes of work per core. On eight idle cores it is about 20 minutes per
 core, and the longest single job is ``test-det-long`` (12.8 minutes), so
 the run should end in 20 to 25 minutes.
 
-A clean clone of the final tree then ran ``time bash .ci/run`` on two
-cores (``taskset -c 0,1``, with every other process of the machine held
-on the other six cores, an empty ``HOME`` and ``CI=true``). It passed in
-64.8 minutes of wall time with 129.4 CPU minutes (7,663 s user and 100 s
-system): 361 test results passing, every mutant row killed, proved
-equivalent or waived, every proof as expected, and coverage of 97.6 % of
-lines (8,742 of 8,956) and 95.3 % of branches (3,251 of 3,412). make chose
-two jobs from ``nproc``. A run on eight idle cores was not made here; its
-CPU time is the same work, and by the job lengths above it should end in
-20 to 25 minutes. A first two-core run was not valid: a helper that held
-other processes off the two cores pinned the CI run itself to six cores
-for its first minute, so ``nproc`` gave six jobs, three unit benches ran
-past their wall-clock limits on two cores, and it failed.
-``test_top_icm_gaps``, added after that run, adds about 5.6 CPU minutes in
-its coverage worker.
+A clean clone of an earlier tree ran ``time bash .ci/run`` on two cores
+(``taskset -c 0,1``, with every other process of the machine held on the
+other six cores, an empty ``HOME`` and ``CI=true``). It passed in 64.8
+minutes of wall time with 129.4 CPU minutes (7,663 s user and 100 s
+system), 361 test results passing. make chose two jobs from ``nproc``.
+
+The release tree (commit ``5f03d77``) adds the interference gap module,
+the power-up runs of the RAM wrappers, the register checks of the tracking
+window and the audit's stricter judging. A clean clone of it ran
+``/usr/bin/time bash .ci/run`` on the idle machine with all 8 cores, an
+empty ``HOME`` and no other environment than ``PATH``, ``PDK_ROOT`` and
+``FLOW_HOME``. It passed in 23.0 minutes of wall time with 152.1 CPU
+minutes (9,005 s user and 122 s system): 380 test results passing, the 30
+mutant rows as 22 killed, 6 proved equivalent and 2 waived, the 63 proof
+jobs with their expected results, and coverage of 97.6 % of lines (8,753
+of 8,964) and 95.3 % of branches (3,262 of 3,422). The release tree was
+not run on two cores. By its CPU time that is about 76 minutes of work per
+core, inside the 100 minutes the budget allows. A first run of the release
+tree, on six of the cores, stopped at a test of the FFT bench that a merge
+had left without its frame check import, which was then put back.
 
 The tree before these changes took 444 CPU minutes. Of that, the coverage
 build took about 21 and the coverage modules about 137 (36 minutes scaled
