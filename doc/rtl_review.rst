@@ -137,9 +137,9 @@ forwarding of the two-port macro build matches the flop build: a read in the
 cycle of a write returns the old word, and a read in the next cycle gets the
 held word through the bypass. In the macro build the FFT's 256-word delay lines
 tie ``wr_en`` high, so ``write_pend_q`` is now low in the first cycle after
-reset and high after it, where it used to be undefined at power-up. Note
-that ``doc/lib.rst`` still says that the wrappers have no reset, and
-``doc/layout.rst`` still describes ``write_pend_q`` as unreset.
+reset and high after it, where it used to be undefined at power-up.
+``doc/lib.rst`` and ``doc/layout.rst`` were brought in line with this after
+the review.
 
 Design rules
 ------------
