@@ -331,11 +331,10 @@ async def gap_on_b_leaves_a_alone(tb):
     if found is None:
         problems.append(f"first A sweep: no start from {switched - SEARCH} to {switched + SEARCH} gives the design "
                         "table")
-        next_start = done - LATENCY
     else:
         start_a, _, table_a, _, _ = found
         tb._log.info("first A sweep started at sample %d (estimate %d)", start_a, switched)
-        next_start = done - LATENCY
+    next_start = done - LATENCY
     await top_tones.clear_icm_status(env)
 
     # the B hole in the second A sweep, through the model's gap rule
