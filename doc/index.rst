@@ -11,6 +11,7 @@ Mindelo-GNSS baseband
    fe
    snap
    cgen
+   boc
    trk
    lpa
    wipe

@@ -455,7 +455,8 @@ p × ``P`` + h × ``HOFF``.
    * - 16
      - ``GEN_CTRL``
      - [1:0]
-     - ``GEN_MODE``: 0 G1 XOR G2, 1 G1 alone, 2 CM/CL chip multiplex
+     - ``GEN_MODE``: 0 G1 XOR G2, 1 G1 alone, 2 CM/CL chip multiplex,
+       3 memory code (:doc:`boc`)
    * -
      -
      - [8:4]
@@ -478,6 +479,19 @@ p × ``P`` + h × ``HOFF``.
      - ``SLOT_KEEP``: 0 keep every chip, 1 keep the CM slots and zero the
        CL slots, 2 keep the CL slots and zero the CM slots (``GEN_MODE`` 2
        only, which then runs both codes whatever ``L2C_SEL`` holds)
+   * -
+     -
+     - [22]
+     - ``OVL_MEM``: take the overlay from the code memory (``GEN_MODE`` 3
+       only)
+   * -
+     -
+     - [27:24]
+     - ``BOC_K``: subcarrier half-periods per chip, 0 for none, 1 to 15
+   * -
+     -
+     - [28]
+     - ``BOC_COS``: cosine-phased subcarrier
    * - 17
      - ``GEN_LEN``
      - [19:0]
@@ -485,7 +499,8 @@ p × ``P`` + h × ``HOFF``.
    * - 18
      - ``G1_TAPS``
      - [26:0]
-     - G1 feedback taps
+     - G1 feedback taps. In ``GEN_MODE`` 3, [12:0] ``MEM_BASE``, the
+       memory word of chips 0 to 31
    * - 19
      - ``G1_INIT``
      - [26:0]
@@ -493,7 +508,8 @@ p × ``P`` + h × ``HOFF``.
    * - 20
      - ``G2_TAPS``
      - [26:0]
-     - G2 feedback taps
+     - G2 feedback taps. In ``GEN_MODE`` 3, [12:0] ``OVL_BASE``, the
+       memory word of overlay bits 0 to 31
    * - 21
      - ``G2_INIT``
      - [26:0]
@@ -501,7 +517,9 @@ p × ``P`` + h × ``HOFF``.
    * - 22
      - ``G1_RESET``
      - [19:0]
-     - G1 reloads its initial state after this many chips; 0 never
+     - G1 reloads its initial state after this many chips; 0 never. In
+       ``GEN_MODE`` 3, [11:0] ``OVL_MLEN``, the memory overlay length in
+       bits, 1 to 2,048
    * - 23
      - ``OVERLAY``
      - [19:0]

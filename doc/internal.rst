@@ -213,6 +213,37 @@ Code generator, acquisition slice
      - 1
      - Pulse, copy the bookmark back; ``ready`` as after a load
 
+Code memory
+-----------
+
+``mgn_cgen`` holds the code memory and its arbiter (:doc:`boc`, Code
+memory access). Each lane slice in ``mgn_trk`` has one read port, with
+``L`` the lane number 0 to 7 and the signals packed lane by lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``trk_mem_req``
+     - 8
+     - Lane L has a read waiting. It holds the request and its address
+       until the grant.
+   * - ``trk_mem_addr``
+     - 8 × 13
+     - Word address of lane L's read
+   * - ``cgen_mem_gnt``
+     - 8
+     - Pulse, lane L's read is taken this cycle
+   * - ``cgen_mem_rvalid``
+     - 8
+     - Pulse, two cycles after the grant, the data is on
+       ``cgen_mem_rdata``
+   * - ``cgen_mem_rdata``
+     - 32
+     - Read data, shared by all lanes
+
 Wipe blocks to the correlation engine
 -------------------------------------
 
@@ -421,20 +452,28 @@ register stops the engine, so a full queue can be reached on purpose.
      - Tick of the dump's last sample
    * - ``trk_dump_ms``
      - 5
-     - Integration length in code epochs of 1 ms, 1 to 20
+     - Integration length in ms, 1 to 20: the dump's epochs times the
+       channel's ``EPOCH_MS``
    * - ``trk_dump_flags``
-     - 4
-     - [0] stream gap inside the dump, [1] aligned to the bit edge, [2] data
-       wipe applied, [3] pilot wipe applied
+     - 5
+     - [0] stream gap inside the dump, [1] aligned to the bit edge (always
+       set for a channel with ``EPOCH_MS`` above 1, whose epochs are
+       symbols), [2] data wipe applied, [3] pilot wipe applied, [4] a code
+       jump slewed samples of the dump
+   * - ``trk_dump_boc``
+     - 1
+     - The channel's ``BOC_K`` is nonzero
    * - ``trk_dump_epoch``
      - 5
      - Number of the epoch at which the dump's first sample was taken, 0 to
        19, in the numbering of ``mgn_trk`` (the first epoch after a start is
        1). The first dump after a start carries 1.
    * - ``trk_dump_e_i``, ``trk_dump_e_q``, ``trk_dump_p_i``,
-       ``trk_dump_p_q``, ``trk_dump_l_i``, ``trk_dump_l_q``
+       ``trk_dump_p_q``, ``trk_dump_l_i``, ``trk_dump_l_q``,
+       ``trk_dump_ve_i``, ``trk_dump_ve_q``, ``trk_dump_vl_i``,
+       ``trk_dump_vl_q``
      - 32
-     - Early, prompt and late sums, signed
+     - Early, prompt, late, very early and very late sums, signed
    * - ``trk_dump_carr_freq``, ``trk_dump_code_freq``
      - 32
      - The channel's carrier and code NCO frequency words at the dump's last
@@ -502,10 +541,27 @@ generator registers are set by firmware beforehand.
      - Code and carrier NCO words, and the carrier phase (cycles × 2^32)
        at that sample
    * - ``trk_ho_ack``, ``trk_ho_err``
-     - 1, 2
+     - 1, 3
      - Pulse, the load is taken (0), refused because the channel is busy
-       (1), missed its start tick because the seek was too slow (2), or
-       refused because the channel is set to mode 2 with both codes (3)
+       (1), missed its start tick because the seek was too slow (2),
+       refused because the channel is set to mode 2 with both codes (3),
+       or refused by the channel's memory or BOC settings (4)
+
+Code jumps, from ``mgn_lpa`` to ``mgn_trk``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``lpa_jump_valid``
+     - 1
+     - Pulse, jump channel ``lpa_jump_ch`` by one subcarrier half-period
+   * - ``lpa_jump_ch``, ``lpa_jump_gen``, ``lpa_jump_dir``
+     - 5, 4, 1
+     - Channel, the generation the request was made for (a stale one is
+       dropped), and the side: 0 toward VE, 1 toward VL
 
 Time base. ``mgn_lpa`` keeps the next measurement epoch on
 ``lpa_epoch_tick`` (48) with ``lpa_epoch_arm`` high. Every running

@@ -3,7 +3,9 @@ Code generator registers
 
 The code generator window sits at ``0x3000``. Offsets that the table does
 not list give ``pslverr``. Reserved bits read zero and ignore writes. Every
-access is answered in the cycle after the request. The read-only registers
+access is answered in the cycle after the request, except ``MEM_DATA``,
+which waits for its turn at the code memory and is answered within 12
+cycles (:doc:`boc`, Code memory access). The other read-only registers
 show the acquisition generator.
 
 .. list-table::
@@ -31,7 +33,7 @@ show the acquisition generator.
      - [19:0] ``INDEX``, current chip index. [20] ``SLOT``, 1 in a CL slot
        of mode 2 with both codes. [21] ``CHIP``, the current chip. [22]
        ``OVL``, the current overlay bit. [28:24] ``PERIOD``, overlay
-       period.
+       period, low five bits (all of it in ``PERIOD``).
    * - ``0x008``
      - ``G1_STATE``
      - RO
@@ -48,3 +50,28 @@ show the acquisition generator.
      - 0
      - [1:0] mode 2 output for the next job: 0 both, 1 CM only, 2 CL only
        (3 acts as 1)
+   * - ``0x014``
+     - ``PERIOD``
+     - RO
+     - 0
+     - [10:0] overlay period of the acquisition generator
+   * - ``0x020``
+     - ``MEM_ADDR``
+     - RW
+     - 0
+     - [12:0] code memory word of the next ``MEM_DATA`` access. Every
+       ``MEM_DATA`` read or write increments it, modulo 8,192.
+   * - ``0x024``
+     - ``MEM_DATA``
+     - RW
+     - undefined
+     - [31:0] a write stores the word at ``MEM_ADDR``, a read returns it.
+       The memory is not cleared by a reset.
+   * - ``0x028``
+     - ``MEM_WAIT``
+     - RW
+     - 0
+     - Longest code memory wait seen since the last write, in cycles from
+       the request to the data, each field stopping at 255: [7:0]
+       acquisition, [15:8] lane channel reads, [23:16] lane seek fetches,
+       [31:24] APB accesses. Any write clears all four.

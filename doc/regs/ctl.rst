@@ -192,8 +192,8 @@ Refusal codes in ``PUSH_RESULT.REASON``:
        written for earlier releases still decodes it.
    * - 12
      - ``GEN``
-     - ``GEN_MODE`` is 3, ``G1_LEN`` or ``G2_LEN`` is 0 or above 27, or
-       ``OVL_LEN`` above 20
+     - ``GEN_MODE`` other than 3 with ``G1_LEN`` or ``G2_LEN`` 0 or above
+       27, or ``OVL_LEN`` above 20
    * - 13
      - ``ROT``
      - ``ROT_STEP`` is 0 with ``NROT`` above 1
@@ -221,6 +221,21 @@ Refusal codes in ``PUSH_RESULT.REASON``:
    * - 20
      - ``SLOT_KEEP``
      - ``SLOT_KEEP`` is 3, or nonzero with ``GEN_MODE`` other than 2
+   * - 21
+     - ``MEM_RATE``
+     - ``GEN_MODE`` 3 with ``CHIP_RATE`` above 2^28
+   * - 22
+     - ``MEM_RANGE``
+     - ``GEN_MODE`` 3 with ``MEM_BASE`` + floor(``GEN_LEN`` / 32) above
+       8,191
+   * - 23
+     - ``MEM_OVL``
+     - ``OVL_MEM`` set with ``GEN_MODE`` other than 3, or with ``OVL_MLEN``
+       0 or above 2,048, or with ``OVL_BASE`` + floor((``OVL_MLEN`` − 1) /
+       32) above 8,191
+   * - 24
+     - ``BOC_RATE``
+     - ``BOC_K`` × ``CHIP_RATE`` above 2^27
 
 When several checks fail, the one listed first is reported. For example, a
 descriptor with ``NROT`` = 0 and ``RATE`` = 3 gives ``BINS``.

@@ -25,12 +25,13 @@ their largest value and are cleared only by a core reset.
        taken. [5] ``HO_ERR``, a hand-off ended with any other result.
        [6] ``EPOCH``, a measurement epoch completed. [7] ``BROKEN``, the
        time base was broken by a stream gap. [8] ``DROP``, a dump found the
-       queue full.
+       queue full. [9] ``SIDE_PEAK``, the side-peak monitor of a channel
+       raised an event.
    * - ``0x004``
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [8:0] enables, bit for bit as ``IRQ_STATUS``
+     - [9:0] enables, bit for bit as ``IRQ_STATUS``
    * - ``0x008``
      - ``OVERRIDE``
      - RW
@@ -190,10 +191,12 @@ their largest value and are cleared only by a core reset.
      - ``HO_STATUS``
      - RO
      - 0
-     - [0] ``BUSY``. [6:4] ``RESULT`` of the last command: 0 none, 1
+     - [0] ``BUSY``. [7:4] ``RESULT`` of the last command: 0 none, 1
        ``TAKEN``, 2 ``BUSY_CH``, 3 ``LATE``, 4 ``NO_REPORT``, 5
        ``NO_PEAK``, 6 ``RANGE``, 7 ``MODE`` (the channel is set to mode 2
-       with both codes). [12:8] channel of the last command.
+       with both codes), 8 ``CH_CONFIG`` (the channel's memory or BOC
+       settings refuse a start, reason in its ``REFUSE`` register).
+       [12:8] channel of the last command.
    * - ``0x094``
      - ``HO_TICK_LO``
      - RO
@@ -279,3 +282,18 @@ Each channel c (0 to 23) has its own coefficients and status.
      - RO
      - 0
      - [14:0] phase-lock average A
+   * - ``0x380`` + 4c
+     - ``SPM_CFG0`` to ``SPM_CFG23``
+     - RW
+     - 0
+     - Side-peak monitor. [0] ``ON``. [15:8] ``WINDOW``, dumps per window,
+       0 acting as 1. [23:16] ``MARGIN``: a side sum S wins against the
+       prompt sum S_P when 256 × S > (256 + ``MARGIN``) × S_P.
+   * - ``0x400`` + 4c
+     - ``SPM_STATUS0`` to ``SPM_STATUS23``
+     - RO
+     - 0
+     - [7:0] ``EVENTS``, side-peak events since core reset, stopping at
+       255. [8] ``DIR`` of the last event: 0 VE won, 1 VL won. [9]
+       ``OVERRIDE``: the last event came under override and asked for no
+       jump.

@@ -25,10 +25,11 @@ writes. Every access is answered in the second cycle after the request.
        replica includes the overlay. [2] ``DATA_WIPE``, apply
        ``DATA_BITS``. [5:4] ``SLOT_SEL``, in mode 2 with both codes: 0
        both slots, 1 CM slots only, 2 CL slots only (3 acts as 0). [12:8]
-       ``DUMP_MS``, epochs per dump, 1 to 20. [20:16] ``START_PERIOD``,
-       overlay period of the start chip. ``STREAM``, ``PILOT_WIPE``,
-       ``SLOT_SEL`` and ``START_PERIOD`` are taken at a start, the others
-       at once.
+       ``DUMP_MS``, epochs per dump, 1 to 20. [26:16] ``START_PERIOD``,
+       overlay period of the start chip. [31:27] ``EPOCH_MS``, length of
+       one epoch in ms, 0 acting as 1 (:doc:`boc`, Symbol-length dumps).
+       ``STREAM``, ``PILOT_WIPE``, ``SLOT_SEL``, ``START_PERIOD`` and
+       ``EPOCH_MS`` are taken at a start, the others at once.
    * - ``0x004 + 128c``
      - ``STATUS0 to STATUS23``
      - W1C
@@ -57,8 +58,9 @@ writes. Every access is answered in the second cycle after the request.
      - [1:0] ``GEN_MODE``, [8:4] ``G1_LEN``, [13:9] ``G2_LEN``, [18:14]
        ``OVL_LEN``, [19] ``OVL_EN``, as the descriptor's ``GEN_CTRL``.
        [21:20] ``L2C_SEL``: 0 both, 1 CM only, 2 CL only (3 acts as 1).
-       Written only while the channel is ``IDLE``, like the seven
-       registers below.
+       [22] ``OVL_MEM``, [27:24] ``BOC_K``, [28] ``BOC_COS``, as in the
+       descriptor (:doc:`boc`). Written only while the channel is
+       ``IDLE``, like the seven registers below.
    * - ``0x014 + 128c``
      - ``GEN_LEN0 to GEN_LEN23``
      - RW
@@ -68,7 +70,7 @@ writes. Every access is answered in the second cycle after the request.
      - ``G1_TAPS0 to G1_TAPS23``
      - RW
      - 0
-     - [26:0] G1 feedback taps
+     - [26:0] G1 feedback taps. In mode 3, [12:0] ``MEM_BASE``.
    * - ``0x01C + 128c``
      - ``G1_INIT0 to G1_INIT23``
      - RW
@@ -78,7 +80,7 @@ writes. Every access is answered in the second cycle after the request.
      - ``G2_TAPS0 to G2_TAPS23``
      - RW
      - 0
-     - [26:0] G2 feedback taps
+     - [26:0] G2 feedback taps. In mode 3, [12:0] ``OVL_BASE``.
    * - ``0x024 + 128c``
      - ``G2_INIT0 to G2_INIT23``
      - RW
@@ -88,7 +90,8 @@ writes. Every access is answered in the second cycle after the request.
      - ``G1_RESET0 to G1_RESET23``
      - RW
      - 0
-     - [19:0] G1 short cycle in G1 shifts, 0 never
+     - [19:0] G1 short cycle in G1 shifts, 0 never. In mode 3, [11:0]
+       ``OVL_MLEN``.
    * - ``0x02C + 128c``
      - ``OVERLAY0 to OVERLAY23``
      - RW
@@ -120,8 +123,9 @@ writes. Every access is answered in the second cycle after the request.
      - ``DUMP_SEQ0 to DUMP_SEQ23``
      - RO
      - 0
-     - [15:0] ``SEQ``. [19:16] ``GEN``. [23:20] ``FLAGS``. [28:24] ``MS``.
-       Reading it marks the dump as read.
+     - [15:0] ``SEQ``. [19:16] ``GEN``. [23:20] ``FLAGS``. [28:24] ``MS``,
+       epochs in the dump. [29] ``JUMP``, a code jump slewed samples of
+       this dump. Reading it marks the dump as read.
    * - ``0x044 + 128c``
      - ``DUMP_TICK_LO0 to DUMP_TICK_LO23``
      - RO
@@ -183,6 +187,22 @@ writes. Every access is answered in the second cycle after the request.
      - RO
      - 0
      - [31:0] very late sum, quadrature
+   * - ``0x078 + 128c``
+     - ``JUMP_TICK0 to JUMP_TICK23``
+     - RO
+     - 0
+     - [31:0] low bits of the tick of the first sample of the channel's
+       last code jump
+   * - ``0x074 + 128c``
+     - ``REFUSE0 to REFUSE23``
+     - RO
+     - 0
+     - [3:0] ``REASON`` of the channel's last refused start, hand-off or
+       jump: 1 ``BUSY`` (start or hand-off to a channel not ``IDLE``), 2
+       ``BOTH_CODES`` (hand-off to mode 2 with both codes), 3
+       ``MEM_RANGE``, 4 ``MEM_OVL``, 5 ``BOC_RATE`` (:doc:`boc`, Checks),
+       6 ``JUMP`` (a jump to a channel not in ``RUN`` or with a jump under
+       way). [15:8] count of refusals since core reset, stopping at 255.
    * - ``0xC00``
      - ``IRQ_STATUS``
      - W1C
@@ -199,8 +219,10 @@ writes. Every access is answered in the second cycle after the request.
      - ``CMD``
      - WO
      - 0
-     - [4:0] ``CHANNEL``. [9:8] ``OP``: 1 start, 2 stop. A channel above 23
-       or an ``OP`` of 0 or 3 is refused with ``pslverr``.
+     - [4:0] ``CHANNEL``. [9:8] ``OP``: 1 start, 2 stop, 3 code jump of one
+       subcarrier half-period. [12] ``DIR`` of a jump: 0 toward VE (the
+       code phase advances), 1 toward VL (it is held back). A channel
+       above 23 or an ``OP`` of 0 is refused with ``pslverr``.
    * - ``0xC0C``
      - ``CMD_TICK_LO``
      - RW
@@ -276,3 +298,8 @@ writes. Every access is answered in the second cycle after the request.
      - 0
      - [31:0] carrier fraction θ. Reading it clears bit n of
        ``LATCH_VALID``.
+   * - ``0xE80 + 4n``
+     - ``LATCH_PERIOD0 to LATCH_PERIOD23``
+     - RO
+     - 0
+     - [10:0] overlay period of the latched prompt, all bits

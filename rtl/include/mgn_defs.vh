@@ -163,6 +163,10 @@ localparam integer MGN_GEN_G2_LEN_LSB = 9;
 localparam integer MGN_GEN_OVL_LEN_LSB = 14;
 localparam integer MGN_GEN_OVL_EN = 19;
 localparam integer MGN_GEN_SLOT_KEEP_LSB = 20;
+localparam integer MGN_GEN_OVL_MEM = 22;
+localparam integer MGN_GEN_BOC_K_LSB = 24;
+localparam integer MGN_GEN_BOC_K_W = 4;
+localparam integer MGN_GEN_BOC_COS = 28;
 localparam [1:0] MGN_SLOT_KEEP_ALL = 2'd0;
 localparam [1:0] MGN_SLOT_KEEP_CM = 2'd1;
 localparam [1:0] MGN_SLOT_KEEP_CL = 2'd2;
@@ -171,6 +175,30 @@ localparam [1:0] MGN_SLOT_KEEP_CL = 2'd2;
 localparam [1:0] MGN_GEN_GOLD = 2'd0;
 localparam [1:0] MGN_GEN_SINGLE = 2'd1;
 localparam [1:0] MGN_GEN_CMCL = 2'd2;
+localparam [1:0] MGN_GEN_MEM = 2'd3;
+
+// code memory: one 8192x32 macro in mgn_cgen, chip i of a memory code is
+// bit (i mod 32) of word MEM_BASE + i / 32
+localparam integer MGN_CMEM_WORDS = 8192;
+localparam integer MGN_CMEM_AW = 13;
+localparam integer MGN_CMEM_DW = 32;
+localparam integer MGN_CMEM_OVL_MAX = 2048;
+localparam integer MGN_CMEM_OVL_W = 12;
+localparam integer MGN_CMEM_HELD = 3;
+
+// code memory requesters, in round-robin order
+localparam integer MGN_CMEM_REQ_ACQ = 0;
+localparam integer MGN_CMEM_REQ_LANE0 = 1;
+localparam integer MGN_CMEM_REQ_APB = 9;
+localparam integer MGN_CMEM_REQS = 10;
+
+// memory-mode meaning of the generator words (GEN_MODE 3)
+//   G1_TAPS [12:0] MEM_BASE, G2_TAPS [12:0] OVL_BASE, G1_RESET [11:0] OVL_MLEN
+localparam integer MGN_OVL_PERIOD_W = 11;
+
+// subcarrier: BOC_K half-periods per chip, sub-chip phase taken to 8 bits
+localparam integer MGN_BOC_PHASE_W = 8;
+localparam integer MGN_BOC_K_MAX = 15;
 
 // SCALE word fields: 2-bit shift per radix-2^2 stage, forward and inverse
 localparam integer MGN_SCALE_FWD_LSB = 0;
@@ -210,6 +238,10 @@ localparam [7:0] MGN_REF_OVERLAY = 8'd17;
 localparam [7:0] MGN_REF_SEG_DETECTOR = 8'd18;
 localparam [7:0] MGN_REF_CODE_PLANES = 8'd19;
 localparam [7:0] MGN_REF_SLOT_KEEP = 8'd20;
+localparam [7:0] MGN_REF_MEM_RATE = 8'd21;
+localparam [7:0] MGN_REF_MEM_RANGE = 8'd22;
+localparam [7:0] MGN_REF_MEM_OVL = 8'd23;
+localparam [7:0] MGN_REF_BOC_RATE = 8'd24;
 
 // report record
 localparam integer MGN_RPT_WORDS = 32;

@@ -1,0 +1,248 @@
+BOC signals and memory codes
+============================
+
+The block receives binary offset carrier signals on either stream: sine- or
+cosine-phased BOC(m, n) such as the BOC(1,1) parts of Galileo E1 B/C, GPS
+L1C and BeiDou B1C. MBOC components are received through their BOC(1,1)
+part with a BOC(1,1) replica. None of these codes comes from a shift
+register, and their pilots carry secondary codes longer than the 20-bit
+overlay register, so the code generators also read a code memory that
+firmware loads. No code is built in.
+
+This document fixes the rules that every generator follows, in acquisition
+and in tracking. The unit documents (:doc:`cgen`, :doc:`wipe`,
+:doc:`trk`, :doc:`lpa`) describe how each unit implements them, and the
+registers are in :doc:`interface`.
+
+Memory codes
+------------
+
+``GEN_MODE`` 3 selects a memory code. The generator words then mean:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Word
+     - Field
+     - Meaning in mode 3
+   * - ``GEN_LEN`` [19:0]
+     - ``GEN_LEN``
+     - Code length in chips minus one, as in every mode
+   * - ``G1_TAPS`` [12:0]
+     - ``MEM_BASE``
+     - Code memory word that holds chips 0 to 31
+   * - ``G2_TAPS`` [12:0]
+     - ``OVL_BASE``
+     - Code memory word that holds overlay bits 0 to 31
+   * - ``G1_RESET`` [11:0]
+     - ``OVL_MLEN``
+     - Memory overlay length in bits, 1 to 2,048
+   * - ``G1_INIT``, ``G2_INIT``
+     -
+     - Not used
+   * - ``GEN_CTRL`` [22]
+     - ``OVL_MEM``
+     - Take the overlay from memory instead of ``OVERLAY``
+
+Chip i of the code (i = 0 to ``GEN_LEN``) is bit (i mod 32) of word
+``MEM_BASE`` + floor(i / 32), where bit 0 is the least significant bit of
+the word. A chip of 1 is a code one and maps to −1 in the replica, as for
+the shift-register codes. Chip index, wrap, epoch count, bookmark and seek
+keep the meaning that :doc:`cgen` gives them for modes 0 and 1, with one
+position per chip index.
+
+With ``OVL_EN`` set and ``OVL_MEM`` set, the overlay period p counts
+completed code periods modulo ``OVL_MLEN``, and the overlay bit of period p
+is bit (p mod 32) of word ``OVL_BASE`` + floor(p / 32). With ``OVL_MEM``
+clear, the register overlay (``OVERLAY`` and ``OVL_LEN``, up to 20 bits)
+applies in mode 3 as in every other mode. ``OVL_MEM`` is only valid in
+mode 3.
+
+For example, an E1-B-like code of 4,092 chips at ``MEM_BASE`` = 0x0100
+fills words 0x0100 to 0x017F (128 words, the last one full), and an
+L1C-like code of 10,230 chips at 0x0200 fills words 0x0200 to 0x033F with
+22 chips in the last word. A 1,800-bit overlay needs 57 words.
+
+The memory holds 262,144 bits, for example 21 codes of 10,230 chips with
+their 1,800-bit overlays, or 60 codes of 4,092 chips with their 25-bit
+overlays.
+
+Subcarrier
+----------
+
+``BOC_K`` (``GEN_CTRL`` [27:24]) is the number of subcarrier half-periods
+per chip: 0 for none, 2 for BOC(1,1), 12 for BOC(6,1), 1 to 15 in all.
+``BOC_COS`` (``GEN_CTRL`` [28]) selects cosine phasing. Both apply in every
+``GEN_MODE``, in the job descriptor and in every tracking channel.
+
+A replica point at sub-chip phase φ, taken to eight bits (φ = 0 to 255 in
+units of 1/256 chip), gets the subcarrier sign
+
+* −1 when bit 8 of φ × ``BOC_K`` is 1 (sine phasing), or when bit 8 of
+  φ × ``BOC_K`` + 128 is 1 (cosine phasing),
+* +1 otherwise, and always when ``BOC_K`` is 0,
+
+that is, −1 when floor(φ·K) is odd for sine or floor(φ·K + 1/2) is odd for
+cosine, with φ as a fraction of a chip. The replica value is the chip value
+(±1, or 0 for a dropped L2C slot) times the subcarrier sign.
+
+For BOC(1,1) (K = 2), sine phasing gives +1 for φ = 0 to 127 and −1 for 128
+to 255. Cosine phasing gives +1 for 0 to 63, −1 for 64 to 191 and +1 for
+192 to 255.
+
+In acquisition φ comes from the chip-rate accumulator of the code block.
+Point k of a code block holds chip floor(g × ``CHIP_RATE`` / 2^28) past
+``CODE_PHASE`` (g as :doc:`interface` defines it for every kind of job),
+and its φ is bits [27:20] of (g × ``CHIP_RATE``) mod 2^28. In tracking each
+of the five taps takes its own φ: tap t reads the position
+floor(((f >> 24) + δ_t) / 256) chip steps from the prompt, and its φ is
+((f >> 24) + δ_t) mod 256, so VE, E, P, L and VL each see the subcarrier at
+their own delay.
+
+Checks
+------
+
+The push check refuses, in this order after the existing checks of the
+refusal table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - Name
+     - Refused when
+   * - 21
+     - ``MEM_RATE``
+     - ``GEN_MODE`` 3 with ``CHIP_RATE`` above 2^28 (more than one chip
+       step per point)
+   * - 22
+     - ``MEM_RANGE``
+     - ``GEN_MODE`` 3 with ``MEM_BASE`` + floor(``GEN_LEN`` / 32) above
+       8,191
+   * - 23
+     - ``MEM_OVL``
+     - ``OVL_MEM`` set with ``GEN_MODE`` other than 3, or with
+       ``OVL_MLEN`` 0 or above 2,048, or with ``OVL_BASE`` +
+       floor((``OVL_MLEN`` − 1) / 32) above 8,191
+   * - 24
+     - ``BOC_RATE``
+     - ``BOC_K`` × ``CHIP_RATE`` above 2^27 (fewer than two points per
+       subcarrier half-period)
+
+``GEN_MODE`` 3 is no longer a ``GEN`` refusal. A channel start or hand-off
+applies the same memory rules to the channel's registers (``MEM_RANGE``
+and ``MEM_OVL``) and refuses a BOC channel whose ``BOC_K`` × ``CODE_FREQ``
+is above 2^31 (fewer than two samples per half-period), each with its own
+reason in the channel's ``REFUSE`` register. The rate rule of memory codes
+needs no check at a start, because ``CODE_FREQ`` is below one chip step per
+sample by its width.
+
+Code memory access
+------------------
+
+The memory is one single-port 8192x32 macro in ``mgn_cgen``. Its readers
+are the acquisition generator, the eight lane slices of ``mgn_trk`` and
+the APB port. One round-robin arbiter grants one access a cycle. The read
+data is registered after the macro, so it reaches the requester two cycles
+after the grant.
+
+Each memory-mode generator holds three words of its code, the current word
+and the next two in code order through the wrap. When the generator enters
+a new word it asks for the word two ahead, which is needed only after the
+rest of the current word and the whole next word have been stepped, at
+least 33 chip steps (32 + 1 for a code of length 32q + 1). At one chip
+step per point that is 33 cycles in acquisition, and at one step per sample
+with three cycles per sample it is 99 cycles in tracking. The memory
+overlay needs one word per 32 code periods, and the generator holds the
+current overlay word and the next.
+
+A lane slice serves its three channels and its seek engine through one
+queue. Channel reads are served in arrival order (the lowest slot first in
+one cycle), and a seek's fetches go only when no channel read waits. A lane
+presents one request at a time, so it is granted at least once every ten
+cycles while it has work.
+
+Firmware loads words through ``MEM_ADDR`` and ``MEM_DATA`` in the code
+generator window. A write into words that a running job or channel uses
+gives that generator undefined chips and nothing else: no other generator,
+register or state changes.
+
+The worst waits, from the cycle a read is raised (entering the lane queue,
+for a lane) to the cycle its data reaches the requester, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Requester
+     - Bound
+     - Reason
+   * - Acquisition code or overlay word
+     - 24 cycles
+     - Up to nine other grants, then the data two cycles later, behind at
+       most one other read of its own
+   * - Lane, channel read
+     - 72 cycles
+     - Up to six reads ahead in the lane queue (the other channels' code
+       and overlay words and a seek fetch already presented), ten cycles
+       each, then two cycles for the data
+   * - Lane, seek fetch
+     - 72 cycles each
+     - As a channel read, with the channel reads that arrive meanwhile
+   * - APB access
+     - 11 cycles
+     - Up to nine other grants, then two cycles, inside the register
+       bus's 16-cycle answer bound
+
+``MEM_WAIT`` shows the longest wait seen per requester class since it was
+last cleared, and a bound checker asserts each bound in simulation.
+
+Side-peak monitor and code jump
+-------------------------------
+
+A BOC channel tracks with VE and VL set one subcarrier half-period out
+(``SPACING.V`` = 256 / ``BOC_K``, half a chip for BOC(1,1)). The loop
+assist sums \|VE\|², \|VL\|² and \|P\|² over a firmware-set number of
+dumps, and at the end of each window compares each side sum with the prompt
+sum and a margin. When a side sum wins it asks ``mgn_trk`` for a jump of
+one half-period toward that side, raises an event and records it. Under
+firmware override it only raises the event. ``mgn_trk`` owns the jump: it
+slews the code phase by one half-period at sample boundaries, counting the
+steps itself, never changes ``CODE_FREQ``, and flags the dump in which the
+jump happens. :doc:`lpa` gives the monitor's arithmetic.
+
+A jump moves the code phase by the half-period J = round(2^32 / ``BOC_K``)
+in units of 2^-32 chip steps (2^31 for BOC(1,1)), with J = 2^32 for a
+channel whose ``BOC_K`` is 0. It begins at the first sample that the
+channel takes four or more cycles after the request is taken, and
+``JUMP_TICK`` shows the low 32 bits of that sample's tick. With R the part
+of J not yet slewed, sample n of the jump adds
+
+* F_k(n) + s(n) to the code fraction for a jump toward VE, with s(n) =
+  min(R, 2^27),
+* F_k(n) − s(n) for a jump toward VL, with s(n) = min(R, 2^27, F_k(n)),
+
+and R drops by s(n). The jump ends with the sample that brings R to 0. A
+BOC(1,1) jump toward VE therefore takes 16 samples. The prompt position
+still moves at most one chip step per sample, and the epoch count, the
+overlay period and the taps follow the position as always. ``CODE_FREQ``
+is never changed. Every dump that holds a slewed sample carries the
+``JUMP`` flag.
+
+A request is refused (``REFUSE`` reason ``JUMP``) when the channel is not
+in ``RUN`` or a jump is under way. A stop, start or hand-off cancels a
+jump that has not begun. A generation change during a jump lets it
+finish.
+
+Symbol-length dumps
+-------------------
+
+A code whose period is one data symbol (E1-B at 4 ms, L1C data at 10 ms)
+dumps on its code-period boundaries, which are its symbol edges, with no
+bit-sync search. Firmware sets ``EPOCH_STEPS`` to 0 (one epoch per code
+period), ``DUMP_MS`` to the number of code periods per dump and
+``CTRL.EPOCH_MS`` to the code period in ms. The C/N0 term, the loops and
+the bit-sync logic then use the true dump length ``DUMP_MS`` ×
+``EPOCH_MS`` in ms.
