@@ -187,12 +187,6 @@ writes. Every access is answered in the second cycle after the request.
      - RO
      - 0
      - [31:0] very late sum, quadrature
-   * - ``0x078 + 128c``
-     - ``JUMP_TICK0 to JUMP_TICK23``
-     - RO
-     - 0
-     - [31:0] low bits of the tick of the first sample of the channel's
-       last code jump
    * - ``0x074 + 128c``
      - ``REFUSE0 to REFUSE23``
      - RO
@@ -203,6 +197,12 @@ writes. Every access is answered in the second cycle after the request.
        ``MEM_RANGE``, 4 ``MEM_OVL``, 5 ``BOC_RATE`` (:doc:`boc`, Checks),
        6 ``JUMP`` (a jump to a channel not in ``RUN`` or with a jump under
        way). [15:8] count of refusals since core reset, stopping at 255.
+   * - ``0x078 + 128c``
+     - ``JUMP_TICK0 to JUMP_TICK23``
+     - RO
+     - 0
+     - [31:0] low bits of the tick of the first sample of the channel's
+       last code jump
    * - ``0xC00``
      - ``IRQ_STATUS``
      - W1C
