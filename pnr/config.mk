@@ -11,6 +11,7 @@ export SDC_FILE = $(REPO_DIR)/syn/mgn_top.sdc
 export SYNTH_NETLIST_FILES = $(WORK_HOME)/synth/$(DESIGN_NAME).v
 
 # SRAM macros of each unit
+MACROS_cgen := RM_IHPSG13_1P_8192x32_c4
 MACROS_ctl := RM_IHPSG13_2P_512x32_c2_bm_bist
 MACROS_det := RM_IHPSG13_1P_2048x64_c2_bm_bist
 MACROS_fft := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_2048x64_c2_bm_bist \
@@ -42,6 +43,7 @@ export TNS_END_PERCENT = 100
 # Units built mostly of SRAM need more room around the macros than the cell
 # area suggests, so they start from a lower utilization.
 CORE_UTILIZATION_snap := 25
+CORE_UTILIZATION_cgen := 30
 CORE_UTILIZATION_det := 30
 CORE_UTILIZATION_fft := 35
 CORE_UTILIZATION_wipe := 35

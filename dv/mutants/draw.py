@@ -37,11 +37,31 @@ CONTROL_WORDS = re.compile(
 )
 
 
-def eligible_lines(unit: str):
+def added_lines(unit: str, since: str):
+    """Line numbers per file that the working tree adds to rtl/<unit> since a revision."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", since, "--", f"rtl/{unit}"],
+                          capture_output=True, text=True, check=True).stdout
+    added = {}
+    current = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            current = None if line.endswith("/dev/null") else line[6:]
+        elif line.startswith("@@") and current:
+            span = re.search(r"\+(\d+)(?:,(\d+))?", line.split("@@")[1])
+            first, count = int(span.group(1)), int(span.group(2) or 1)
+            added.setdefault(current, set()).update(range(first, first + count))
+    return added
+
+
+def eligible_lines(unit: str, since: str = None):
     rows = []
+    added = added_lines(unit, since) if since else None
     for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
         text = path.read_text().splitlines()
+        relative = str(path.relative_to(ROOT))
         for number, line in enumerate(text, start=1):
+            if added is not None and number not in added.get(relative, ()):
+                continue
             code = line.split("//")[0]
             stripped = code.strip()
             if not stripped or stripped.startswith(("input", "output", "wire", "reg", "localparam", "parameter", "`", "module", "integer")):
@@ -64,9 +84,10 @@ def main() -> int:
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--test", required=True, help="make target of the catching bench")
+    parser.add_argument("--since", help="draw only from lines added since this revision")
     args = parser.parse_args()
 
-    candidates = eligible_lines(args.unit)
+    candidates = eligible_lines(args.unit, args.since)
     if not candidates:
         print(f"no eligible lines in rtl/{args.unit}")
         return 1
