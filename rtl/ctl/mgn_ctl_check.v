@@ -32,66 +32,88 @@ module mgn_ctl_check (
   localparam [15:0] PASSES_MAX = MGN_PASSES_MAX[15:0];
   localparam [4:0] PREFILT_MAX = MGN_PREFILT_MAX[4:0];
   localparam [BINS_W-1:0] BINS_MAX = MGN_BINS_MAX[BINS_W-1:0];
+  localparam integer BOC_PRODUCT_W = 32 + MGN_GEN_BOC_K_W;
+  localparam [31:0] MEM_RATE_MAX = 32'h1000_0000;
+  localparam [BOC_PRODUCT_W-1:0] BOC_PRODUCT_MAX = {{(BOC_PRODUCT_W - 28) {1'b0}}, 28'h800_0000};
+  localparam [15:0] CMEM_LAST = MGN_CMEM_WORDS[15:0] - 16'd1;
+  localparam [MGN_CMEM_OVL_W-1:0] OVL_MLEN_MAX = MGN_CMEM_OVL_MAX[MGN_CMEM_OVL_W-1:0];
 
 
-  wire                   segment;
-  wire                   dump;
-  wire [            2:0] dump_addr_low;
-  wire [            3:0] log2n;
-  wire [            7:0] nrot;
-  wire [            3:0] nsub;
-  wire [MGN_PLANE_W-1:0] planes;
-  wire                   code_planes;
-  wire [            7:0] hoff;
-  wire [            1:0] slot_keep;
-  wire [           15:0] passes;
-  wire [            4:0] prefilt;
-  wire [           15:0] win_start;
-  wire [           15:0] win_len;
-  wire [            1:0] rate;
-  wire [            2:0] detector;
-  wire [           15:0] rot_step;
-  wire [            1:0] gen_mode;
-  wire [            4:0] g1_len;
-  wire [            4:0] g2_len;
-  wire [            4:0] ovl_len;
-  wire [           16:0] points_n;
-  wire [           16:0] half_n;
-  wire [            7:0] segments;
-  wire [   PERIOD_W-1:0] period_points;
-  wire                   window_short_bad;
-  wire                   window_seg_bad;
-  wire [            4:0] gpc_m;
-  wire [            6:0] cand_n;
+  wire                       segment;
+  wire                       dump;
+  wire [                2:0] dump_addr_low;
+  wire [                3:0] log2n;
+  wire [                7:0] nrot;
+  wire [                3:0] nsub;
+  wire [    MGN_PLANE_W-1:0] planes;
+  wire                       code_planes;
+  wire [                7:0] hoff;
+  wire [                1:0] slot_keep;
+  wire [               15:0] passes;
+  wire [                4:0] prefilt;
+  wire [               15:0] win_start;
+  wire [               15:0] win_len;
+  wire [                1:0] rate;
+  wire [                2:0] detector;
+  wire [               15:0] rot_step;
+  wire [                1:0] gen_mode;
+  wire [                4:0] g1_len;
+  wire [                4:0] g2_len;
+  wire [                4:0] ovl_len;
+  wire [               16:0] points_n;
+  wire [               16:0] half_n;
+  wire [                7:0] segments;
+  wire [       PERIOD_W-1:0] period_points;
+  wire                       window_short_bad;
+  wire                       window_seg_bad;
+  wire [                4:0] gpc_m;
+  wire [                6:0] cand_n;
+  wire                       memory_code;
+  wire                       overlay_memory;
+  wire [               31:0] chip_rate;
+  wire [               14:0] code_words;
+  wire [    MGN_CMEM_AW-1:0] memory_base;
+  wire [    MGN_CMEM_AW-1:0] overlay_base;
+  wire [ MGN_CMEM_OVL_W-1:0] overlay_length;
+  wire [ MGN_CMEM_OVL_W-1:0] overlay_words;
+  wire [               15:0] memory_end;
+  wire [               15:0] overlay_end;
+  wire [MGN_GEN_BOC_K_W-1:0] boc_k;
+  wire [  BOC_PRODUCT_W-1:0] boc_product;
 
-  reg                    stage1_q;
-  reg                    stage2_q;
-  reg  [     BINS_W-1:0] bins_s1;
-  reg  [   POINTS_W-1:0] points_s1;
-  reg  [MGN_PLANE_W-1:0] planes_s1;
-  reg                    segment_s1;
-  reg                    log2n_bad_s1;
-  reg                    nrot_nsub_bad_s1;
-  reg                    planes_bad_s1;
-  reg                    passes_bad_s1;
-  reg                    prefilt_bad_s1;
-  reg                    window_bad_s1;
-  reg                    rate_bad_s1;
-  reg                    detector_bad_s1;
-  reg                    gen_bad_s1;
-  reg                    rot_bad_s1;
-  reg                    dump_bad_s1;
-  reg                    branches_bad_s1;
-  reg                    cands_bad_s1;
-  reg                    overlay_bad_s1;
-  reg                    seg_detector_bad_s1;
-  reg                    code_planes_bad_s1;
-  reg                    slot_keep_bad_s1;
-  reg  [     AREA_W-1:0] area_s2;
+  reg                        stage1_q;
+  reg                        stage2_q;
+  reg  [         BINS_W-1:0] bins_s1;
+  reg  [       POINTS_W-1:0] points_s1;
+  reg  [    MGN_PLANE_W-1:0] planes_s1;
+  reg                        segment_s1;
+  reg                        log2n_bad_s1;
+  reg                        nrot_nsub_bad_s1;
+  reg                        planes_bad_s1;
+  reg                        passes_bad_s1;
+  reg                        prefilt_bad_s1;
+  reg                        window_bad_s1;
+  reg                        rate_bad_s1;
+  reg                        detector_bad_s1;
+  reg                        gen_bad_s1;
+  reg                        rot_bad_s1;
+  reg                        dump_bad_s1;
+  reg                        branches_bad_s1;
+  reg                        cands_bad_s1;
+  reg                        overlay_bad_s1;
+  reg                        seg_detector_bad_s1;
+  reg                        code_planes_bad_s1;
+  reg                        slot_keep_bad_s1;
+  reg                        mem_rate_bad_s1;
+  reg                        mem_range_bad_s1;
+  reg                        mem_ovl_bad_s1;
+  reg  [  BOC_PRODUCT_W-1:0] boc_product_s1;
+  reg                        boc_rate_bad_s2;
+  reg  [         AREA_W-1:0] area_s2;
 
-  wire [    CELLS_W-1:0] cells_s2;
-  wire                   cells_bad_s2;
-  wire                   bins_bad_s2;
+  wire [        CELLS_W-1:0] cells_s2;
+  wire                       cells_bad_s2;
+  wire                       bins_bad_s2;
 
 
   // fields
@@ -119,6 +141,26 @@ module mgn_ctl_check (
 
   assign gpc_m = ctl_stage_desc[32*MGN_DW_PASS+MGN_PASS_GPC_M_LSB+:5];
   assign cand_n = ctl_stage_desc[32*MGN_DW_THRESH+MGN_THRESH_CAND_N_LSB+:7];
+
+  // memory code and subcarrier fields
+  assign memory_code = (gen_mode == MGN_GEN_MEM);
+  assign overlay_memory = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_OVL_MEM];
+  assign chip_rate = ctl_stage_desc[32*MGN_DW_CHIP_RATE+:32];
+  assign code_words = ctl_stage_desc[32*MGN_DW_GEN_LEN+5+:15];
+  assign memory_base = ctl_stage_desc[32*MGN_DW_G1_TAPS+:MGN_CMEM_AW];
+  assign overlay_base = ctl_stage_desc[32*MGN_DW_G2_TAPS+:MGN_CMEM_AW];
+  assign overlay_length = ctl_stage_desc[32*MGN_DW_G1_RESET+:MGN_CMEM_OVL_W];
+  assign boc_k = ctl_stage_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_BOC_K_LSB+:MGN_GEN_BOC_K_W];
+
+  assign overlay_words = (overlay_length - {{(MGN_CMEM_OVL_W - 1) {1'b0}}, 1'b1}) >> 5;
+  assign memory_end = {3'd0, memory_base} + {1'b0, code_words};
+  assign overlay_end = {3'd0, overlay_base} + {4'd0, overlay_words};
+
+  // K x CHIP_RATE as four shifted copies, so that no multiplier is built
+  assign boc_product = ({BOC_PRODUCT_W{boc_k[0]}} & {4'd0, chip_rate}) +
+      ({BOC_PRODUCT_W{boc_k[1]}} & {3'd0, chip_rate, 1'd0}) +
+      ({BOC_PRODUCT_W{boc_k[2]}} & {2'd0, chip_rate, 2'd0}) +
+      ({BOC_PRODUCT_W{boc_k[3]}} & {1'd0, chip_rate, 3'd0});
 
   assign points_n = 17'd1 << log2n;
   assign half_n = {1'b0, points_n[16:1]};
@@ -158,6 +200,10 @@ module mgn_ctl_check (
       seg_detector_bad_s1 <= 1'b0;
       code_planes_bad_s1  <= 1'b0;
       slot_keep_bad_s1    <= 1'b0;
+      mem_rate_bad_s1     <= 1'b0;
+      mem_range_bad_s1    <= 1'b0;
+      mem_ovl_bad_s1      <= 1'b0;
+      boc_product_s1      <= {BOC_PRODUCT_W{1'b0}};
     end else begin
       stage1_q <= ctl_push_start;
       if (ctl_push_start) begin
@@ -175,8 +221,8 @@ module mgn_ctl_check (
         window_bad_s1 <= segment ? window_seg_bad : window_short_bad;
         rate_bad_s1 <= (rate == 2'd3);
         detector_bad_s1 <= (detector > MGN_DET_MCDD);
-        gen_bad_s1 <= (gen_mode == 2'd3) | (g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
-            (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX) | (ovl_len > OVL_LEN_MAX);
+        gen_bad_s1 <= (!memory_code & ((g1_len == 5'd0) | (g1_len > GEN_LEN_MAX) |
+            (g2_len == 5'd0) | (g2_len > GEN_LEN_MAX))) | (ovl_len > OVL_LEN_MAX);
         rot_bad_s1 <= (rot_step == 16'd0) & (nrot > 8'd1);
         dump_bad_s1 <= dump & (dump_addr_low != 3'd0);
         branches_bad_s1 <= (detector == MGN_DET_GPCDD) &
@@ -190,19 +236,27 @@ module mgn_ctl_check (
         code_planes_bad_s1 <= code_planes & (!segment | (hoff != 8'd0));
         slot_keep_bad_s1 <= (slot_keep == 2'd3) |
             ((slot_keep != MGN_SLOT_KEEP_ALL) & (gen_mode != MGN_GEN_CMCL));
+        mem_rate_bad_s1 <= memory_code & (chip_rate > MEM_RATE_MAX);
+        mem_range_bad_s1 <= memory_code & (memory_end > CMEM_LAST);
+        mem_ovl_bad_s1 <= overlay_memory & (!memory_code |
+            (overlay_length == {MGN_CMEM_OVL_W{1'b0}}) | (overlay_length > OVL_MLEN_MAX) |
+            (overlay_end > CMEM_LAST));
+        boc_product_s1 <= boc_product;
       end
     end
   end
 
-  // stage 2: bins x points
+  // stage 2: bins x points, subcarrier rate
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      stage2_q <= 1'b0;
-      area_s2  <= {AREA_W{1'b0}};
+      stage2_q        <= 1'b0;
+      area_s2         <= {AREA_W{1'b0}};
+      boc_rate_bad_s2 <= 1'b0;
     end else begin
       stage2_q <= stage1_q;
       if (stage1_q) begin
-        area_s2 <= bins_s1 * points_s1;
+        area_s2         <= bins_s1 * points_s1;
+        boc_rate_bad_s2 <= (boc_product_s1 > BOC_PRODUCT_MAX);
       end
     end
   end
@@ -238,6 +292,10 @@ module mgn_ctl_check (
         else if (seg_detector_bad_s1) ctl_check_reason <= MGN_REF_SEG_DETECTOR;
         else if (code_planes_bad_s1) ctl_check_reason <= MGN_REF_CODE_PLANES;
         else if (slot_keep_bad_s1) ctl_check_reason <= MGN_REF_SLOT_KEEP;
+        else if (mem_rate_bad_s1) ctl_check_reason <= MGN_REF_MEM_RATE;
+        else if (mem_range_bad_s1) ctl_check_reason <= MGN_REF_MEM_RANGE;
+        else if (mem_ovl_bad_s1) ctl_check_reason <= MGN_REF_MEM_OVL;
+        else if (boc_rate_bad_s2) ctl_check_reason <= MGN_REF_BOC_RATE;
         else ctl_check_reason <= MGN_REF_NONE;
       end
     end

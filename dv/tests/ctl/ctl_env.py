@@ -95,6 +95,10 @@ REF = {
     "SEG_DETECTOR": 18,
     "CODE_PLANES": 19,
     "SLOT_KEEP": 20,
+    "MEM_RATE": 21,
+    "MEM_RANGE": 22,
+    "MEM_OVL": 23,
+    "BOC_RATE": 24,
 }
 
 ST = {"OK": 0, "ABORTED": 1, "LAPPED": 2, "NODATA": 3, "GAP": 4, "CONFIG": 5}
@@ -162,6 +166,14 @@ DESC_FIELDS = {
     "OVL_LEN": (16, 14, 5),
     "OVL_EN": (16, 19, 1),
     "SLOT_KEEP": (16, 20, 2),
+    "OVL_MEM": (16, 22, 1),
+    "BOC_K": (16, 24, 4),
+    "BOC_COS": (16, 28, 1),
+    "GEN_LEN": (17, 0, 20),
+    "MEM_BASE": (18, 0, 13),
+    "OVL_BASE": (20, 0, 13),
+    "OVL_MLEN": (22, 0, 12),
+    "CHIP_RATE": (24, 0, 32),
     "CAND_N": (28, 16, 7),
     "CAND_SRC": (28, 23, 1),
     "DUMP_ADDR": (29, 0, 32),

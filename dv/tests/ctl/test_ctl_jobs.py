@@ -10,6 +10,7 @@ from ctl_env import (
     IRQ,
     REF,
     ST,
+    DESC_FIELDS,
     CtlEnv,
     JobPlan,
     dump_word,
@@ -126,7 +127,7 @@ LIMIT_CASES = [
     ({"DETECTOR": 4, "CAND_N": 4, "OVL_LEN": 20, "P": 2}, "OVERLAY"),
     ({"EXCISE": 1}, "NONE"),
     ({"GEN_MODE": 2}, "NONE"),
-    ({"GEN_MODE": 3}, "GEN"),
+    ({"GEN_MODE": 3, "CHIP_RATE": 1 << 28, "GEN_LEN": 4091, "MEM_BASE": 0x100}, "NONE"),
     ({"G1_LEN": 27, "G2_LEN": 27}, "NONE"),
     ({"G1_LEN": 28}, "GEN"),
     ({"G1_LEN": 0}, "GEN"),
@@ -173,10 +174,90 @@ LIMIT_CASES = [
     ({"DETECTOR": 3, "GPC_M": 4, "CAND_N": 8, "CODE_PLANES": 1, "SLOT_KEEP": 3}, "CODE_PLANES"),
 ]
 
+# memory codes and the subcarrier; the unnamed words carry a pattern, so CHIP_RATE is named
+MEM = {"GEN_MODE": 3, "CHIP_RATE": 1 << 28, "GEN_LEN": 1022, "MEM_BASE": 0}
+MEM_CASES = [
+    # mode 3 ignores G1_LEN and G2_LEN, the register overlay still has its limit
+    ({**MEM, "G1_LEN": 0, "G2_LEN": 31}, "NONE"),
+    ({**MEM, "OVL_LEN": 21}, "GEN"),
+    ({**MEM, "CHIP_RATE": (1 << 28) + 1}, "MEM_RATE"),
+    ({**MEM, "CHIP_RATE": 0xFFFF_FFFF}, "MEM_RATE"),
+    ({"GEN_MODE": 2, "CHIP_RATE": (1 << 28) + 1}, "NONE"),
+    ({**MEM, "MEM_BASE": 8191 - 319, "GEN_LEN": 10239}, "NONE"),
+    ({**MEM, "MEM_BASE": 8191 - 319, "GEN_LEN": 10240}, "MEM_RANGE"),
+    ({**MEM, "MEM_BASE": 8191, "GEN_LEN": 31}, "NONE"),
+    ({**MEM, "MEM_BASE": 8191, "GEN_LEN": 32}, "MEM_RANGE"),
+    ({**MEM, "GEN_LEN": (1 << 20) - 1}, "MEM_RANGE"),
+    ({"GEN_MODE": 1, "MEM_BASE": 8191, "GEN_LEN": 1022}, "NONE"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 1, "OVL_BASE": 8191}, "NONE"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 0, "OVL_BASE": 0}, "MEM_OVL"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 2048, "OVL_BASE": 8128}, "NONE"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 2049, "OVL_BASE": 0}, "MEM_OVL"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 2048, "OVL_BASE": 8129}, "MEM_OVL"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 64, "OVL_BASE": 8190}, "NONE"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 65, "OVL_BASE": 8190}, "MEM_OVL"),
+    ({**MEM, "OVL_MEM": 0, "OVL_MLEN": 0, "OVL_BASE": 8191}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "OVL_MEM": 1, "OVL_MLEN": 25, "OVL_BASE": 0}, "MEM_OVL"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "BOC_K": 2}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": (1 << 26) + 1, "BOC_K": 2}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "BOC_K": 2, "BOC_COS": 1}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 1 << 27, "BOC_K": 1}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": (1 << 27) + 1, "BOC_K": 1}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 11_184_810, "BOC_K": 12}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 11_184_811, "BOC_K": 12}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 8_947_848, "BOC_K": 15}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 8_947_849, "BOC_K": 15}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 0xFFFF_FFFF, "BOC_K": 15}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": 0xFFFF_FFFF, "BOC_K": 0}, "NONE"),
+    ({**MEM, "CHIP_RATE": 1 << 26, "BOC_K": 2}, "NONE"),
+    # several failures: the first in table order wins
+    ({**MEM, "SLOT_KEEP": 1, "CHIP_RATE": (1 << 28) + 1}, "SLOT_KEEP"),
+    ({**MEM, "CHIP_RATE": (1 << 28) + 1, "MEM_BASE": 8191, "GEN_LEN": 32}, "MEM_RATE"),
+    ({**MEM, "MEM_BASE": 8191, "GEN_LEN": 32, "OVL_MEM": 1, "OVL_MLEN": 0}, "MEM_RANGE"),
+    ({**MEM, "OVL_MEM": 1, "OVL_MLEN": 0, "BOC_K": 15}, "MEM_OVL"),
+]
+
+
+def field(words, name):
+    word, lsb, width = DESC_FIELDS[name]
+    return (words[word] >> lsb) & ((1 << width) - 1)
+
+
+def memory_boc_reason(words):
+    """Refusal of the memory-code and subcarrier rows of the refusal table, the earlier rows
+    passing; written from the refusal table, not from the design."""
+    memory = field(words, "GEN_MODE") == 3
+    chip_rate = field(words, "CHIP_RATE")
+    if memory and chip_rate > 1 << 28:
+        return "MEM_RATE"
+    if memory and field(words, "MEM_BASE") + field(words, "GEN_LEN") // 32 > 8191:
+        return "MEM_RANGE"
+    if field(words, "OVL_MEM"):
+        length = field(words, "OVL_MLEN")
+        if (not memory or length == 0 or length > 2048
+                or field(words, "OVL_BASE") + (length - 1) // 32 > 8191):
+            return "MEM_OVL"
+    if field(words, "BOC_K") * chip_rate > 1 << 27:
+        return "BOC_RATE"
+    return "NONE"
+
+
+def check_memory_labels():
+    """Every memory and subcarrier case is labelled as the refusal table decides it."""
+    for fields, reason in MEM_CASES:
+        if reason in ("GEN", "SLOT_KEEP"):
+            continue
+        got = memory_boc_reason(make_desc(TAG=1, **fields))
+        assert got == reason, f"case {fields} is labelled {reason}, the table gives {got}"
+
+
+LIMIT_CASES += MEM_CASES
+
 
 @cocotb.test()
 @watchdog(60_000)
 async def push_limits(dut):
+    check_memory_labels()
     env = await setup(dut, stall=0.0)
     expected = []
     next_seq = 0
