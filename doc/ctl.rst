@@ -81,6 +81,17 @@ and the 32 words are copied into the queue RAM before the APB write
 completes. Firmware may therefore restage the next descriptor as soon as
 the ``PUSH`` write returns.
 
+The memory-code checks (``MEM_RATE``, ``MEM_RANGE`` and ``MEM_OVL``) are
+compares and two 16-bit sums, and they are made in the first cycle with
+the other field ranges. ``BOC_RATE`` needs ``BOC_K`` × ``CHIP_RATE``, a
+36-bit value that we build from four shifted copies of ``CHIP_RATE``
+rather than a multiplier. The sum is registered in the first cycle and
+compared with 2^27 in the second, next to the bins × points product, so
+the check still takes three cycles and the ``PUSH`` wait states are
+unchanged. In ``GEN_MODE`` 3 the ``G1_LEN`` and ``G2_LEN`` limits of
+``GEN`` are not applied, because those fields do not exist there, but the
+``OVL_LEN`` limit is, since the register overlay still works in mode 3.
+
 The queue is a circular buffer of 16 descriptors in one ``mgn_ram_2p`` of
 512 words of 32 bits. Entry e occupies words 32e to 32e + 31. Because
 sequence numbers are given in push order and jobs leave in the same order,
@@ -338,7 +349,11 @@ checkers included.
      - Wait states of the access table above
    * - ``push_limits``
      - Every refusal at its limit and one past it, check order, sequence
-       numbers of accepted pushes only
+       numbers of accepted pushes only. The memory-code and subcarrier
+       cases also include ``GEN_MODE`` 3 with ``G1_LEN`` 0, ``BOC_K`` 1,
+       2, 12 and 15 at their largest ``CHIP_RATE``, and ``CHIP_RATE`` of
+       all ones, and their expected reasons are checked against the bench's
+       own reading of the refusal table before the pushes.
    * - ``full_queue``
      - 16 jobs queued, ``FULL`` on the next two pushes, all 16 reported
    * - ``dumps_and_reports_in_order``
