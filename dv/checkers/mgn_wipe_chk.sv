@@ -46,12 +46,35 @@ module mgn_wipe_chk #(
     input logic        head_read,
     input logic        head_bank,
     input logic        write_valid,
-    input logic        write_bank
+    input logic        write_bank,
+    input logic [ 1:0] job_gen_mode,
+    input logic        code_go,
+    input logic [ 7:0] code_phi,
+    input logic        cgen_acq_chip,
+    input logic        slot_valid_s2,
+    input logic [ 1:0] slot_kind_s2,
+    input logic        slot_drop_s2,
+    input logic [15:0] slot_re,
+    input logic [ 3:0] boc_k,
+    input logic        boc_cos
 );
+
+  localparam logic [1:0] SlotCode = 2'd1;
+  localparam logic signed [15:0] CodeAmplitude = 16'sd16384;
 
   logic        window_model;
   logic [13:0] out_left;
   logic [ 2:0] out_delay;
+  logic        memory_job;
+  logic        step_owed;
+  logic [ 7:0] phi_s1;
+  logic [ 7:0] phi_s2;
+  logic        chip_s1;
+  logic        chip_s2;
+  logic [11:0] subcarrier_product;
+  logic        subcarrier_negative;
+  logic        plain_negative;
+  logic [15:0] replica_expected;
 
   default clocking @(posedge clk);
   endclocking
@@ -87,6 +110,36 @@ module mgn_wipe_chk #(
       out_left <= out_left - 14'd1;
     end
   end
+
+  // Steps given since the last code point; a step in the cycle of a point belongs to the next one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memory_job <= 1'b0;
+      step_owed  <= 1'b0;
+    end else if (ctl_job_start) begin
+      memory_job <= (job_gen_mode == 2'd3);
+      step_owed  <= 1'b0;
+    end else if (wipe_gen_step) begin
+      step_owed <= 1'b1;
+    end else if (code_go) begin
+      step_owed <= 1'b0;
+    end
+  end
+
+  // Replica of a code slot two cycles after its point, from the chip and the chip-rate fraction
+  // of that cycle, with phi x K taken as a product here.
+  always_ff @(posedge clk) begin
+    phi_s1  <= code_phi;
+    phi_s2  <= phi_s1;
+    chip_s1 <= cgen_acq_chip;
+    chip_s2 <= chip_s1;
+  end
+
+  assign subcarrier_product = phi_s2 * boc_k + (boc_cos ? 12'd128 : 12'd0);
+  assign subcarrier_negative = subcarrier_product[8];
+  assign plain_negative = chip_s2;
+  assign replica_expected = slot_drop_s2 ? 16'd0 :
+      ((plain_negative ^ subcarrier_negative) ? -CodeAmplitude : CodeAmplitude);
 
   // reader handshake
   one_window :
@@ -128,6 +181,30 @@ module mgn_wipe_chk #(
   one_generator_command :
   assert property ($onehot0({wipe_gen_load, wipe_gen_restore, wipe_gen_mark, wipe_gen_step}))
   else $error("mgn_wipe: load, restore, mark and step overlap");
+
+  // A memory code is stepped at most once per point, which MEM_RATE guarantees.
+  memory_step_per_point :
+  assert property (memory_job && wipe_gen_step && !code_go |-> !step_owed)
+  else $error("mgn_wipe: memory code stepped twice for one point");
+
+  // replica values
+  code_replica :
+  assert property (slot_valid_s2 && slot_kind_s2 == SlotCode |-> slot_re == replica_expected)
+  else
+    $error(
+        "mgn_wipe: code point %0d, expected %0d",
+        $signed(
+            $sampled(slot_re)
+        ),
+        $signed(
+            $sampled(replica_expected)
+        )
+    );
+
+  replica_without_subcarrier :
+  assert property (slot_valid_s2 && slot_kind_s2 == SlotCode && boc_k == 4'd0 |->
+                   slot_re == (slot_drop_s2 ? 16'd0 : plain_negative ? -CodeAmplitude : CodeAmplitude))
+  else $error("mgn_wipe: replica without a subcarrier is not the chip value");
 
   // engine handshake and read-out
   take_when_ready :
@@ -249,5 +326,15 @@ bind mgn_wipe mgn_wipe_chk u_wipe_chk (
     .head_read       (u_fill.u_update.head_read),
     .head_bank       (u_fill.u_update.head_bank),
     .write_valid     (u_fill.u_update.upd_valid_s3),
-    .write_bank      (u_fill.u_update.upd_word_s3[0])
+    .write_bank      (u_fill.u_update.upd_word_s3[0]),
+    .job_gen_mode    (ctl_job_desc[32*MGN_DW_GEN_CTRL+MGN_GEN_MODE_LSB+:2]),
+    .code_go         (u_fill.code_go),
+    .code_phi        (u_fill.chip_frac_q[27:20]),
+    .cgen_acq_chip   (cgen_acq_chip),
+    .slot_valid_s2   (u_fill.slot_valid_s2),
+    .slot_kind_s2    (u_fill.slot_kind_s2),
+    .slot_drop_s2    (u_fill.slot_drop_s2),
+    .slot_re         (u_fill.slot_re),
+    .boc_k           (cfg_boc_k),
+    .boc_cos         (cfg_boc_cos)
 );

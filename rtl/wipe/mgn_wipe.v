@@ -107,6 +107,8 @@ module mgn_wipe (
   wire [           17:0] cfg_point_limit;
   wire                   cfg_segment;
   wire [            1:0] cfg_slot_keep;
+  wire [            3:0] cfg_boc_k;
+  wire                   cfg_boc_cos;
   wire                   prm_code_load;
   wire                   prm_code_restore;
   wire                   prm_code_mark;
@@ -184,6 +186,8 @@ module mgn_wipe (
       .cfg_code_phase  (cfg_code_phase),
       .cfg_segment     (cfg_segment),
       .cfg_slot_keep   (cfg_slot_keep),
+      .cfg_boc_k       (cfg_boc_k),
+      .cfg_boc_cos     (cfg_boc_cos),
       .prm_valid       (prm_valid),
       .prm_take        (prm_take),
       .prm_tick        (prm_tick),
@@ -216,6 +220,8 @@ module mgn_wipe (
       .cfg_point_limit (cfg_point_limit),
       .cfg_segment     (cfg_segment),
       .cfg_slot_keep   (cfg_slot_keep),
+      .cfg_boc_k       (cfg_boc_k),
+      .cfg_boc_cos     (cfg_boc_cos),
       .cfg_carr_rate   (cfg_carr_rate),
       .cfg_chip_rate   (cfg_chip_rate),
       .cfg_code_phase  (cfg_code_phase),

@@ -19,6 +19,8 @@ module mgn_wipe_fill (
     input wire [31:0] cfg_chip_rate,
     input wire [19:0] cfg_code_phase,
     input wire [ 1:0] cfg_slot_keep,
+    input wire [ 3:0] cfg_boc_k,
+    input wire        cfg_boc_cos,
 
     // next block from the setup
     input  wire        prm_valid,
@@ -165,6 +167,7 @@ module mgn_wipe_fill (
   reg         [           7:0] slot_index_s1;
   reg                          slot_chip_s1;
   reg                          slot_drop_s1;
+  reg                          slot_flip_s1;
 
   // stage 2: table values
   reg                          slot_valid_s2;
@@ -177,6 +180,7 @@ module mgn_wipe_fill (
   reg         [           1:0] slot_q_s2;
   reg                          slot_chip_s2;
   reg                          slot_drop_s2;
+  reg                          slot_flip_s2;
   reg signed  [           7:0] slot_cos_s2;
   reg signed  [           7:0] slot_sin_s2;
 
@@ -220,6 +224,10 @@ module mgn_wipe_fill (
   wire        [          32:0] chip_sum;
   wire                         block_begin;
   wire                         pipe_empty;
+  wire        [           7:0] subcarrier_phi;
+  wire        [           8:0] subcarrier_phase;
+  wire                         subcarrier_flip;
+  wire                         unused_phase;
 
   wire        [           7:0] sin_index;
   wire signed [           7:0] cos_value;
@@ -273,6 +281,16 @@ module mgn_wipe_fill (
   assign slot_go = (accept && !next_beyond) || code_go || zero_go || flush_go;
   assign chip_sum = {5'd0, chip_frac_q} + {1'b0, cfg_chip_rate};
   assign block_begin = (fl_state_q == FL_NEXT) && prm_valid && half_free;
+
+  // Subcarrier sign of the code point: bit 8 of phi x K, plus half a half-period for cosine.
+  // Only bit 8 is needed, so phi x K is summed from shifted copies in nine bits.
+  assign subcarrier_phi = chip_frac_q[27:20];
+  assign subcarrier_phase = ({9{cfg_boc_k[0]}} & {1'b0, subcarrier_phi}) +
+      ({9{cfg_boc_k[1]}} & {subcarrier_phi, 1'b0}) +
+      ({9{cfg_boc_k[2]}} & {subcarrier_phi[6:0], 2'b0}) +
+      ({9{cfg_boc_k[3]}} & {subcarrier_phi[5:0], 3'b0}) + (cfg_boc_cos ? 9'd128 : 9'd0);
+  assign subcarrier_flip = subcarrier_phase[8];
+  assign unused_phase = ^subcarrier_phase[7:0];
 
   // block control
   always @(posedge clk or negedge rst_n) begin
@@ -509,6 +527,7 @@ module mgn_wipe_fill (
     slot_i_s1 <= snap_rd0_i;
     slot_q_s1 <= snap_rd0_q;
     slot_chip_s1 <= cgen_acq_chip;
+    slot_flip_s1 <= subcarrier_flip;
     slot_drop_s1  <= ((cfg_slot_keep == SLOT_KEEP_CM) && cgen_acq_slot) ||
         ((cfg_slot_keep == SLOT_KEEP_CL) && !cgen_acq_slot);
     if (zero_go) begin
@@ -557,6 +576,7 @@ module mgn_wipe_fill (
     slot_q_s2     <= slot_q_s1;
     slot_chip_s2  <= slot_chip_s1;
     slot_drop_s2  <= slot_drop_s1;
+    slot_flip_s2  <= slot_flip_s1;
     slot_cos_s2   <= cos_value;
     slot_sin_s2   <= sin_value;
   end
@@ -568,7 +588,7 @@ module mgn_wipe_fill (
   assign wiped_im = sample_q * slot_cos_s2 - sample_i * slot_sin_s2;
   assign slot_re = (slot_kind_s2 == SLOT_SAMPLE) ? wiped_re :
                    (slot_kind_s2 == SLOT_CODE && !slot_drop_s2) ?
-                   (slot_chip_s2 ? -CODE_AMPLITUDE : CODE_AMPLITUDE) : 16'sd0;
+                   ((slot_chip_s2 ^ slot_flip_s2) ? -CODE_AMPLITUDE : CODE_AMPLITUDE) : 16'sd0;
   assign slot_im = (slot_kind_s2 == SLOT_SAMPLE) ? wiped_im : 16'sd0;
 
   always @(posedge clk or negedge rst_n) begin

@@ -20,6 +20,8 @@ module mgn_wipe_setup (
     output wire [19:0] cfg_code_phase,
     output wire        cfg_segment,
     output wire [ 1:0] cfg_slot_keep,
+    output wire [ 3:0] cfg_boc_k,
+    output wire        cfg_boc_cos,
 
     // next block
     output wire        prm_valid,
@@ -95,6 +97,8 @@ module mgn_wipe_setup (
   reg                    job_segment_q;
   reg                    job_code_planes_q;
   reg  [            1:0] job_slot_keep_q;
+  reg  [            3:0] job_boc_k_q;
+  reg                    job_boc_cos_q;
   reg  [            7:0] job_segments_q;
   reg  [            7:0] job_nrot_q;
   reg  [           15:0] job_rot_first_q;
@@ -225,6 +229,8 @@ module mgn_wipe_setup (
       job_nsub_q <= ctl_job_desc[MGN_DW_GRID*32+MGN_GRID_NSUB_LSB+:4];
       job_planes_q <= ctl_job_desc[MGN_DW_GRID*32+MGN_GRID_PLANES_LSB+:MGN_PLANE_W];
       job_slot_keep_q <= ctl_job_desc[MGN_DW_GEN_CTRL*32+MGN_GEN_SLOT_KEEP_LSB+:2];
+      job_boc_k_q <= ctl_job_desc[MGN_DW_GEN_CTRL*32+MGN_GEN_BOC_K_LSB+:MGN_GEN_BOC_K_W];
+      job_boc_cos_q <= ctl_job_desc[MGN_DW_GEN_CTRL*32+MGN_GEN_BOC_COS];
       job_hoff_q <= ctl_job_desc[MGN_DW_GRID*32+MGN_GRID_HOFF_LSB+:8];
       job_passes_q <= ctl_job_desc[MGN_DW_PASS*32+MGN_PASS_COUNT_LSB+:16];
       job_periods_q <= ctl_job_desc[MGN_DW_PASS*32+MGN_PASS_PREFILT_LSB+:5];
@@ -562,6 +568,8 @@ module mgn_wipe_setup (
   assign cfg_code_phase = job_code_phase_q;
   assign cfg_segment = job_segment_q;
   assign cfg_slot_keep = job_slot_keep_q;
+  assign cfg_boc_k = job_boc_k_q;
+  assign cfg_boc_cos = job_boc_cos_q;
 
   assign prm_valid = (su_state_q == SU_HOLD);
   assign prm_tick = su_tick_q;

@@ -422,3 +422,77 @@ async def test_code_planes(dut):
         first = ref.first_position(cfg)
         last_point = (passes + planes - 1) * segments * 128
         assert first + ((last_point * cfg["chip_rate"]) >> 28) > 2 * len(env.job["code"])
+
+
+def sign_changes(cfg):
+    """Sub-chip phases where the reference subcarrier sign differs from the phase before."""
+    return {phi for phi in range(256)
+            if ref.subcarrier_sign(cfg, phi) != ref.subcarrier_sign(cfg, (phi - 1) % 256)}
+
+
+def check_phases_seen(cfg, points):
+    """The block's points must include every sign change of its subcarrier."""
+    seen = {ref.subcarrier_phi(cfg, g) for g in points}
+    missing = sign_changes(cfg) - seen
+    assert not missing, f"K = {cfg['boc_k']}, cosine {cfg['boc_cos']}: no point at phi {sorted(missing)}"
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def test_subcarrier_code_blocks(dut):
+    """BOC(1,1) sine and cosine at a quarter chip a point, and K = 12 over every sub-chip phase."""
+    env = await new_env(dut)
+    quarter = 1 << 26
+    # BOC(1,1) from the subcarrier rule: sine +1 on phi 0 to 127, cosine -1 on 64 to 191
+    boc11 = {0: (1, 1), 64: (1, -1), 128: (-1, -1), 192: (-1, 1)}
+    for cosine in (0, 1):
+        cfg = make_cfg(gen_mode=3, gen_len=4091, code_phase=4050, chip_rate=quarter, boc_k=2,
+                       boc_cos=cosine, rate=2, spp=spp_for(1023.3),
+                       point_rate=point_rate_for(256, 1023.3))
+        await env.run_job(cfg)
+        code = env.job["code"]
+        block = env.blocks[-2]["out"]
+        check_phases_seen(cfg, range(256))
+        for k, (re, im) in enumerate(block):
+            phi = ref.subcarrier_phi(cfg, k)
+            chip = -1 if code[(cfg["code_phase"] + k // 4) % len(code)] else 1
+            want = chip * boc11[phi][cosine] * ref.CODE_AMPLITUDE
+            assert (re, im) == (want, 0), f"cosine {cosine}, point {k} at phi {phi}: {re}"
+
+    # K = 12 at a quarter chip a point (a rate that the push check refuses), then at 1/256 chip
+    # a point with a small excess, so that every sub-chip phase occurs on 512 points
+    for fields in (dict(chip_rate=quarter, boc_cos=0, log2n=8),
+                   dict(chip_rate=(1 << 20) + 4099, boc_cos=0, log2n=9),
+                   dict(chip_rate=(1 << 20) + 4099, boc_cos=1, log2n=9)):
+        n_points = 1 << fields["log2n"]
+        cfg = make_cfg(gen_mode=3, gen_len=1022, code_phase=1020, boc_k=12, rate=2,
+                       spp=spp_for(1023.3), point_rate=point_rate_for(n_points, 1023.3), **fields)
+        await env.run_job(cfg)
+        if fields["chip_rate"] != quarter:
+            check_phases_seen(cfg, range(n_points))
+        signs = [ref.subcarrier_sign(cfg, ref.subcarrier_phi(cfg, k)) for k in range(n_points)]
+        flips = signs.count(-1)
+        assert 0 < flips < n_points, f"{flips} of {n_points} points with a negative subcarrier"
+
+
+@cocotb.test()
+@watchdog(400_000)
+async def test_subcarrier_code_planes(dut):
+    """BOC(1,1) on a memory code in a code-plane job: each point takes the sub-chip phase of its
+    own g through later segments, planes and a bookmark restore, with one step a point at most."""
+    env = await new_env(dut)
+    segment_samples = 127.3
+    for cosine in (0, 1):
+        cfg = make_cfg(segment=1, code_planes=1, hoff=0, gen_mode=3, gen_len=150, code_phase=120,
+                       chip_rate=round(0.2371 * 2**28), boc_k=2, boc_cos=cosine, segments=2,
+                       planes=3, passes=2, spp=spp_for(segment_samples),
+                       point_rate=point_rate_for(128, segment_samples), nrot=1, rot_first=0,
+                       rot_step=0, rot_freq=0x00100000, win_start=128, win_len=128,
+                       carr_rate=-3000, start_tick=777)
+        await env.run_job(cfg, limit=300000)
+        assert env.generator_commands == dict(load=1, restore=1, mark=2), (
+            f"generator commands {env.generator_commands}")
+        last_point = (cfg["passes"] + cfg["planes"] - 1) * cfg["segments"] * 128
+        check_phases_seen(cfg, range(last_point))
+        first = ref.first_position(cfg)
+        assert first + ((last_point * cfg["chip_rate"]) >> 28) > len(env.job["code"])

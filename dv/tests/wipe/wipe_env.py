@@ -33,7 +33,7 @@ def make_cfg(**fields):
                carr_rate=0, carr_phase=0, sub_freq=0x00100000, chip_rate=round(127 / 256 * 2**28),
                code_phase=0, gen_len=126, segment=0, segments=0, nrot=1, rot_first=0, rot_step=0,
                rot_freq=0, code_slip=0, sub_slip=0, win_start=0, win_len=0, gen_mode=0, slot_keep=0,
-               code_planes=0)
+               code_planes=0, boc_k=0, boc_cos=0)
     cfg.update(fields)
     return cfg
 
@@ -44,7 +44,8 @@ def descriptor_words(cfg):
                       | (cfg["segments"] << 16))
     words[DW_GRID] = (cfg["nrot"] | (cfg["nsub"] << 8) | (cfg["planes"] << 16) | (cfg["code_planes"] << 23)
                       | (cfg["hoff"] << 24))
-    words[DW_GEN_CTRL] = cfg["gen_mode"] | (cfg["slot_keep"] << 20)
+    words[DW_GEN_CTRL] = (cfg["gen_mode"] | (cfg["slot_keep"] << 20) | (cfg["boc_k"] << 24)
+                          | (cfg["boc_cos"] << 28))
     words[DW_ROT] = (cfg["rot_first"] & 0xFFFF) | ((cfg["rot_step"] & 0xFFFF) << 16)
     words[DW_WINDOW] = cfg["win_start"] | (cfg["win_len"] << 16)
     words[DW_ROT_FREQ] = cfg["rot_freq"] & 0xFFFFFFFF

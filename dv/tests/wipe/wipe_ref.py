@@ -158,13 +158,26 @@ def first_position(cfg):
     return 2 * cfg["code_phase"] if both_codes(cfg) else cfg["code_phase"]
 
 
-def code_value(cfg, code, slots, position):
-    """Replica value of one generator position; a dropped slot gives 0."""
+def subcarrier_phi(cfg, g):
+    """Sub-chip phase of replica point g in 1/256 chip: bits [27:20] of (g x CHIP_RATE) mod 2^28."""
+    return ((g * cfg["chip_rate"]) % (1 << 28)) >> 20
+
+
+def subcarrier_sign(cfg, phi):
+    """-1 when floor(phi K / 256) is odd (sine) or floor(phi K / 256 + 1/2) is odd (cosine)."""
+    k = cfg.get("boc_k", 0)
+    half_periods = (2 * phi * k + (256 if cfg.get("boc_cos", 0) else 0)) // 512
+    return -1 if half_periods % 2 else 1
+
+
+def code_value(cfg, code, slots, position, g=0):
+    """Replica value of one generator position at point g; a dropped slot gives 0."""
     keep = cfg.get("slot_keep", 0)
     slot = slots[position]
     if (keep == 1 and slot == 1) or (keep == 2 and slot == 0):
         return (0, 0)
-    return (-CODE_AMPLITUDE if code[position] else CODE_AMPLITUDE, 0)
+    chip = -CODE_AMPLITUDE if code[position] else CODE_AMPLITUDE
+    return (chip * subcarrier_sign(cfg, subcarrier_phi(cfg, g)), 0)
 
 
 def code_block(cfg, code, slots=None):
@@ -174,7 +187,7 @@ def code_block(cfg, code, slots=None):
     out = []
     for k in range(n_points):
         position = (first_position(cfg) + ((k * cfg["chip_rate"]) >> 28)) % len(code)
-        out.append(code_value(cfg, code, slots, position))
+        out.append(code_value(cfg, code, slots, position, k))
     return dict(out=out, exp=CODE_BLOCK_EXP, saturations=0)
 
 
@@ -291,5 +304,5 @@ def seg_code_block(cfg, code, j, p=0, h=0, slots=None):
     out = []
     for k in range(half):
         position = (first_position(cfg) + (((first_point + k) * cfg["chip_rate"]) >> 28)) % len(code)
-        out.append(code_value(cfg, code, slots, position))
+        out.append(code_value(cfg, code, slots, position, first_point + k))
     return dict(out=out, exp=CODE_BLOCK_EXP, saturations=0)
