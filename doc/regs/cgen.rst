@@ -64,14 +64,17 @@ show the acquisition generator.
    * - ``0x024``
      - ``MEM_DATA``
      - RW
-     - undefined
+     - none
      - [31:0] a write stores the word at ``MEM_ADDR``, a read returns it.
-       The memory is not cleared by a reset.
+       The memory is not cleared by a reset, so the register has no reset
+       value.
    * - ``0x028``
      - ``MEM_WAIT``
-     - RW
+     - W1C
      - 0
-     - Longest code memory wait seen since the last write, in cycles from
-       the request to the data, each field stopping at 255: [7:0]
-       acquisition, [15:8] lane channel reads, [23:16] lane seek fetches,
-       [31:24] APB accesses. Any write clears all four.
+     - Longest code memory wait seen since the field was cleared, in cycles
+       from the request to the data, each field stopping at 255: [7:0]
+       ``ACQ`` (W1C), acquisition. [15:8] ``LANE`` (W1C), lane channel
+       reads. [23:16] ``SEEK`` (W1C), lane seek fetches. [31:24] ``APB``
+       (W1C), APB accesses. A write with any bit of a field set clears that
+       field.

@@ -44,7 +44,13 @@ def w1c_mask(fields):
 
 
 def all_registers(env):
-    return [reg for window in env.regs.values() for reg in window.values()]
+    """Every documented register with a reset value. A memory data port has none, and a read moves its
+    address, so the walk leaves it to the memory tests and says so."""
+    registers = [reg for window in env.regs.values() for reg in window.values()]
+    for reg in registers:
+        if reg.reset is None:
+            env.tb._log.info("%s: memory data port, left to the code memory tests", reg)
+    return [reg for reg in registers if reg.reset is not None]
 
 
 def missing_windows(env):
