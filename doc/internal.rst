@@ -243,6 +243,44 @@ memory access). Each lane slice in ``mgn_trk`` has one read port, with
    * - ``cgen_mem_rdata``
      - 32
      - Read data, shared by all lanes
+   * - ``trk_mem_seek``
+     - 8
+     - Lane L's waiting read is a seek fetch, not a channel read
+   * - ``trk_mem_age``
+     - 8 × 8
+     - Cycles since lane L's waiting read was raised, stopping at 255.
+       ``MEM_WAIT`` and the bound checker use it.
+
+Inside each ``mgn_trk_lane`` the code generator slice ``mgn_cgen_lane``
+offers the memory and subcarrier fields of its three channels, packed slot
+by slot (slot s in bit s, or bits [4s+3:4s] for ``BOC_K``). They follow the
+channel's ``GEN_CTRL`` and generator words at once, and those change only
+while the channel is ``IDLE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``mgn_cgen_lane``
+     - Width
+     - Meaning
+   * - ``slot_boc_k``
+     - 3 × 4
+     - ``BOC_K`` of the channel
+   * - ``slot_boc_cos``
+     - 3
+     - ``BOC_COS`` of the channel
+   * - ``slot_mem_range``
+     - 3
+     - The channel's registers break the ``MEM_RANGE`` rule (:doc:`boc`,
+       Checks)
+   * - ``slot_mem_ovl``
+     - 3
+     - The channel's registers break the ``MEM_OVL`` rule
+   * - ``mem_req``, ``mem_addr``, ``mem_gnt``, ``mem_rvalid``,
+       ``mem_rdata``, ``mem_seek``, ``mem_age``
+     - 1, 13, 1, 1, 32, 1, 8
+     - The lane's read port above, passed through ``mgn_trk_lane``
+       (ports ``mem_*`` of the same names) and ``mgn_trk``
 
 Wipe blocks to the correlation engine
 -------------------------------------
