@@ -122,6 +122,13 @@ module mgn_top (
   wire                              ctl_job_abort;
   wire                              snap_idle;
   wire                              cgen_idle;
+  wire [                       7:0] trk_mem_req;
+  wire [                     103:0] trk_mem_addr;
+  wire [                       7:0] trk_mem_seek;
+  wire [                      63:0] trk_mem_age;
+  wire [                       7:0] cgen_mem_gnt;
+  wire [                       7:0] cgen_mem_rvalid;
+  wire [                      31:0] cgen_mem_rdata;
   wire                              wipe_idle;
   wire                              fft_idle;
   wire                              det_idle;
@@ -471,7 +478,14 @@ module mgn_top (
       .cgen_acq_chip   (cgen_acq_chip),
       .cgen_acq_ovl    (cgen_acq_ovl),
       .cgen_acq_slot   (cgen_acq_slot),
-      .cgen_idle       (cgen_idle)
+      .cgen_idle       (cgen_idle),
+      .trk_mem_req     (trk_mem_req),
+      .trk_mem_addr    (trk_mem_addr),
+      .trk_mem_seek    (trk_mem_seek),
+      .trk_mem_age     (trk_mem_age),
+      .cgen_mem_gnt    (cgen_mem_gnt),
+      .cgen_mem_rvalid (cgen_mem_rvalid),
+      .cgen_mem_rdata  (cgen_mem_rdata)
   );
 
   mgn_wipe u_wipe (
@@ -832,7 +846,14 @@ module mgn_top (
       .trk_ho_err        (trk_ho_err),
       .lpa_epoch_tick    (lpa_epoch_tick),
       .lpa_epoch_arm     (lpa_epoch_arm),
-      .trk_epoch_done    (trk_epoch_done)
+      .trk_epoch_done    (trk_epoch_done),
+      .trk_mem_req       (trk_mem_req),
+      .trk_mem_addr      (trk_mem_addr),
+      .trk_mem_seek      (trk_mem_seek),
+      .trk_mem_age       (trk_mem_age),
+      .cgen_mem_gnt      (cgen_mem_gnt),
+      .cgen_mem_rvalid   (cgen_mem_rvalid),
+      .cgen_mem_rdata    (cgen_mem_rdata)
   );
 
   mgn_lpa u_lpa (

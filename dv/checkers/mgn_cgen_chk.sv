@@ -6,6 +6,7 @@ module mgn_cgen_chk #(
     input logic        clk_core,
     input logic        core_rst_n,
     input logic        ctl_rb_req,
+    input logic [11:0] ctl_rb_addr,
     input logic        cgen_rb_ack,
     input logic [31:0] cgen_rb_rdata,
     input logic        cgen_rb_err,
@@ -30,13 +31,30 @@ module mgn_cgen_chk #(
   default disable iff (!core_rst_n);
 
   // register bus
+  // MEM_DATA waits for the code memory and is answered within 13 cycles
+  localparam logic [11:0] MemData = 12'h024;
+  logic data_wait;
+
   ack_follows_req :
-  assert property (ctl_rb_req |=> cgen_rb_ack)
+  assert property (ctl_rb_req && ctl_rb_addr != MemData |=> cgen_rb_ack)
   else $error("mgn_cgen: register request not answered in the next cycle");
 
   ack_only_after_req :
-  assert property (cgen_rb_ack |-> $past(ctl_rb_req))
+  assert property (cgen_rb_ack |-> $past(ctl_rb_req) || $past(data_wait))
   else $error("mgn_cgen: ack without a request");
+
+  mgn_cycle_bound_chk #(
+      .Bound  (12),
+      .Waiting("mgn_cgen: MEM_DATA not answered"),
+      .Since  ("its request")
+  ) data_answer_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_rb_req && ctl_rb_addr == MemData),
+      .stop      (cgen_rb_ack),
+      .check     (1'b1),
+      .counting  (data_wait)
+  );
 
   quiet_without_ack :
   assert property (!cgen_rb_ack |-> cgen_rb_rdata == 32'd0 && !cgen_rb_err)
@@ -100,7 +118,8 @@ module mgn_cgen_chk #(
   else $error("mgn_cgen: bookmark restore before any mark of the job");
 
   restore_returns :
-  assert property (wipe_gen_restore && !ctl_job_start && !ctl_job_abort |=>
+  // a memory code refills its words after a restore, so only the shift-register modes take two cycles
+  assert property (wipe_gen_restore && !ctl_job_start && !ctl_job_abort && cgen_mode_q != 2'd3 |=>
                    !cgen_acq_ready ##1 cgen_acq_ready && {acq_index, acq_slot} == mark_position_q)
   else $error("mgn_cgen: restore did not return to the bookmark in two cycles");
 
@@ -133,6 +152,7 @@ bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
     .clk_core        (clk_core),
     .core_rst_n      (core_rst_n),
     .ctl_rb_req      (ctl_rb_req),
+    .ctl_rb_addr     (ctl_rb_addr),
     .cgen_rb_ack     (cgen_rb_ack),
     .cgen_rb_rdata   (cgen_rb_rdata),
     .cgen_rb_err     (cgen_rb_err),

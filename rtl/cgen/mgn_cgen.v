@@ -1,4 +1,5 @@
-// Code generator unit: job field latch, acquisition generator and register window.
+// Code generator unit: job field latch, acquisition generator, code memory with its arbiter, and
+// register window.
 
 module mgn_cgen (
     input  wire          clk_core,
@@ -22,7 +23,14 @@ module mgn_cgen (
     output wire          cgen_acq_chip,
     output wire          cgen_acq_ovl,
     output wire          cgen_acq_slot,
-    output wire          cgen_idle
+    output wire          cgen_idle,
+    input  wire [   7:0] trk_mem_req,
+    input  wire [ 103:0] trk_mem_addr,
+    input  wire [   7:0] trk_mem_seek,
+    input  wire [  63:0] trk_mem_age,
+    output wire [   7:0] cgen_mem_gnt,
+    output wire [   7:0] cgen_mem_rvalid,
+    output wire [  31:0] cgen_mem_rdata
 );
 
   `include "mgn_defs.vh"
@@ -32,6 +40,13 @@ module mgn_cgen (
   localparam [MGN_RB_ADDR_W-1:0] REG_G1_STATE = 12'h008;
   localparam [MGN_RB_ADDR_W-1:0] REG_G2_STATE = 12'h00C;
   localparam [MGN_RB_ADDR_W-1:0] REG_L2C_SEL = 12'h010;
+  localparam [MGN_RB_ADDR_W-1:0] REG_PERIOD = 12'h014;
+  localparam [MGN_RB_ADDR_W-1:0] REG_MEM_ADDR = 12'h020;
+  localparam [MGN_RB_ADDR_W-1:0] REG_MEM_DATA = 12'h024;
+  localparam [MGN_RB_ADDR_W-1:0] REG_MEM_WAIT = 12'h028;
+  localparam integer LANES = MGN_CMEM_REQS - 2;
+  localparam integer REQ_W = 4;
+  localparam [7:0] WAIT_MAX = 8'd255;
   localparam [1:0] L2C_BOTH = 2'd0;
 
   // descriptor fields
@@ -53,6 +68,7 @@ module mgn_cgen (
   reg  [ 4:0] cgen_g2_len_q;
   reg  [ 4:0] cgen_ovl_len_q;
   reg         cgen_ovl_en_q;
+  reg         cgen_ovl_mem_q;
   reg  [19:0] cgen_code_last_q;
   reg  [26:0] cgen_g1_taps_q;
   reg  [26:0] cgen_g1_init_q;
@@ -72,6 +88,7 @@ module mgn_cgen (
       cgen_g2_len_q    <= 5'd0;
       cgen_ovl_len_q   <= 5'd0;
       cgen_ovl_en_q    <= 1'b0;
+      cgen_ovl_mem_q   <= 1'b0;
       cgen_code_last_q <= 20'd0;
       cgen_g1_taps_q   <= 27'd0;
       cgen_g1_init_q   <= 27'd0;
@@ -88,6 +105,7 @@ module mgn_cgen (
       cgen_g2_len_q <= cgen_desc_ctrl[MGN_GEN_G2_LEN_LSB+:5];
       cgen_ovl_len_q <= cgen_desc_ctrl[MGN_GEN_OVL_LEN_LSB+:5];
       cgen_ovl_en_q <= cgen_desc_ctrl[MGN_GEN_OVL_EN];
+      cgen_ovl_mem_q <= cgen_desc_ctrl[MGN_GEN_OVL_MEM];
       cgen_code_last_q <= cgen_desc_len;
       cgen_g1_taps_q <= cgen_desc_g1_taps;
       cgen_g1_init_q <= cgen_desc_g1_init;
@@ -99,6 +117,130 @@ module mgn_cgen (
     end
   end
 
+  // code memory requests: acquisition, eight lanes, APB
+  wire        acq_mem_req;
+  wire [12:0] acq_mem_addr;
+  wire [ 7:0] acq_mem_age;
+  reg                      apb_pend_q;
+  reg                      apb_write_q;
+  reg  [             31:0] apb_wdata_q;
+  reg  [              7:0] apb_age_q;
+  reg  [   MGN_CMEM_AW-1:0] mem_addr_reg_q;
+  wire [MGN_CMEM_REQS-1:0] mem_req = {apb_pend_q, trk_mem_req, acq_mem_req};
+  wire [MGN_CMEM_REQS-1:0] mem_gnt;
+  wire                     mem_gnt_any;
+  reg  [MGN_CMEM_REQS-1:0] mem_read_s1;
+  reg  [MGN_CMEM_REQS-1:0] mem_read_s2;
+  reg                      apb_done_s1;
+  reg                      apb_done_s2;
+  wire [   MGN_CMEM_DW-1:0] mem_rdata;
+
+  mgn_cgen_arb #(
+      .REQS (MGN_CMEM_REQS),
+      .PTR_W(REQ_W)
+  ) u_arb (
+      .clk      (clk_core),
+      .rst_n    (core_rst_n),
+      .req      (mem_req),
+      .gnt      (mem_gnt),
+      .gnt_any  (mem_gnt_any)
+  );
+
+  // granted address and the wait it ends with, the data following two cycles later
+  reg     [MGN_CMEM_AW-1:0] mem_addr;
+  reg     [            7:0] mem_age;
+  reg                       mem_age_seek;
+  integer                   lane;
+
+  always @(*) begin
+    mem_addr     = acq_mem_addr;
+    mem_age      = acq_mem_age;
+    mem_age_seek = 1'b0;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (mem_gnt[MGN_CMEM_REQ_LANE0+lane]) begin
+        mem_addr     = trk_mem_addr[lane*MGN_CMEM_AW+:MGN_CMEM_AW];
+        mem_age      = trk_mem_age[lane*8+:8];
+        mem_age_seek = trk_mem_seek[lane];
+      end
+    end
+    if (mem_gnt[MGN_CMEM_REQ_APB]) begin
+      mem_addr = mem_addr_reg_q;
+      mem_age  = apb_age_q;
+    end
+  end
+
+  wire mem_write = mem_gnt[MGN_CMEM_REQ_APB] && apb_write_q;
+
+  mgn_ram_1p #(
+      .WIDTH (MGN_CMEM_DW),
+      .DEPTH (MGN_CMEM_WORDS),
+      .ADDR_W(MGN_CMEM_AW)
+  ) u_mem (
+      .clk  (clk_core),
+      .rst_n(core_rst_n),
+      .en   (mem_gnt_any),
+      .we   (mem_write),
+      .addr (mem_addr),
+      .wdata(apb_wdata_q),
+      .rdata(mem_rdata)
+  );
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      mem_read_s1 <= {MGN_CMEM_REQS{1'b0}};
+      mem_read_s2 <= {MGN_CMEM_REQS{1'b0}};
+      apb_done_s1 <= 1'b0;
+      apb_done_s2 <= 1'b0;
+    end else begin
+      mem_read_s1 <= mem_write ? {MGN_CMEM_REQS{1'b0}} : mem_gnt;
+      mem_read_s2 <= mem_read_s1;
+      apb_done_s1 <= mem_gnt[MGN_CMEM_REQ_APB];
+      apb_done_s2 <= apb_done_s1;
+    end
+  end
+
+  assign cgen_mem_gnt    = mem_gnt[MGN_CMEM_REQ_LANE0+:LANES];
+  assign cgen_mem_rvalid = mem_read_s2[MGN_CMEM_REQ_LANE0+:LANES];
+  assign cgen_mem_rdata  = mem_rdata;
+
+  // longest waits per requester class
+  wire [8:0] mem_wait_full = {1'b0, mem_age} + 9'd2;
+  wire [7:0] mem_wait = mem_wait_full[8] ? WAIT_MAX : mem_wait_full[7:0];
+  reg  [7:0] wait_acq_q;
+  reg  [7:0] wait_lane_q;
+  reg  [7:0] wait_seek_q;
+  reg  [7:0] wait_apb_q;
+  wire       wait_clear;
+
+  always @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wait_acq_q  <= 8'd0;
+      wait_lane_q <= 8'd0;
+      wait_seek_q <= 8'd0;
+      wait_apb_q  <= 8'd0;
+    end else if (wait_clear) begin
+      wait_acq_q  <= 8'd0;
+      wait_lane_q <= 8'd0;
+      wait_seek_q <= 8'd0;
+      wait_apb_q  <= 8'd0;
+    end else if (mem_gnt_any) begin
+      if (mem_gnt[MGN_CMEM_REQ_ACQ] && mem_wait > wait_acq_q) begin
+        wait_acq_q <= mem_wait;
+      end
+      if (mem_gnt[MGN_CMEM_REQ_APB] && mem_wait > wait_apb_q) begin
+        wait_apb_q <= mem_wait;
+      end
+      if (mem_gnt[MGN_CMEM_REQ_LANE0+:LANES] != {LANES{1'b0}}) begin
+        if (mem_age_seek && mem_wait > wait_seek_q) begin
+          wait_seek_q <= mem_wait;
+        end
+        if (!mem_age_seek && mem_wait > wait_lane_q) begin
+          wait_lane_q <= mem_wait;
+        end
+      end
+    end
+  end
+
   // acquisition generator
   wire        acq_ready;
   wire        acq_seeking;
@@ -106,7 +248,7 @@ module mgn_cgen (
   wire        acq_ovl;
   wire        acq_slot;
   wire [19:0] acq_index;
-  wire [ 4:0] acq_period;
+  wire [10:0] acq_period;
   wire [26:0] acq_g1_state;
   wire [26:0] acq_g2_state;
   wire        cgen_both_codes = (cgen_mode_q == MGN_GEN_CMCL) && (cgen_l2c_sel_q == L2C_BOTH);
@@ -127,9 +269,10 @@ module mgn_cgen (
       .cfg_ovl_en   (cgen_ovl_en_q),
       .cfg_ovl_len  (cgen_ovl_len_q),
       .cfg_overlay  (cgen_overlay_q),
+      .cfg_ovl_mem  (cgen_ovl_mem_q),
       .load         (wipe_gen_load),
       .load_chip    (wipe_gen_chip),
-      .load_period  (5'd0),
+      .load_period  (11'd0),
       .step         (wipe_gen_step),
       .mark         (wipe_gen_mark),
       .restore      (wipe_gen_restore),
@@ -142,7 +285,13 @@ module mgn_cgen (
       .index        (acq_index),
       .period       (acq_period),
       .g1_state     (acq_g1_state),
-      .g2_state     (acq_g2_state)
+      .g2_state     (acq_g2_state),
+      .mem_req      (acq_mem_req),
+      .mem_addr     (acq_mem_addr),
+      .mem_age      (acq_mem_age),
+      .mem_gnt      (mem_gnt[MGN_CMEM_REQ_ACQ]),
+      .mem_rvalid   (mem_read_s2[MGN_CMEM_REQ_ACQ]),
+      .mem_rdata    (mem_rdata)
   );
 
   assign cgen_acq_ready = acq_ready;
@@ -179,7 +328,7 @@ module mgn_cgen (
         cgen_read_data[20]    = cgen_acq_slot;
         cgen_read_data[21]    = acq_chip;
         cgen_read_data[22]    = acq_ovl;
-        cgen_read_data[28:24] = acq_period;
+        cgen_read_data[28:24] = acq_period[4:0];
       end
       REG_G1_STATE: cgen_read_data[26:0] = acq_g1_state;
       REG_G2_STATE: cgen_read_data[26:0] = acq_g2_state;
@@ -187,11 +336,27 @@ module mgn_cgen (
         cgen_read_data[1:0] = cgen_l2c_sel_reg_q;
         cgen_read_only      = 1'b0;
       end
+      REG_PERIOD: cgen_read_data[MGN_OVL_PERIOD_W-1:0] = acq_period;
+      REG_MEM_ADDR: begin
+        cgen_read_data[MGN_CMEM_AW-1:0] = mem_addr_reg_q;
+        cgen_read_only                  = 1'b0;
+      end
+      REG_MEM_DATA: cgen_read_only = 1'b0;
+      REG_MEM_WAIT: begin
+        cgen_read_data = {wait_apb_q, wait_seek_q, wait_lane_q, wait_acq_q};
+        cgen_read_only = 1'b0;
+      end
       default:      cgen_read_hit = 1'b0;
     endcase
   end
 
   wire cgen_rb_fail = !cgen_read_hit || (ctl_rb_write && cgen_read_only);
+  wire cgen_rb_write_ok = ctl_rb_req && ctl_rb_write && !cgen_rb_fail;
+
+  // A MEM_DATA access is answered when its turn at the memory comes and its data is back.
+  wire cgen_data_access = ctl_rb_req && !cgen_rb_fail && (ctl_rb_addr == REG_MEM_DATA);
+
+  assign wait_clear = cgen_rb_write_ok && (ctl_rb_addr == REG_MEM_WAIT);
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -199,13 +364,39 @@ module mgn_cgen (
       cgen_rb_rdata_q    <= {MGN_RB_DATA_W{1'b0}};
       cgen_rb_err_q      <= 1'b0;
       cgen_l2c_sel_reg_q <= 2'd0;
+      mem_addr_reg_q     <= {MGN_CMEM_AW{1'b0}};
+      apb_pend_q         <= 1'b0;
+      apb_write_q        <= 1'b0;
+      apb_wdata_q        <= 32'd0;
+      apb_age_q          <= 8'd0;
     end else begin
-      cgen_rb_ack_q <= ctl_rb_req;
+      cgen_rb_ack_q <= (ctl_rb_req && !cgen_data_access) || apb_done_s2;
       cgen_rb_err_q <= ctl_rb_req && cgen_rb_fail;
-      cgen_rb_rdata_q <= (ctl_rb_req && !ctl_rb_write && !cgen_rb_fail) ?
-          cgen_read_data : {MGN_RB_DATA_W{1'b0}};
-      if (ctl_rb_req && ctl_rb_write && !cgen_rb_fail && ctl_rb_addr == REG_L2C_SEL) begin
+      if (apb_done_s2) begin
+        cgen_rb_rdata_q <= apb_write_q ? {MGN_RB_DATA_W{1'b0}} : mem_rdata;
+      end else begin
+        cgen_rb_rdata_q <= (ctl_rb_req && !ctl_rb_write && !cgen_rb_fail) ?
+            cgen_read_data : {MGN_RB_DATA_W{1'b0}};
+      end
+      if (cgen_rb_write_ok && ctl_rb_addr == REG_L2C_SEL) begin
         cgen_l2c_sel_reg_q <= ctl_rb_wdata[1:0];
+      end
+
+      // memory port
+      if (cgen_data_access) begin
+        apb_pend_q  <= 1'b1;
+        apb_write_q <= ctl_rb_write;
+        apb_wdata_q <= ctl_rb_wdata;
+        apb_age_q   <= 8'd0;
+      end else if (mem_gnt[MGN_CMEM_REQ_APB]) begin
+        apb_pend_q <= 1'b0;
+      end else if (apb_pend_q && apb_age_q != WAIT_MAX) begin
+        apb_age_q <= apb_age_q + 8'd1;
+      end
+      if (cgen_rb_write_ok && ctl_rb_addr == REG_MEM_ADDR) begin
+        mem_addr_reg_q <= ctl_rb_wdata[MGN_CMEM_AW-1:0];
+      end else if (mem_gnt[MGN_CMEM_REQ_APB]) begin
+        mem_addr_reg_q <= mem_addr_reg_q + 1'b1;
       end
     end
   end

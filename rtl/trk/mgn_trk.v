@@ -63,7 +63,14 @@ module mgn_trk (
     output wire [ 1:0] trk_ho_err,
     input  wire [47:0] lpa_epoch_tick,
     input  wire        lpa_epoch_arm,
-    output wire        trk_epoch_done
+    output wire        trk_epoch_done,
+    output wire [  7:0] trk_mem_req,
+    output wire [103:0] trk_mem_addr,
+    output wire [  7:0] trk_mem_seek,
+    output wire [ 63:0] trk_mem_age,
+    input  wire [  7:0] cgen_mem_gnt,
+    input  wire [  7:0] cgen_mem_rvalid,
+    input  wire [ 31:0] cgen_mem_rdata
 );
 
   `include "mgn_defs.vh"
@@ -493,7 +500,14 @@ module mgn_trk (
           .ev_gap          (lane_ev_gap[lane]),
           .ev_start        (lane_ev_start[lane]),
           .ev_abandon      (lane_ev_abandon[lane]),
-          .ev_slot         (lane_ev_slot[lane*2+:2])
+          .ev_slot         (lane_ev_slot[lane*2+:2]),
+          .mem_req         (trk_mem_req[lane]),
+          .mem_addr        (trk_mem_addr[lane*13+:13]),
+          .mem_seek        (trk_mem_seek[lane]),
+          .mem_age         (trk_mem_age[lane*8+:8]),
+          .mem_gnt         (cgen_mem_gnt[lane]),
+          .mem_rvalid      (cgen_mem_rvalid[lane]),
+          .mem_rdata       (cgen_mem_rdata)
       );
 
       assign chan_running[lane*3+0] = (chan_state[lane*6+0+:2] == TRK_RUN);

@@ -63,7 +63,14 @@ module mgn_trk_lane (
     output wire         ev_gap,
     output wire         ev_start,
     output wire         ev_abandon,
-    output wire [  1:0] ev_slot
+    output wire [  1:0] ev_slot,
+    output wire         mem_req,
+    output wire [ 12:0] mem_addr,
+    output wire         mem_seek,
+    output wire [  7:0] mem_age,
+    input  wire         mem_gnt,
+    input  wire         mem_rvalid,
+    input  wire [ 31:0] mem_rdata
 );
 
   `include "mgn_defs.vh"
@@ -133,7 +140,11 @@ module mgn_trk_lane (
   wire [ 9:0] run_hist;
   wire [19:0] run_index;
   wire        run_prompt_slot;
-  wire [ 4:0] run_period;
+  wire [10:0] run_period;
+  wire [11:0] slot_boc_k;
+  wire [ 2:0] slot_boc_cos;
+  wire [ 2:0] slot_mem_range;
+  wire [ 2:0] slot_mem_ovl;
   wire        run_epoch_begin;
   reg         run_take;
   reg         run_step;
@@ -154,7 +165,7 @@ module mgn_trk_lane (
       .seek_req(start_valid),
       .seek_req_slot(start_slot),
       .seek_req_chip(start_chip),
-      .seek_req_period(start_ctrl[TRK_CTRL_PERIOD_LSB+:5]),
+      .seek_req_period(start_ctrl[TRK_CTRL_PERIOD_LSB+:MGN_OVL_PERIOD_W]),
       .seek_req_pilot(start_ctrl[TRK_CTRL_PILOT]),
       .seek_req_slot_sel(start_ctrl[TRK_CTRL_SLOT_LSB+:2] == 2'd3 ?
                          2'd0 : start_ctrl[TRK_CTRL_SLOT_LSB+:2]),
@@ -169,8 +180,22 @@ module mgn_trk_lane (
       .run_index(run_index),
       .run_prompt_slot(run_prompt_slot),
       .run_period(run_period),
-      .run_epoch_begin(run_epoch_begin)
+      .run_epoch_begin(run_epoch_begin),
+      .slot_boc_k(slot_boc_k),
+      .slot_boc_cos(slot_boc_cos),
+      .slot_mem_range(slot_mem_range),
+      .slot_mem_ovl(slot_mem_ovl),
+      .mem_req(mem_req),
+      .mem_addr(mem_addr),
+      .mem_seek(mem_seek),
+      .mem_age(mem_age),
+      .mem_gnt(mem_gnt),
+      .mem_rvalid(mem_rvalid),
+      .mem_rdata(mem_rdata)
   );
+
+  // The channel start checks and the subcarrier are not in this lane yet.
+  wire unused_cgen_fields = ^{slot_boc_k, slot_boc_cos, slot_mem_range, slot_mem_ovl, run_period[10:5]};
 
   // stream sample of the slot
   wire                   s0_stream = `TRK_PICK3(stream_q, s0);
@@ -534,7 +559,7 @@ module mgn_trk_lane (
           freq_tick_q[s0] <= s0_tick[31:0];
         end
         if (s0_at_epoch) begin
-          latch_chip_q[s0] <= {run_period, run_prompt_slot, run_index};
+          latch_chip_q[s0] <= {run_period[4:0], run_prompt_slot, run_index};
           latch_code_q[s0] <= s0_code;
           latch_carr_q[s0] <= s0_carr;
           latch_hit_q[s0]  <= 1'b1;

@@ -250,3 +250,37 @@ class GenRef:
 
 
 l5_check_advances()
+
+
+class MemRef:
+    """Memory code of doc/boc.rst: chip i is bit (i mod 32) of word base + i / 32, and the overlay bit of
+    period p is bit (p mod 32) of word ovl_base + p / 32. Works on a dict of word address to value."""
+
+    def __init__(self, words, base, code_last, ovl_base=0, ovl_length=0):
+        self.words = words
+        self.base = base
+        self.length = code_last + 1
+        self.ovl_base = ovl_base
+        self.ovl_length = ovl_length
+
+    def chip(self, index):
+        return (self.words[self.base + index // 32] >> (index % 32)) & 1
+
+    def ovl(self, period):
+        if not self.ovl_length:
+            return 0
+        return (self.words[self.ovl_base + period // 32] >> (period % 32)) & 1
+
+    def run_from(self, index, count, period=0):
+        """Chips and overlay bits of count steps from index in period."""
+        chips = []
+        ovls = []
+        for _ in range(count):
+            chips.append(self.chip(index))
+            ovls.append(self.ovl(period))
+            index += 1
+            if index == self.length:
+                index = 0
+                if self.ovl_length:
+                    period = (period + 1) % self.ovl_length
+        return chips, ovls

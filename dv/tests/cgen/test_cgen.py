@@ -68,7 +68,8 @@ class Bench(regbus.FallingEdgeRegisters):
         cocotb.start_soon(Clock(dut.clk_core, CLOCK_PS, unit="ps").start())
         for name in ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "ctl_job_start",
                      "ctl_job_desc", "ctl_job_abort", "wipe_gen_load", "wipe_gen_chip",
-                     "wipe_gen_step", "wipe_gen_mark", "wipe_gen_restore"):
+                     "wipe_gen_step", "wipe_gen_mark", "wipe_gen_restore", "trk_mem_req",
+                     "trk_mem_addr", "trk_mem_seek", "trk_mem_age"):
             getattr(dut, name).value = 0
         dut.core_rst_n.value = 0
         await Timer(40, unit="ns")
@@ -321,7 +322,7 @@ async def seeks(dut):
     for _ in range(3):
         g1_len = rng.randint(3, 27)
         g2_len = rng.randint(3, 27)
-        cfg = dict(mode=rng.choice([0, 1, 2, 3]), g1_len=g1_len, g2_len=g2_len,
+        cfg = dict(mode=rng.choice([0, 1, 2]), g1_len=g1_len, g2_len=g2_len,
                    code_last=rng.randint(200, 900), g1_taps=rng.getrandbits(27) | (1 << (g1_len - 1)),
                    g1_init=rng.getrandbits(27) | 1, g2_taps=rng.getrandbits(27) | (1 << (g2_len - 1)),
                    g2_init=rng.getrandbits(27) | 1, g1_reset=rng.choice([0, rng.randint(2, 150)]),
@@ -372,7 +373,7 @@ async def registers_and_abort(dut):
     assert g1_state == GenRef.fib_run(tap_mask(CA_G1_TAPS), 0x3FF, 10, 100)
 
     # errors: write to a read-only register, unmapped offsets
-    for addr, write in ((REG_STATUS, True), (REG_CHIP, True), (0x014, False), (0xFFC, True)):
+    for addr, write in ((REG_STATUS, True), (REG_CHIP, True), (0x018, False), (0xFFC, True)):
         data, err = await bench.reg_access(addr, write, 0xFFFFFFFF)
         assert err == 1 and data == 0, f"offset {addr:#x} write {write} not refused"
 
