@@ -59,7 +59,7 @@ Output
    * - 2
      - CM/CL chip multiplex, G1 as CM and G2 as CL (below)
    * - 3
-     - Treated as 1. The descriptor check refuses it.
+     - Memory code (:doc:`boc`), described under `Memory codes`_
 
 A chip value of 1 is a code one (−1 in the replica).
 
@@ -221,6 +221,81 @@ Test codes use maximal-length registers, for example 1 + x^6 + x^7 for a
 127-chip code (``G1_TAPS`` ``0x60``) and 1 + x^4 + x^5 + x^6 + x^8 for a
 255-chip code (``G1_TAPS`` ``0xB8``), in mode 1.
 
+Memory codes
+------------
+
+The unit holds the code memory, one single-port 8192x32 array behind the
+RAM wrapper, which registers the macro output. Every reader goes through
+the round-robin arbiter ``mgn_cgen_arb``, which grants one access a cycle
+to the acquisition generator, the eight lane slices and the APB port, in
+the order of ``MGN_CMEM_REQ_*``. It searches from the requester after the
+last grant, so a request that is held until its grant waits at most nine
+cycles. The data reaches the requester two cycles after the grant.
+
+A memory-mode generator keeps a ring of three code words (the current one
+and the next two in code order) and, with ``OVL_MEM`` and ``OVL_EN``, a
+ring of three overlay words. A step into a new word fetches the word two
+ahead into the slot just left. A code of one or two words never fetches,
+because the word two ahead is then the new current word, which is copied.
+An overlay read waits until none of the generator's code reads is raised
+or in flight, so a generator never has more than two reads out at once. We
+hold three overlay words instead of two for the same reason as the code
+words: a one-bit last overlay word would otherwise leave a single code
+period for the fetch.
+
+A load in mode 3 is a jump: the index takes the target at once and the
+unit fetches the three code words and the three overlay words, one at a
+time, as the previous one is presented. ``ready`` rises after the last one
+is back, at most 64 cycles after the load. A restore of the bookmark works
+the same way at the bookmarked index and period, so in mode 3 ``ready``
+comes after the fetches and not in the second cycle. The other bookmark
+rules stay as they are.
+
+Each lane slice queues its channels' reads in arrival order in a
+first-in first-out queue of eight entries. A channel only enters reads in
+its own slot cycle, so one read at most arrives in a cycle. The lane
+presents the queue head, or the seek engine's fetch when the queue is
+empty, and holds a presented seek fetch until its grant. A channel's reads
+are tagged with the ring slot they fill, so the data lands where it
+belongs even when the channel steps in between.
+
+A memory-mode seek in the lane's seek engine is a fixed sequence: five code
+words and (with a memory overlay) five overlay words from the position two
+chips before the prompt, the epoch count as the start chip modulo
+``EPOCH_STEPS`` by a 20-cycle shift-and-subtract, then five single steps
+through the fetched words. This leaves the generator three chips past the
+prompt with the five replica values, as the shift-register seek does. A
+seek with ten fetches takes about 10 × 11 + 7 cycles when the memory is
+busy, and about 20 cycles when it is idle (the remainder sets the floor).
+A seek cancelled while fetches are out stays busy until they are back.
+
+The waits from the cycle a read is raised to its data are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reader
+     - Bound
+     - How it is reached
+   * - Acquisition, run read
+     - 24 cycles
+     - The read is presented one cycle after it is raised and may wait
+       behind one other read of its own (22 cycles at most)
+   * - Lane, channel read
+     - 72 cycles
+     - At most two reads per channel in the queue and one presented seek
+       fetch, so six reads ahead, ten cycles each, then the data
+   * - Lane, seek fetch
+     - 72 cycles
+     - Raised as the previous fetch is granted, then as a channel read
+   * - APB access
+     - 11 cycles
+     - Raised the cycle after the request, granted within nine cycles
+
+``MEM_WAIT`` records the wait of every access at its grant (the age of the
+read plus two), and ``MEM_DATA`` is answered the cycle after its data, at
+most 13 cycles after the request.
+
 Verification
 ------------
 
@@ -243,4 +318,8 @@ Checker
 is 1 only in mode 2 with both codes, that a mark or a restore comes only
 while ``ready`` is high, never together with a load or a step, that ``ready``
 is low in the cycle after a load or a restore, and that the index never
-passes ``GEN_LEN``.
+passes ``GEN_LEN``. ``mgn_cgen_arb_chk`` asserts one grant a cycle, only to
+a requester, that a request is held until its grant and granted within
+nine cycles, the property that ``make formal`` proves by k-induction at
+three requesters (job ``cgen_arb:prove``). ``mgn_cgen_mem_chk`` asserts the
+four bounds above at every grant, from the age that the requester reports.

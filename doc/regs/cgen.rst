@@ -4,7 +4,7 @@ Code generator registers
 The code generator window sits at ``0x3000``. Offsets that the table does
 not list give ``pslverr``. Reserved bits read zero and ignore writes. Every
 access is answered in the cycle after the request, except ``MEM_DATA``,
-which waits for its turn at the code memory and is answered within 12
+which waits for its turn at the code memory and is answered within 13
 cycles (:doc:`boc`, Code memory access). The other read-only registers
 show the acquisition generator.
 

@@ -171,3 +171,105 @@ bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
     .wipe_gen_mark   (wipe_gen_mark),
     .wipe_gen_restore(wipe_gen_restore)
 );
+
+// Code memory arbiter: one grant a cycle, only to a requester, within REQS - 1 cycles of a held request
+module mgn_cgen_arb_chk #(
+    parameter int REQS = 10
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [REQS-1:0] req,
+    input logic [REQS-1:0] gnt
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int wait_q[REQS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int requester = 0; requester < REQS; requester++) wait_q[requester] <= 0;
+    end else begin
+      for (int requester = 0; requester < REQS; requester++) begin
+        wait_q[requester] <= (req[requester] && !gnt[requester]) ? wait_q[requester] + 1 : 0;
+      end
+    end
+  end
+
+  one_grant :
+  assert property ($onehot0(gnt))
+  else $error("mgn_cgen_arb: two grants in one cycle");
+
+  grant_requested :
+  assert property ((gnt & ~req) == '0)
+  else $error("mgn_cgen_arb: grant without a request");
+
+  for (genvar requester = 0; requester < REQS; requester++) begin : g_requester
+    request_held :
+    assert property (req[requester] && !gnt[requester] |=> req[requester])
+    else $error("mgn_cgen_arb: request %0d dropped before its grant", requester);
+
+    wait_bounded :
+    assert property (wait_q[requester] <= REQS - 1)
+    else $error("mgn_cgen_arb: request %0d waited %0d cycles", requester, wait_q[requester]);
+  end
+
+endmodule
+
+bind mgn_cgen_arb mgn_cgen_arb_chk #(
+    .REQS(REQS)
+) u_mgn_cgen_arb_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (req),
+    .gnt  (gnt)
+);
+
+// Code memory waits per requester class, from the cycle a read is raised to its data
+module mgn_cgen_mem_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic [ 9:0] mem_gnt,
+    input logic [ 7:0] acq_mem_age,
+    input logic [ 7:0] apb_age_q,
+    input logic [ 7:0] trk_mem_seek,
+    input logic [63:0] trk_mem_age
+);
+
+  localparam int BoundAcq = 24;
+  localparam int BoundLane = 72;
+  localparam int BoundSeek = 72;
+  localparam int BoundApb = 11;
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  acq_bounded :
+  assert property (mem_gnt[0] |-> acq_mem_age + 2 <= BoundAcq)
+  else $error("mgn_cgen: acquisition read waits %0d cycles", acq_mem_age + 2);
+
+  apb_bounded :
+  assert property (mem_gnt[9] |-> apb_age_q + 2 <= BoundApb)
+  else $error("mgn_cgen: APB access waits %0d cycles", apb_age_q + 2);
+
+  for (genvar lane = 0; lane < 8; lane++) begin : g_lane
+    lane_bounded :
+    assert property (mem_gnt[1+lane] |-> trk_mem_age[lane*8+:8] + 2 <=
+                     (trk_mem_seek[lane] ? BoundSeek : BoundLane))
+    else $error("mgn_cgen: lane %0d read waits %0d cycles", lane, trk_mem_age[lane*8+:8] + 2);
+  end
+
+endmodule
+
+bind mgn_cgen mgn_cgen_mem_chk u_mgn_cgen_mem_chk (
+    .clk_core    (clk_core),
+    .core_rst_n  (core_rst_n),
+    .mem_gnt     (mem_gnt),
+    .acq_mem_age (acq_mem_age),
+    .apb_age_q   (apb_age_q),
+    .trk_mem_seek(trk_mem_seek),
+    .trk_mem_age (trk_mem_age)
+);

@@ -11,7 +11,8 @@ SNAP_JOBS  := $(foreach rate,$(SNAP_RATES),$(foreach part,$(SNAP_PARTS),snap_rep
 
 FORMAL_JOBS  := $(SNAP_JOBS) \
                 ctl_order:prove ctl_order:abort_wait ctl_order:reach_report ctl_order:reach_flight \
-                lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover
+                lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover \
+                cgen_arb:prove
 # progress within a bound: the control unit's report, dispatch and queue
 # wait, and each chain unit's abort and done
 FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \
