@@ -10,7 +10,7 @@ abort: depth 4
 smtbmc yices
 
 [script]
-abort: read_slang -I. mgn_cgen_step.v mgn_cgen_core.v mgn_cgen.v mgn_cgen_seek.v mgn_cgen_lane.v mgn_bound_formal.sv mgn_job_formal.sv mgn_cgen_prog_formal.sv --top mgn_cgen_prog_formal
+abort: read_slang -I. mgn_sram_1p_cell.v mgn_ram_1p.v mgn_fifo_sync.v mgn_cgen_step.v mgn_cgen_core.v mgn_cgen_arb.v mgn_cgen.v mgn_cgen_seek.v mgn_cgen_lane.v mgn_bound_formal.sv mgn_job_formal.sv mgn_cgen_prog_formal.sv --top mgn_cgen_prog_formal
 prep -flatten -top mgn_cgen_prog_formal
 setundef -undriven -anyseq
 
@@ -20,6 +20,10 @@ setundef -undriven -anyseq
 ../../rtl/include/mgn_trk_defs.vh
 ../../rtl/cgen/mgn_cgen_step.v
 ../../rtl/cgen/mgn_cgen_core.v
+../../rtl/cgen/mgn_cgen_arb.v
+../../rtl/lib/mgn_sram_1p_cell.v
+../../rtl/lib/mgn_ram_1p.v
+../../rtl/lib/mgn_fifo_sync.v
 ../../rtl/cgen/mgn_cgen.v
 ../../rtl/cgen/mgn_cgen_seek.v
 ../../rtl/cgen/mgn_cgen_lane.v

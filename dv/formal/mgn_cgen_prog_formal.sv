@@ -9,7 +9,11 @@ module mgn_cgen_prog_formal (
     input wire [19:0] wipe_gen_chip,
     input wire        wipe_gen_step,
     input wire        wipe_gen_mark,
-    input wire        wipe_gen_restore
+    input wire        wipe_gen_restore,
+    input wire [  7:0] trk_mem_req,
+    input wire [103:0] trk_mem_addr,
+    input wire [  7:0] trk_mem_seek,
+    input wire [ 63:0] trk_mem_age
 );
 
   wire        cgen_rb_ack;
@@ -20,6 +24,9 @@ module mgn_cgen_prog_formal (
   wire        cgen_acq_ovl;
   wire        cgen_acq_slot;
   wire        cgen_idle;
+  wire [ 7:0] cgen_mem_gnt;
+  wire [ 7:0] cgen_mem_rvalid;
+  wire [31:0] cgen_mem_rdata;
 
   mgn_cgen u_unit (.*);
 
