@@ -155,8 +155,10 @@ rest of the current word and the whole next word have been stepped, at
 least 33 chip steps (32 + 1 for a code of length 32q + 1). At one chip
 step per point that is 33 cycles in acquisition, and at one step per sample
 with three cycles per sample it is 99 cycles in tracking. The memory
-overlay needs one word per 32 code periods, and the generator holds the
-current overlay word and the next.
+overlay needs one word per 32 code periods. The generator holds three
+overlay words in the same way, and raises an overlay read only while none
+of its code reads is out, so one generator never has more than two reads
+waiting (:doc:`cgen`).
 
 A lane slice serves its three channels and its seek engine through one
 queue. Channel reads are served in arrival order (the lowest slot first in

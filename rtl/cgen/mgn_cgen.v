@@ -210,33 +210,42 @@ module mgn_cgen (
   reg  [7:0] wait_lane_q;
   reg  [7:0] wait_seek_q;
   reg  [7:0] wait_apb_q;
-  wire       wait_clear;
+  wire [3:0] wait_clear;
 
+  // per class: a grant of that class, then the field after a clear or a new maximum
+  wire       seen_acq = mem_gnt[MGN_CMEM_REQ_ACQ];
+  wire       seen_apb = mem_gnt[MGN_CMEM_REQ_APB];
+  wire       seen_lanes = mem_gnt[MGN_CMEM_REQ_LANE0+:LANES] != {LANES{1'b0}};
+  wire       seen_seek = seen_lanes && mem_age_seek;
+  wire       seen_lane = seen_lanes && !mem_age_seek;
+
+  // A grant in the cycle of a clear starts the field again from its own wait.
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
       wait_acq_q  <= 8'd0;
       wait_lane_q <= 8'd0;
       wait_seek_q <= 8'd0;
       wait_apb_q  <= 8'd0;
-    end else if (wait_clear) begin
-      wait_acq_q  <= 8'd0;
-      wait_lane_q <= 8'd0;
-      wait_seek_q <= 8'd0;
-      wait_apb_q  <= 8'd0;
-    end else if (mem_gnt_any) begin
-      if (mem_gnt[MGN_CMEM_REQ_ACQ] && mem_wait > wait_acq_q) begin
+    end else begin
+      if (seen_acq && (wait_clear[0] || mem_wait > wait_acq_q)) begin
         wait_acq_q <= mem_wait;
+      end else if (wait_clear[0]) begin
+        wait_acq_q <= 8'd0;
       end
-      if (mem_gnt[MGN_CMEM_REQ_APB] && mem_wait > wait_apb_q) begin
+      if (seen_lane && (wait_clear[1] || mem_wait > wait_lane_q)) begin
+        wait_lane_q <= mem_wait;
+      end else if (wait_clear[1]) begin
+        wait_lane_q <= 8'd0;
+      end
+      if (seen_seek && (wait_clear[2] || mem_wait > wait_seek_q)) begin
+        wait_seek_q <= mem_wait;
+      end else if (wait_clear[2]) begin
+        wait_seek_q <= 8'd0;
+      end
+      if (seen_apb && (wait_clear[3] || mem_wait > wait_apb_q)) begin
         wait_apb_q <= mem_wait;
-      end
-      if (mem_gnt[MGN_CMEM_REQ_LANE0+:LANES] != {LANES{1'b0}}) begin
-        if (mem_age_seek && mem_wait > wait_seek_q) begin
-          wait_seek_q <= mem_wait;
-        end
-        if (!mem_age_seek && mem_wait > wait_lane_q) begin
-          wait_lane_q <= mem_wait;
-        end
+      end else if (wait_clear[3]) begin
+        wait_apb_q <= 8'd0;
       end
     end
   end
@@ -356,7 +365,11 @@ module mgn_cgen (
   // A MEM_DATA access is answered when its turn at the memory comes and its data is back.
   wire cgen_data_access = ctl_rb_req && !cgen_rb_fail && (ctl_rb_addr == REG_MEM_DATA);
 
-  assign wait_clear = cgen_rb_write_ok && (ctl_rb_addr == REG_MEM_WAIT);
+  wire wait_write = cgen_rb_write_ok && (ctl_rb_addr == REG_MEM_WAIT);
+  assign wait_clear[0] = wait_write && (ctl_rb_wdata[7:0] != 8'd0);
+  assign wait_clear[1] = wait_write && (ctl_rb_wdata[15:8] != 8'd0);
+  assign wait_clear[2] = wait_write && (ctl_rb_wdata[23:16] != 8'd0);
+  assign wait_clear[3] = wait_write && (ctl_rb_wdata[31:24] != 8'd0);
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -188,9 +188,12 @@ async def mem_port_and_wait(dut):
     await bench.fill(words, 0x0800, 128, rng)
     await bench.fill(words, 0x1FFE, 4, rng)
     assert await bench.reg_read(REG_MEM_ADDR) == 2, "MEM_ADDR did not wrap at 8,192"
-    assert await bench.reg_read(REG_MEM_WAIT) >> 24 != 0, "no APB wait recorded"
-    await bench.reg_write(REG_MEM_WAIT, 0)
-    assert await bench.reg_read(REG_MEM_WAIT) == 0, "MEM_WAIT not cleared by a write"
+    apb_wait = await bench.reg_read(REG_MEM_WAIT) >> 24
+    assert apb_wait != 0, "no APB wait recorded"
+    await bench.reg_write(REG_MEM_WAIT, 0x00FFFFFF)
+    assert await bench.reg_read(REG_MEM_WAIT) == apb_wait << 24, "a write of zeros to APB cleared it"
+    await bench.reg_write(REG_MEM_WAIT, 0x01000000)
+    assert await bench.reg_read(REG_MEM_WAIT) == 0, "MEM_WAIT not cleared by a write of ones"
 
     cfg = mem_config(0x0800, 4091)
     await bench.job_mem(cfg, False)
