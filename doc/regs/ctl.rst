@@ -192,8 +192,9 @@ Refusal codes in ``PUSH_RESULT.REASON``:
        written for earlier releases still decodes it.
    * - 12
      - ``GEN``
-     - ``GEN_MODE`` other than 3 with ``G1_LEN`` or ``G2_LEN`` 0 or above
-       27, or ``OVL_LEN`` above 20
+     - ``G1_LEN`` or ``G2_LEN`` 0 or above 27 with ``GEN_MODE`` other than
+       3, or ``OVL_LEN`` above 20 in any mode (the register overlay applies
+       in mode 3 too)
    * - 13
      - ``ROT``
      - ``ROT_STEP`` is 0 with ``NROT`` above 1
