@@ -1,4 +1,4 @@
-"""A short C/A job on the synthesized netlist, its report and grid dump against the model."""
+"""The longer C/A job on the synthesized netlist: four bins on 2,640 samples, report and dump against the model."""
 import time
 
 import cocotb
@@ -12,7 +12,7 @@ CAPTURE_SAMPLES = 2640
 
 
 @cocotb.test()
-async def coherent_127_256_netlist(tb):
+async def coherent_127_256_four_bins_netlist(tb):
     """Coherent job, 127-chip code, 256 points, four rotation bins, one pass, dump and report bit-exact."""
     bench = JobBench(tb)
     watch = PortWatch(tb)
