@@ -438,12 +438,21 @@ module mgn_wipe_fill (
       blk_seg_q        <= prm_seg;
       blk_row_q        <= prm_row;
     end
-    if (code_go && code_point_last) begin
-      pending_steps_q <= chip_sum[32:28];
-    end
     if (code_go && code_point_last && blk_mark_q) begin
-      book_frac_q  <= chip_sum[27:0];
-      book_steps_q <= chip_sum[32:28];
+      book_frac_q <= chip_sum[27:0];
+    end
+  end
+
+  // code steps carried into the next block and the restore
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_steps_q <= 5'd0;
+      book_steps_q    <= 5'd0;
+    end else if (code_go && code_point_last) begin
+      pending_steps_q <= chip_sum[32:28];
+      if (blk_mark_q) begin
+        book_steps_q <= chip_sum[32:28];
+      end
     end
   end
 

@@ -361,8 +361,15 @@ module mgn_wipe_setup (
   end
 
   // block position, advanced when the fill side takes a block
-  always @(posedge clk) begin
-    if (ctl_job_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_pass_q         <= {MGN_PASS_W{1'b0}};
+      blk_plane_q        <= {MGN_PLANE_W{1'b0}};
+      blk_sub_q          <= 3'd0;
+      blk_pass_period_q  <= 16'd0;
+      blk_plane_period_q <= 16'd0;
+      blk_freq32_q       <= 32'd0;
+    end else if (ctl_job_start) begin
       blk_pass_q         <= {MGN_PASS_W{1'b0}};
       blk_plane_q        <= {MGN_PLANE_W{1'b0}};
       blk_sub_q          <= 3'd0;
@@ -402,8 +409,15 @@ module mgn_wipe_setup (
   end
 
   // segmented block order: per segment a code block, then rows and bins
-  always @(posedge clk) begin
-    if (ctl_job_start) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_code_q <= 1'b0;
+      seg_j_q <= 8'd0;
+      seg_q_q <= 8'd0;
+      seg_rho_q <= 8'd0;
+      seg_bin_q <= 7'd0;
+      seg_rot_q <= 24'd0;
+    end else if (ctl_job_start) begin
       seg_code_q <= 1'b1;
       seg_j_q <= 8'd0;
       seg_q_q <= 8'd0;
