@@ -142,8 +142,46 @@ macro are written with zeros.
 The macros with bit masks get a mask of all ones, and their BIST ports are
 tied off. ``A_DLY`` and ``B_DLY`` are tied high as the macro datasheets
 require. The macro instances are in ``mgn_sram_1p_cell`` and
-``mgn_sram_2p_cell``. A size that the table cannot give stops elaboration
-with an error.
+``mgn_sram_2p_cell``.
+
+A depth and width that no branch of a cell matches must never build. The
+last branch of each cell therefore instantiates a module that does not
+exist (``mgn_sram_1p_no_macro_of_this_size`` or
+``mgn_sram_2p_no_macro_of_this_size``), and every tool stops when it
+elaborates that branch. An ``initial`` block with ``$error`` was used before,
+but lint passed it. We checked the guard once with a small top, not kept in
+the repository, that asks both cells for a 100 x 32 macro with
+``MGN_SRAM_MACROS`` defined, and against a 256 x 32 single-port and a
+512 x 32 two-port macro as the supported case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tool
+     - 100 x 32, this guard
+     - 100 x 32, ``$error`` guard
+     - Supported sizes
+   * - Verilator 5.052 lint
+     - error, module not found, in both cells
+     - no error
+     - no error
+   * - slang 11.0
+     - error, unknown module, in both cells
+     - no error
+     - no error
+   * - Synthesis, lint front end and full run
+     - error, no such module, in both cells
+     - error on the ``$error`` (full run)
+     - no error
+   * - Simulator
+     - error, no such module, in both cells
+     - error on the ``$error`` at run time
+     - no error
+
+Verilator ran with ``-Wall -Wno-fatal`` and without the project's waivers,
+so its style warnings on the macro models and on the test top were left
+aside and only errors were counted. The commands are listed in the notes of
+the Tools document.
 
 Verification
 ------------

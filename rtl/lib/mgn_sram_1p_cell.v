@@ -249,10 +249,9 @@ module mgn_sram_1p_cell #(
           .A_BIST_BM({MACRO_W{1'b0}})
       );
     end else begin : g_unsupported
-      initial begin
-        $error("mgn_sram_1p_cell: no %0dx%0d macro", MACRO_D, MACRO_W);
-      end
-      assign dout = {MACRO_W{1'b0}};
+      // No macro has this depth and width. The instance names a module that
+      // does not exist, so lint, synthesis and simulation all stop here.
+      mgn_sram_1p_no_macro_of_this_size u_refuse ();
     end
   endgenerate
 `else
