@@ -71,6 +71,11 @@ Each stream has its own settings (``CTRL``, ``IF_FREQ``, ``DC_CTRL``,
 below is on integers. ``floor`` rounds toward minus infinity, which is an
 arithmetic right shift in the RTL, and ``sat8`` clips to -128..127.
 
+In the RTL, ``mgn_fe_stream`` holds the decode, the DC removal, the mixer
+(pipeline stages 1 to 4), the rate select and the output register. The CIC
+and half-band decimators (stages 5 to 10) are in ``mgn_fe_decim``, which
+the stream instantiates once and feeds from stage 4.
+
 Mode decode
 ~~~~~~~~~~~
 

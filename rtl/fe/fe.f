@@ -3,6 +3,7 @@ rtl/fe/mgn_fe_sine_rom.v
 rtl/fe/mgn_fe_capture.v
 rtl/fe/mgn_fe_tick.v
 rtl/fe/mgn_fe_hist.v
+rtl/fe/mgn_fe_decim.v
 rtl/fe/mgn_fe_stream.v
 rtl/fe/mgn_fe_notch_rom.v
 rtl/fe/mgn_fe_notch.v
