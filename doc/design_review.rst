@@ -242,10 +242,10 @@ Review of the RTL for release
 -----------------------------
 
 A reading of every file under ``rtl/`` for registers without reset and for
-the design rules (:doc:`rtl_review`) gave the rows below. Only U1 changed
-the RTL before the release layouts. The others have no effect at power-up
-or on function, and they stay open, each listed in the README's known
-issues.
+the design rules (:doc:`rtl_review`) gave the rows below. U1 changed the
+RTL before the release layouts. U2 to U4 have no effect at power-up or on
+function and were changed after the release layouts and the release
+netlist, which therefore do not contain them.
 
 .. list-table::
    :header-rows: 1
@@ -269,23 +269,30 @@ issues.
        ``$isunknown`` assertions, ``make pnr-fft``
    * - U2
      - Ten block and code-step counters of the carrier wipe
-       (``mgn_wipe_setup``, ``mgn_wipe_fill``) have no reset. Each is
+       (``mgn_wipe_setup``, ``mgn_wipe_fill``) had no reset. Each is
        loaded at job start before any use, and its readers wait on reset
-       state, so nothing depends on the power-up value.
+       state, so nothing depended on the power-up value.
      - minor
-     - None in this release. A reset is to be added.
-     - By reading only (:doc:`rtl_review`)
+     - The ten registers take the unit's asynchronous reset to zero. In
+       ``mgn_wipe_setup`` they share two blocks with ``blk_pass_period_q``,
+       ``blk_plane_period_q``, ``blk_freq32_q`` and ``seg_rot_q``, which
+       are reset with them.
+     - Unreset-register scan (no control register left without reset),
+       ``make test-wipe``
    * - U3
-     - The SRAM cell wrappers stop an unsupported macro size with
-       ``$error`` in an initial block, which synthesis may ignore. No size
-       of the shipped build reaches that branch.
+     - The SRAM cell wrappers stopped an unsupported macro size with
+       ``$error`` in an initial block, which lint passed. No size of the
+       shipped build reaches that branch.
      - minor
-     - None in this release. A guard that every tool refuses is to
-       replace it.
-     - ``make test-lib`` (every shipped macro size maps)
+     - The unsupported branch instantiates a module that does not exist,
+       so lint, synthesis and the simulator all stop at elaboration.
+     - A 100 x 32 cell refused by each tool (:doc:`lib`, Macro mapping),
+       ``make test-lib`` (every shipped macro size maps)
    * - U4
-     - ``mgn_fe_stream.v`` holds 651 lines of logic, over the house limit
+     - ``mgn_fe_stream.v`` held 651 lines of logic, over the house limit
        of about 600.
      - style
-     - None in this release. It splits at the decimators.
-     - By reading only
+     - The CIC and half-band decimators moved into ``mgn_fe_decim``
+       (342 lines of logic), and ``mgn_fe_stream`` keeps 392.
+     - ``make equiv-split`` on ``mgn_fe_stream`` (proved equal from reset),
+       ``make test-fe``, ``make lint``, ``make elab``

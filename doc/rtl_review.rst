@@ -101,7 +101,8 @@ value. They still rely on that ordering, and the rule asks for a reset.
 The fix is an asynchronous reset on these ten registers. Zero will do,
 because each of them is still loaded before its first use in a job.
 ``job_segment_q`` and ``job_code_planes_q`` beside them are already reset
-for the same reason.
+for the same reason. The reset was added after the review (see Changes
+after the review).
 
 The settings are the descriptor copies in ``mgn_wipe_setup.v`` (lines 221
 and 266) and ``blk_point_rate_q`` in ``mgn_wipe_fill.v``. We did not count
@@ -170,8 +171,8 @@ each candidate by hand. Latches were left to the elaboration tools.
        tables of tracking and loop assist (24) and the hand-off reports (4).
        No loop reads a wrapper or an array behind one.
    * - Modules split past about 600 lines of logic
-     - not met
-     - ``fe/mgn_fe_stream.v`` has 651 non-blank, non-comment lines.
+     - not met, met after the review
+     - ``fe/mgn_fe_stream.v`` had 651 non-blank, non-comment lines.
        ``mgn_top.v`` has 970, but it is structure only (one ``assign``, no
        ``always``). The two twiddle ROMs have 2,058 each, all of it a
        generated case table.
@@ -186,7 +187,7 @@ each candidate by hand. Latches were left to the elaboration tools.
        376, 537 and 538, ``mgn_det_scan.v`` 120, ``mgn_det_seg.v`` 362 and
        ``mgn_det_term.v`` 39 and 40.
    * - No initial block in shipped RTL
-     - not met
+     - not met, met after the review
      - ``lib/mgn_sram_1p_cell.v`` 252 and ``lib/mgn_sram_2p_cell.v`` 300.
    * - No latch
      - met
@@ -236,6 +237,43 @@ already include ``mgn_defs.vh``. Nine do not (``mgn_det_accum``,
 ``mgn_icm_regs``, ``mgn_pk_report``, ``mgn_wipe_fill`` and
 ``mgn_wipe_regs``). As an example, ``mgn_fe_stream.v`` declares its pipeline
 ticks with ``MGN_TICK_W`` but its ``out_tick`` port as ``[47:0]``.
+
+Changes after the review
+------------------------
+
+The three open points were changed after the release layouts, each in a
+commit of its own. The full table at the end of this document shows the
+registers without reset as they are now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Point
+     - Change
+     - Checked by
+   * - Ten wipe registers without reset
+     - ``blk_pass_q``, ``blk_plane_q``, ``blk_sub_q`` and the five
+       ``seg_`` order registers of ``mgn_wipe_setup`` take the unit's
+       asynchronous reset, together with the other registers of their two
+       blocks (``blk_pass_period_q``, ``blk_plane_period_q``,
+       ``blk_freq32_q``, ``seg_rot_q``). ``pending_steps_q`` and
+       ``book_steps_q`` of ``mgn_wipe_fill`` moved into a reset block of
+       their own, and ``book_frac_q`` stays a tag.
+     - The scan now finds 146 blocks with 783 registers and no finding.
+       ``make test-wipe`` passes.
+   * - ``$error`` guard of the SRAM cells
+     - The unsupported branch instantiates a module that does not exist,
+       and the initial blocks are gone.
+     - Each tool refused a 100 x 32 cell (:doc:`lib`, Macro mapping).
+       ``make test-lib`` passes.
+   * - Length of ``mgn_fe_stream``
+     - Stages 5 to 10, the CIC and half-band decimators, moved into
+       ``mgn_fe_decim`` (342 lines of logic). ``mgn_fe_stream`` keeps
+       decode, DC removal, the mixer and the rate select (392 lines).
+     - ``make equiv-split`` (proved equal from reset, with ``mgn_fe_hist``
+       compared at its pins), ``make test-fe``, ``make lint`` and
+       ``make elab``
 
 What was not checked
 --------------------

@@ -2297,6 +2297,7 @@ went by names and did not open the RTL of every register. The RTL review
 (:doc:`rtl_review`) then classified every register without reset from the
 RTL itself and found ten control registers of the carrier wipe among them,
 each loaded at job start before any use (row U2 of :doc:`design_review`).
+They have a reset now, but the netlists above were synthesized before that.
 
 Synthesis reports 1,832 register bits that it turned into constants, and it
 takes an unreset one among them to power up at its constant. Those flops
