@@ -2163,6 +2163,9 @@ runs the same tests on the netlist already in ``build/synth``, and
 four-state with no random start, so every flop and every macro word starts
 at X. It is also zero-delay, because the cell models' timing is switched
 off. The tests and the simulator's results land in ``build/gls``.
+``make gls-rtl`` runs the same test modules on the RTL from X with every
+unit checker bound, which takes seconds and is the first check of a new
+netlist test.
 
 .. list-table::
    :header-rows: 1
@@ -2222,15 +2225,24 @@ Tests
        zero), and ``bready`` must be high at the end. Cycles in which
        ``prdata``, ``awaddr``, ``awlen``, ``wdata`` or ``wlast`` has X
        bits are only counted in the log.
-   * - ``test_gls_job.coherent_127_256_netlist``
-     - A coherent job with the 127-chip test code, 256 points, four
-       rotation bins and one pass, with a grid dump, on 2,640 captured
-       samples at 20.46 Msps. The job is pushed as soon as capture is
-       armed, and its reader waits for capture. The report (all 32 words)
-       and the 1,024 dump words must equal the model's, as in
-       ``test_top_jobs``, and the port checks of the reset test hold in
-       every cycle. The snapshot signature check of the RTL tests is left
-       out to save a third of the run.
+   * - ``test_gls_job.coherent_127_256_one_bin_netlist``
+     - The shortest job that still runs the whole chain. The 127-chip test
+       code runs at 127/256 × 20.46 Mchip/s, so one code period spans
+       exactly 256 samples at 20.46 Msps. A coherent job with 256 points,
+       one rotation bin, one pass and a grid dump reads those 256 samples
+       (``SPP`` = 256), which capture takes in 768 core cycles. The player
+       starts after 8 quiet lines, the bench polls the snapshot tag until
+       the session starts, reads its first tick and pushes the job while
+       capture goes on, and it polls ``RING_WR`` every 32 cycles. The
+       report (all 32 words) and the 256 dump words must equal the
+       model's, and the port checks of the reset test hold in every
+       cycle. On the RTL the report is in the ring 2,812 core cycles
+       after the start.
+   * - ``test_gls_job_long.coherent_127_256_four_bins_netlist``
+     - The earlier job, kept for a faster machine: four rotation bins and
+       one pass of the code at 1.023 Mchip/s (2,540 samples) on 2,640
+       captured samples, with 1,024 dump words. It needs 12,704 core
+       cycles and runs only when ``GLS_MODULES`` names it.
 
 Results
 ~~~~~~~
