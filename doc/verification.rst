@@ -2270,11 +2270,49 @@ simulations, at a load average of 3 to 30 on its 8 cores.
        reads took 3,210 core cycles, and the simulation 2,736 s at 1.3
        cycles a second, 7.4 GB at most.
    * - ``make gls-sim GLS_MODULES=test_gls_job``, ``GLS_THREADS=1``
-     - Not finished. The first 500 of the 12,704 core cycles took 618 s
-       (0.81 cycles a second), and the next 500 had not finished 11
-       minutes later, so the run would have needed four hours or more. It
-       was stopped after 1,300 s with no port fault in the log, and the
-       job report and dump were not compared. The simulator held 11.2 GB.
+     - The four-bin job, now ``test_gls_job_long``. Not finished. The
+       first 500 of the 12,704 core cycles took 618 s (0.81 cycles a
+       second), and the next 500 had not finished 11 minutes later, so the
+       run would have needed four hours or more. It was stopped after
+       1,300 s with no port fault in the log, and the job report and dump
+       were not compared. The simulator held 11.2 GB.
+
+A third netlist was synthesized for the one-bin job from commit
+``0c51d74``, whose ``rtl/`` and ``syn/`` equal those of ``1c1fb5e``. It
+has the same 1,065,062 cells, 158,187 registers and +3.21 ns of worst setup
+slack. It does not contain the changes of rows U2 to U4 of
+:doc:`design_review`, which came later. The load average was below 1
+during synthesis and 7 to 33 during the simulations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make synth SYNTH_THREADS=4``
+     - 4 minutes
+   * - ``make gls-sim GLS_MODULES=test_gls_job GLS_TIMEOUT=480`` with
+       ``GLS_THREADS`` 1, 2 and 4, one after the other
+     - Eight minutes each, cut off by the time-out, to pick the thread
+       count. One thread reached 1,100 core cycles in 428 s of simulation
+       (2.6 cycles a second, load 1 to 3). Two threads reached 900 in
+       443 s (2.0 cycles a second, load 3 to 10). Four threads passed reset
+       but had not reached 100 cycles after six minutes (load 10 to 28)
+       and got 44 % of a core. The load rose during the trials, so the
+       figures compare roughly, but more threads never helped. Each held
+       10.7 to 12.2 GB.
+   * - ``make gls-sim GLS_MODULES=test_gls_job GLS_THREADS=1
+       GLS_TIMEOUT=7200``
+     - Passes. The report (all 32 words, eight valid peaks) and all 256
+       dump words equal the model's, and no port fault was seen in the
+       2,812 core cycles. The session started at core cycle 148 and the
+       report was in the ring at cycle 2,812. Simulation took 1,137 s
+       (2.47 cycles a second) and the whole target 1,171 s with the build,
+       at 12.5 GB at most. ``wdata`` and ``wlast`` had X bits in 2,065 and
+       2,082 of the 2,812 sampled cycles, which the test only counts. The
+       probe again found 54,878 flops still X 16 cycles after reset, 132
+       of them with a reset, as on the release netlist.
 
 Earlier netlists, before the tracking, loop-assist, C/N0 and restart
 changes, passed the same reset test (547 registers then) at 2.2 cycles a
@@ -2323,8 +2361,10 @@ Limits of the netlist checks
   shows logic and X behaviour only. Timing is known only from the synthesis
   estimate.
 * The macros are the project's stand-ins, not the kit's models.
-* No job has run on a netlist to the end. At 1 to 2 cycles a second a
-  full ``make gls`` (16,100 cycles for both tests) takes three hours or
-  more on a shared machine, and the job test alone holds 11 GB.
+* One job has run on a netlist to the end, the one-bin coherent job of
+  ``test_gls_job``. It covers a single bin, pass and detector, and the
+  four-bin job of ``test_gls_job_long`` (12,704 cycles, about 90 minutes
+  at 2.5 cycles a second) has not been run to the end. The reset test was
+  not run again on the third netlist. Each netlist run holds 11 to 13 GB.
 * Verilator was tried on the netlist as a faster stand-in for the job test
   and gave no result (see ``tools/README.rst``).
