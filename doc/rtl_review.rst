@@ -270,7 +270,10 @@ registers without reset as they are now.
    * - Length of ``mgn_fe_stream``
      - Stages 5 to 10, the CIC and half-band decimators, moved into
        ``mgn_fe_decim`` (342 lines of logic). ``mgn_fe_stream`` keeps
-       decode, DC removal, the mixer and the rate select (392 lines).
+       decode, DC removal, the mixer and the rate select (392 lines). The
+       new module declares its three tick ports as ``[47:0]``, like the
+       stream's own ports, so the literal-width count of ports rises from
+       265 to 268.
      - ``make equiv-split`` (proved equal from reset, with ``mgn_fe_hist``
        compared at its pins), ``make test-fe``, ``make lint`` and
        ``make elab``
