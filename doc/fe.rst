@@ -60,7 +60,9 @@ are not counted as dropped while the write side is held in reset.
 The core side keeps the tick modulo 10 in a separate 4-bit counter, which
 the decimators use. It is advanced with the modulo-10 drop count, and when
 the 48-bit tick wraps it is corrected by 4 (2^48 is 6 modulo 10), so it
-always equals the tick modulo 10.
+always equals the tick modulo 10. The decimated streams therefore keep
+their tick phases across the wrap, with one longer step there, and every
+unit orders ticks modulo 2^48 (interface document, Tick order).
 
 Stream processing
 -----------------
@@ -438,5 +440,9 @@ always has a pending restart, and the one-cycle register response. ``mgn_lib_chk
      - A frozen notch keeps its seed frequency and follows the model, and
        once disengaged the output equals the tap again
 
-The tick wrap after 2^48 entries and a drop count above 2^32 (which only
-``DROP_COUNT`` saturates at) were not simulated.
+A drop count above 2^32 (which only ``DROP_COUNT`` saturates at) was not
+simulated. The tick wrap after 2^48 entries is simulated at 20.46 Msps on
+both streams by the top-level test ``test_top_tick_wrap``, which deposits
+the tick counter (``tick_next_q`` and its phase in ``mgn_fe_tick``) 2 ms
+below 2^48. The decimated streams across the wrap were not simulated (see
+Known issues in the README).

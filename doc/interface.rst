@@ -85,6 +85,52 @@ The front end may hold ``fe_*_valid`` low in any cycle. The block treats
 a missing sample as a gap (see Front end), because every stream sample is
 tied to a tick of the 20.46 MHz sample clock.
 
+Tick order
+----------
+
+Time in the block is the *tick*, the 48-bit count of 20.46 MHz sample
+periods that the front end gives every sample (see :doc:`fe`). It counts
+modulo 2^48 and wraps from 2^48 − 1 to 0 once every 159 days. Every tick
+that firmware writes (``START_TICK``, the tracking ``CMD_TICK``,
+``EPOCH_START``, the snapshot's ``RD1_TICK``, the monitor's ``SNAP_TICK``)
+and every tick the block reports is such a 48-bit value, and sums and
+differences of ticks are taken modulo 2^48.
+
+Wherever the block orders two ticks, it compares them modulo 2^48 by the
+sign of their 48-bit difference. Tick a is *at or after* tick b when
+
+    (a − b) mod 2^48 < 2^47,
+
+*after* b when it is at or after b and not equal to it, and *before* b when
+it is not at or after b. This is the true order of the two while they lie
+less than 2^47 ticks (79 days) apart, on either side of the wrap, and it is
+the only order the block uses: "at or after", "before", "reaches" and
+"passed" of a tick in this document and in the unit documents mean it.
+Firmware therefore keeps every tick it commands within 2^47 ticks of the
+current tick. A tick commanded further ahead is taken as already past, and
+one further back as still to come. The order applies to
+
+* the first sample of a job or window (the first sample whose tick is at
+  or after the start tick) and the replay readers' checks against the held
+  ticks (:doc:`snap`),
+* the start, stop and measurement epoch of a tracking channel
+  (:doc:`trk`),
+* the time base's epochs and the hand-off's start tick (:doc:`lpa`).
+
+2^48 is 6 modulo 10. The front end keeps the tick's residues modulo 5 and
+10 as those of the 48-bit value, so a stream at 4.092 Msps has its samples
+on ticks that are 4 modulo 5 and one at 2.046 Msps on ticks that are 9
+modulo 10 on both sides of the wrap, and the step across the wrap is 6 or
+16 ticks instead of 5 or 10. The *grid* of ticks that are 9 modulo 10, where
+every stream rate has a sample, steps from 2^48 − 7 to 9. Where the block
+rounds a tick up to the grid (the time base's first epoch, the hand-off's
+start tick), it takes the first grid tick at or after it, so 2^48 − 3
+rounds to 9, and a step of the time base along the grid whose sum passes
+2^48 moves on by 6 ticks to the grid. At 20.46 Msps the wrap is one tick
+like any other, and a snapshot session and a job run across it. At 4.092
+and 2.046 Msps the longer step across the wrap starts a new snapshot
+session (:doc:`snap`), so a job at these rates does not straddle the wrap.
+
 APB4 slave
 ----------
 
@@ -293,7 +339,8 @@ fields at job start, so writes to the staging registers or to unit
 registers during a job never change it.
 
 Samples and periods are counted at the job's stream rate. Sample 0 of a
-job is the first stream sample whose tick is at or after ``START_TICK``.
+job is the first stream sample whose tick is at or after ``START_TICK``
+(see `Tick order`_).
 Code period j begins at sample position j × ``SPP``. Block (p, h) of plane
 h and pass p covers the ``P`` code periods that begin with period
 p × ``P`` + h × ``HOFF``.

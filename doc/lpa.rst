@@ -343,17 +343,20 @@ Time base
 ---------
 
 Writing ``EPOCH_CTRL.EN`` from 0 to 1 arms the time base. The unit rounds
-``EPOCH_START`` up to the first tick t >= ``EPOCH_START`` with t mod 10 = 9
-(a sequential remainder, 48 cycles) and offers it on ``lpa_epoch_tick``
-with ``lpa_epoch_arm`` high. When ``trk_epoch_done`` pulses, that tick
-becomes ``EPOCH_LAST``, ``EPOCH_COUNT`` goes up by one, the ``EPOCH``
-status is set, and the next epoch is 10 × ``EPOCH_PERIOD`` ticks later.
-``EPOCH_PERIOD`` counts in units of 10 ticks, so every epoch falls on a
-tick that is 9 modulo 10, where every stream rate has a sample, and all
-channels latch at the same instant. Clearing ``EN`` drops
-``lpa_epoch_arm`` and leaves ``EPOCH_COUNT`` as it is. Firmware must choose
-``EPOCH_START`` ahead of the current tick, and a period of 0 is treated as
-1.
+``EPOCH_START`` up to the first tick t at or after ``EPOCH_START`` with
+t mod 10 = 9 (a sequential remainder, 48 cycles) and offers it on
+``lpa_epoch_tick`` with ``lpa_epoch_arm`` high. When ``trk_epoch_done``
+pulses, that tick becomes ``EPOCH_LAST``, ``EPOCH_COUNT`` goes up by one,
+the ``EPOCH`` status is set, and the next epoch is 10 × ``EPOCH_PERIOD``
+ticks later. ``EPOCH_PERIOD`` counts in units of 10 ticks, so every epoch
+falls on a tick that is 9 modulo 10, where every stream rate has a sample,
+and all channels latch at the same instant. Both steps follow the tick
+order and its grid (interface document, Tick order): ``EPOCH_START`` from
+2^48 − 6 to 2^48 − 1 rounds to 9, and a step whose sum passes 2^48 moves
+on by 6 ticks, so the epoch after 2^48 − 7 with a period of 1 is 9.
+Clearing ``EN`` drops ``lpa_epoch_arm`` and leaves ``EPOCH_COUNT`` as it
+is. Firmware must choose ``EPOCH_START`` ahead of the current tick, and
+less than 2^47 ticks ahead, and a period of 0 is treated as 1.
 
 A pulse on ``fe_evt_gap_a`` or ``fe_evt_gap_b`` means the tick has lost
 samples of that stream, so latched phases no longer follow from the
@@ -392,7 +395,8 @@ a sequential 32 × 32 multiplier (one bit a cycle) and the sequential
 divider. Every quantity is at the job's sample rate, with R = 10, 5 or 1
 ticks per sample for ``RATE`` 0, 1 or 2, and L = ``GEN_LEN`` + 1::
 
-  T_start = the first tick t >= t_cmd + HO_MARGIN with t mod 10 = 9
+  T_start = the first tick t at or after (t_cmd + HO_MARGIN) mod 2^48
+            with t mod 10 = 9, in tick order
   S_ref   = floor(((REF_TICK - START_TICK) mod 2^48) / R)
   S_fwd   = floor(((T_start - REF_TICK) mod 2^48) / R)
 
@@ -408,7 +412,10 @@ ticks per sample for ``RATE`` 0, 1 or 2, and L = ``GEN_LEN`` + 1::
   Ar      = (c_mid × S_fwd) mod (L × 2^32)
   phase   = (Ar - Xr) mod (L × 2^32)
 
-Here f_pk is the peak's carrier and p its point. ``CARR_FREQ``,
+T_start is rounded up on the grid of the interface document's Tick order,
+so a sum t_cmd + ``HO_MARGIN`` from 2^48 − 6 to 2^48 − 1 gives 9, and the
+two differences count the samples across the wrap. Here f_pk is the peak's
+carrier and p its point. ``CARR_FREQ``,
 ``CARR_RATE``, f_pk, f_ref and f_start are signed, and the differences
 f - ``CARR_FREQ`` are taken as signed 32-bit values. ``HO_RATIO`` is the
 code chips per carrier cycle, unsigned × 2^32 (1/1540 at L1, 1/1200 at L2,

@@ -90,6 +90,8 @@ A reader takes a window request (``wipe_rd_req`` with ``wipe_rd_tick`` Ts
 and ``wipe_rd_len`` L, or the ``icm_rd_`` signals for reader 1) while
 idle and ignores it while busy. The window is the L samples that start
 with the first sample of the current session whose tick is at or after Ts.
+Every tick comparison of the readers is in tick order (interface document,
+Tick order), and tick sums are taken modulo 2^48.
 A window of length 0 ends at once with no sample and no error.
 
 Setup
@@ -104,13 +106,17 @@ exists, the window ends with the no-data error. Otherwise the reader takes
 T0 and R of the current session. Capture that is stopped again before its
 first new sample leaves the previous session current and readable.
 
-A window must not reach back before the session. When Ts + R <= T0 some
-sample position at or after Ts is older than the session, so the window
-ends with the gap error. Otherwise the first sample is
+A window must not reach back before the session. The reader forms
+D = (Ts − T0 + R − 1) mod 2^48. When D is before 0 in tick order (D is
+2^47 or more), that is when Ts + R is at or before T0, some sample
+position at or after Ts is older than the session, so the window ends with
+the gap error. Otherwise the first sample is
 
-    n0 = floor((Ts − T0 + R − 1) / R)
+    n0 = floor(D / R)
 
-and its tick is T0 + n0 × R. The division is done by a small radix-4
+and its tick is (T0 + n0 × R) mod 2^48. A window that starts 2^47 or more
+ticks after T0 (a session of over 79 days) is outside the range of the
+order and ends with the gap error too. The division is done by a small radix-4
 divider by 5 (for R = 10 the dividend is halved first) in 24 cycles. The
 first read can therefore be issued 28 cycles after the request, or 5
 cycles after it when R = 1.
@@ -125,9 +131,9 @@ of that cycle, in this order:
 
 1. Capture has started a new session since the reader took T0: the
    window ends with the gap error (3).
-2. t is below the oldest held tick: the window ends with the lapped error
+2. t is before the oldest held tick: the window ends with the lapped error
    (1).
-3. t is above ``LAST_TICK``, or no word of the session is written yet:
+3. t is after ``LAST_TICK``, or no word of the session is written yet:
    if capture is running the reader waits and checks again in the next
    cycle, and if capture has stopped the window ends with the no-data
    error (2).
@@ -137,6 +143,18 @@ of that cycle, in this order:
 Because every check compares 48-bit ticks, replay cannot overtake capture,
 even for a window that starts more than a buffer ahead. Such a reader
 simply waits until capture reaches its first sample.
+
+At 20.46 Msps a session runs on across the tick wrap (the tick after
+2^48 − 1 is 0, the previous tick plus 1 modulo 2^48), and a window may
+straddle the wrap or lie past it, like any other. At 4.092 and 2.046 Msps
+the front end's step across the wrap is 6 or 16 ticks, so capture starts a
+new session at the first sample after it. A window whose first sample
+would follow the wrap in the old session's numbering (for example one that
+starts within R − 1 ticks below 2^48) has a first tick that the session
+never gets: the reader waits for it, and the window ends with the gap
+error when the new session starts. A request made after that reads the new
+session. Before the tick order, such a window ended at once with the
+lapped error, because its first tick wrapped to a value below T0.
 
 When a check ends the window with an error, the samples of the words
 already read are delivered first. Then ``snap_rdK_err`` pulses for one
@@ -214,8 +232,14 @@ front-end stream and compares every replayed sample and error with a
 Python model of the capture buffer written from this document. It covers
 rate change, a window far ahead, lapping, no data, a read of the word
 being written, capture across a front-end gap, both readers at once,
-capture priority on a bank, and windows requested between a re-arm and
+capture priority on a bank, windows requested between a re-arm and
 its first sample (one inside the new session, one before it, and one after
-capture is stopped again). The bound checker ``mgn_snap_chk`` asserts
+capture is stopped again), and windows across the tick wrap
+(``windows_across_the_tick_wrap``: a session at 20.46 Msps from 3,000 ticks
+below 2^48, a window requested ahead of capture that waits and then
+streams across the wrap, windows from both readers that straddle or follow
+it, one before the session, and at 4.092 Msps, with the bench's player
+keeping the 5-tick step, windows from 1 and 4 ticks below 2^48). The model
+compares ticks in tick order as the readers do. The bound checker ``mgn_snap_chk`` asserts
 that no read precedes the write of its sample, that every completed word
 is written in the next cycle, and the reader stream rules.

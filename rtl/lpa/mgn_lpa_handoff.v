@@ -46,6 +46,7 @@ module mgn_lpa_handoff (
 
   `include "mgn_defs.vh"
   `include "mgn_lpa_defs.vh"
+  `include "mgn_tick.vh"
 
   localparam [4:0] HO_IDLE = 5'd0;
   localparam [4:0] HO_LOOKUP = 5'd1;
@@ -463,10 +464,11 @@ module mgn_lpa_handoff (
           end
         end
 
-        // start tick: first tick at or after the target that is 9 modulo 10
+        // start tick: first tick at or after the target that is 9 modulo 10, in tick order
         HO_MOD10: begin
           if (div_done) begin
-            ho_tick_q  <= ho_tick_q + {{(MGN_TICK_W - 4) {1'b0}}, 4'd9 - div_rem[3:0]};
+            ho_tick_q  <= mgn_tick_grid_add(ho_tick_q,
+                                            {{(MGN_TICK_W - 4) {1'b0}}, 4'd9 - div_rem[3:0]});
             ho_op_q    <= 1'b1;
             ho_state_q <= HO_SREF;
           end

@@ -1,6 +1,7 @@
 // Receiver time base. Arming rounds the start tick up to 9 modulo 10 with a
 // sequential remainder, then offers one epoch tick at a time to tracking and
-// steps it by the period when tracking reports the epoch latched.
+// steps it by the period when tracking reports the epoch latched. Both stay
+// on the 9-modulo-10 grid across the tick wrap (mgn_tick.vh).
 module mgn_lpa_time (
     input  wire        clk,
     input  wire        rst_n,
@@ -23,6 +24,7 @@ module mgn_lpa_time (
 
   `include "mgn_defs.vh"
   `include "mgn_lpa_defs.vh"
+  `include "mgn_tick.vh"
 
   localparam integer MOD_W = 4;
 
@@ -91,9 +93,10 @@ module mgn_lpa_time (
       end else if (time_rounding_q && time_mod_done) begin
         time_rounding_q <= 1'b0;
         time_armed_q    <= 1'b1;
-        time_next_q     <= time_start_q + {{(MGN_TICK_W - MOD_W) {1'b0}}, 4'd9 - time_mod_rem};
+        time_next_q     <= mgn_tick_grid_add(time_start_q,
+                                             {{(MGN_TICK_W - MOD_W) {1'b0}}, 4'd9 - time_mod_rem});
       end else if (time_epoch) begin
-        time_next_q <= time_next_q + time_step;
+        time_next_q <= mgn_tick_grid_add(time_next_q, time_step);
       end
 
       // completed epochs

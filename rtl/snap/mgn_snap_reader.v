@@ -36,7 +36,10 @@ module mgn_snap_reader (
     output wire [  1:0] last_err
 );
 
-  localparam integer TICK_W = 48;
+  `include "mgn_defs.vh"
+  `include "mgn_tick.vh"
+
+  localparam integer TICK_W = MGN_TICK_W;
   localparam integer LEN_W = 24;
   localparam integer ADDR_W = 15;
   localparam integer NUM_W = 18;
@@ -64,12 +67,13 @@ module mgn_snap_reader (
   reg  [       1:0] rd_last_err_q;
 
   // setup
-  // setup: the start tick less T0, then plus R - 1; a negative sum means the
-  // window reaches back before the session
-  reg  [  TICK_W:0] setup_diff_q;
-  wire [  TICK_W:0] setup_sum = setup_diff_q + {45'd0, rd_step_q - 4'd1};
-  wire [TICK_W-1:0] setup_dividend = setup_sum[TICK_W-1:0];
-  wire              setup_before_session = setup_sum[TICK_W];
+  // setup: the start tick less T0, then plus R - 1, modulo 2^48; a sum that
+  // is before zero in tick order means the window reaches back before the
+  // session
+  reg  [TICK_W-1:0] setup_diff_q;
+  wire [TICK_W-1:0] setup_sum = setup_diff_q + {44'd0, rd_step_q - 4'd1};
+  wire [TICK_W-1:0] setup_dividend = setup_sum;
+  wire              setup_before_session = !mgn_tick_at_or_after(setup_sum, {TICK_W{1'b0}});
 
   // radix-4 divide by 5; for a 10-tick step the dividend is halved first
   reg  [TICK_W-1:0] div_dividend_q;
@@ -138,10 +142,10 @@ module mgn_snap_reader (
   wire run = (rd_state_q == ST_RUN);
   wire issue_wants = run && !rd_err_pending_q && (issue_remain_q != 0) && (slots_used < 2'd2);
 
-  // read-cycle checks against capture
+  // read-cycle checks against capture, in tick order
   wire check_restart = rd_restart_q || cap_start;
-  wire check_lapped = cap_written && (issue_tick_q < cap_oldest_tick);
-  wire check_unwritten = !cap_written || (issue_tick_q > cap_last_tick);
+  wire check_lapped = cap_written && !mgn_tick_at_or_after(issue_tick_q, cap_oldest_tick);
+  wire check_unwritten = !cap_written || !mgn_tick_at_or_after(cap_last_tick, issue_tick_q);
   wire check_ok = !check_restart && !check_lapped && !check_unwritten;
   wire issue_fire = issue_wants && check_ok && rd_grant;
 
@@ -193,7 +197,7 @@ module mgn_snap_reader (
       rd_err_code_q    <= 2'd0;
       rd_err_pending_q <= 1'b0;
       rd_last_err_q    <= 2'd0;
-      setup_diff_q     <= {(TICK_W + 1) {1'b0}};
+      setup_diff_q     <= {TICK_W{1'b0}};
       div_dividend_q   <= {TICK_W{1'b0}};
       div_low_bit_q    <= 1'b0;
       div_rem_q        <= 3'd0;
@@ -270,7 +274,7 @@ module mgn_snap_reader (
         ST_SETUP: begin
           rd_restart_q <= 1'b0;
           rd_step_q    <= cap_tick_step;
-          setup_diff_q <= {1'b0, rd_start_q} - {1'b0, cap_t0};
+          setup_diff_q <= rd_start_q - cap_t0;
           // A re-armed capture hides the old session until its first sample.
           if (cap_session && !cap_rearm_wait) begin
             rd_state_q <= ST_OFFSET;

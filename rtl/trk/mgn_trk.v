@@ -68,6 +68,7 @@ module mgn_trk (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_tick.vh"
 
   localparam integer BUF_BUS_W = TRK_BUF_DEPTH * TRK_ENTRY_W;
   localparam [4:0] CHANNEL_LAST = 5'd23;
@@ -407,10 +408,12 @@ module mgn_trk (
         epoch_pass_a_q <= 1'b0;
         epoch_pass_b_q <= 1'b0;
       end
-      if (lpa_epoch_arm && fe_a_out_valid && fe_a_out_tick >= lpa_epoch_tick) begin
+      if (lpa_epoch_arm && fe_a_out_valid &&
+          mgn_tick_at_or_after(fe_a_out_tick, lpa_epoch_tick)) begin
         epoch_pass_a_q <= 1'b1;
       end
-      if (lpa_epoch_arm && fe_b_out_valid && fe_b_out_tick >= lpa_epoch_tick) begin
+      if (lpa_epoch_arm && fe_b_out_valid &&
+          mgn_tick_at_or_after(fe_b_out_tick, lpa_epoch_tick)) begin
         epoch_pass_b_q <= 1'b1;
       end
     end

@@ -68,6 +68,7 @@ module mgn_trk_lane (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_tick.vh"
 
   localparam integer LANE_CH = 3;
   localparam [4:0] MS_LAST = 5'd19;
@@ -186,11 +187,11 @@ module mgn_trk_lane (
   wire [           47:0] s0_tick = s0_entry[63:16];
   wire                   s0_gap_flag = s0_entry[64];
 
-  // tick comparisons
-  wire                   s0_at_start = (s0_tick >= `TRK_PICK3(start_tick_q, s0));
-  wire                   s0_at_stop = (s0_tick >= `TRK_PICK3(stop_tick_q, s0));
+  // tick comparisons, in tick order
+  wire                   s0_at_start = mgn_tick_at_or_after(s0_tick, `TRK_PICK3(start_tick_q, s0));
+  wire                   s0_at_stop = mgn_tick_at_or_after(s0_tick, `TRK_PICK3(stop_tick_q, s0));
   wire                   s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
-  wire                   s0_past_epoch = epoch_arm && (s0_tick >= epoch_tick);
+  wire                   s0_past_epoch = epoch_arm && mgn_tick_at_or_after(s0_tick, epoch_tick);
 
   // state machine of the slot
   wire [            1:0] s0_state = `TRK_PICK3(state_q, s0);
