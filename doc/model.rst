@@ -84,6 +84,12 @@ Modules
        tables and excision ranges, in both layers
    * - ``scenario``
      - Ready-made signal and job pairs for tests and statistical runs
+   * - ``tickorder``
+     - The tick order of the interface document: 48-bit wrap, at or after
+       by the sign of the difference, distances, the 9-modulo-10 grid. The
+       front end gives 48-bit ticks, and ``snap``, ``wipe``, ``trk``,
+       ``trkloop`` and ``lpa`` compare and round ticks only through it, so
+       every model run may cross the wrap at 2^48
 
 Signal generator
 ----------------

@@ -10,6 +10,9 @@ module mgn_fe_stream_chk (
     input logic        evt_gap
 );
 
+  `include "mgn_defs.vh"
+  `include "mgn_tick.vh"
+
   localparam logic [1:0] Rate2M = 2'd0;
   localparam logic [1:0] Rate4M = 2'd1;
   localparam logic [1:0] Rate20M = 2'd2;
@@ -54,8 +57,10 @@ module mgn_fe_stream_chk (
       out_tick - last_tick_q == (run_rate_q == Rate20M ? 1 : run_rate_q == Rate4M ? 5 : 10))
   else $error("mgn_fe: tick %0d follows %0d without a gap flag", out_tick, last_tick_q);
 
+  // later in tick order, so across the wrap at 2^48 too
   ticks_rise :
-  assert property (out_valid && seen_q |-> out_tick > last_tick_q)
+  assert property (out_valid && seen_q |->
+      out_tick != last_tick_q && mgn_tick_at_or_after(out_tick, last_tick_q))
   else $error("mgn_fe: tick %0d not after %0d", out_tick, last_tick_q);
 
   // gap event

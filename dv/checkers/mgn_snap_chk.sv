@@ -154,7 +154,8 @@ module mgn_snap_chk (
     logic [47:0] offset;
     first  = shadow_tick[addr];
     offset = tick - first;
-    return shadow_valid[addr] && shadow_tag[addr] == cap_tag && tick >= first &&
+    // the offset is taken modulo 2^48, so a word may straddle the tick wrap
+    return shadow_valid[addr] && shadow_tag[addr] == cap_tag &&
         offset <= 48'(7 * cap_tick_step) && (offset % cap_tick_step) == 0;
   endfunction
 

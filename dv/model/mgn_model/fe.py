@@ -4,6 +4,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .tickorder import wrap
+
 RATE_20M, RATE_4M, RATE_2M = 2, 1, 0
 CIC_TAPS = np.array([1, 3, 6, 10, 15, 18, 19, 18, 15, 10, 6, 3, 1], dtype=np.int64)
 HALF_BAND_TAPS = np.array([3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3], dtype=np.int64)
@@ -104,7 +106,8 @@ def run_stream(i_port, q_port, mode, valid, rate, if_freq=0, dc_shift=0, first_t
     """
     valid = np.asarray(valid, dtype=bool)
     count = len(valid)
-    ticks = first_tick + np.arange(count, dtype=np.int64)
+    # 48-bit ticks, whose residues modulo 5 and 10 the decimators follow across the wrap
+    ticks = wrap(first_tick + np.arange(count, dtype=np.int64))
     levels_i = decode(i_port, mode)
     levels_q = decode(q_port, mode)
     breaks = np.zeros(count + 1, dtype=bool)

@@ -1,6 +1,8 @@
 """Bit-accurate loop assist: discriminators, loop filters, lock detectors, bit sync, time base, hand-off."""
 from dataclasses import dataclass, field
 
+from . import tickorder
+
 MASK32 = 0xFFFFFFFF
 MOD56 = 1 << 56
 ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
@@ -313,14 +315,17 @@ class DumpQueue:
 # time base
 
 def first_epoch(start):
-    """EPOCH_START rounded up to a tick that is 9 modulo 10."""
-    return start + (9 - start % 10) % 10
+    """EPOCH_START rounded up to a tick that is 9 modulo 10, in tick order (past the wrap too)."""
+    return tickorder.grid_round(start)
 
 
 def epoch_ticks(start, period, count):
+    """The epochs from EPOCH_START, each 10 x EPOCH_PERIOD ticks on along the 9-modulo-10 grid."""
     period = period or 1
-    first = first_epoch(start)
-    return [first + 10 * period * k for k in range(count)]
+    ticks = [first_epoch(start)]
+    while len(ticks) < count:
+        ticks.append(tickorder.grid_add(ticks[-1], 10 * period))
+    return ticks[:count]
 
 
 # hand-off
@@ -348,7 +353,7 @@ class HandOff:
 
 
 def start_tick(t_cmd, margin):
-    return first_epoch(t_cmd + margin)
+    return first_epoch(tickorder.wrap(t_cmd + margin))
 
 
 def handoff(job, ref_tick, point, carrier, t_start, ratio):

@@ -1,6 +1,8 @@
 """Bit-accurate snapshot quantizer, word packing and window bookkeeping."""
 import numpy as np
 
+from .tickorder import TICK_HALF, diff, wrap
+
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 WORDS = 32768
 LANES = 8
@@ -21,11 +23,16 @@ def pack_words(i_codes, q_codes):
 
 
 def window_start(request_tick, session_tick, rate):
-    """First session sample at or after the request tick, or None for a gap error."""
+    """First session sample at or after the request tick, or None for a gap error.
+
+    The offset from the session's first tick is taken modulo 2^48, and an offset that is
+    before zero in tick order reaches back before the session (doc/interface.rst, Tick order).
+    """
     r = TICKS_PER_SAMPLE[rate]
-    if request_tick + r <= session_tick:
+    offset = wrap(request_tick - session_tick + r - 1)
+    if offset >= TICK_HALF:
         return None
-    return (request_tick - session_tick + r - 1) // r
+    return offset // r
 
 
 def job_samples(out, thresh, start_tick, rate):
@@ -34,8 +41,10 @@ def job_samples(out, thresh, start_tick, rate):
     ``out`` is a front-end stream output of one session (no gap after its first sample).
     """
     r = TICKS_PER_SAMPLE[rate]
-    first = start_tick + ((r - 1 - start_tick) % r)
-    begin = int(np.searchsorted(out.tick, first))
+    first = wrap(start_tick + ((r - 1 - start_tick) % r))
+    # positions in tick order from the session's first sample, which may lie before a wrap
+    begin = int(np.searchsorted(diff(np.asarray(out.tick, dtype=np.int64), int(out.tick[0])),
+                                diff(first, int(out.tick[0])))) if len(out.tick) else 0
     if begin >= len(out.tick) or out.tick[begin] != first:
         raise ValueError(f"no captured sample at tick {first}")
     if out.gap[begin + 1 :].any():

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cgen
+from .tickorder import at_or_after, diff, order_key
 
 MASK32 = 0xFFFFFFFF
 MASK64 = 2**64 - 1
@@ -120,22 +121,26 @@ class Channel:
     ``freq_changes`` lists (tick, carr_freq, code_freq): the words in force for
     samples with that tick on. ``bitsync`` lists (tick, edge): bit sync set
     for the epochs that begin at or after that tick. ``gens`` lists (tick, gen):
-    the generation from samples with that tick on. ``data_bits`` lists
-    (tick, bits): the DATA_BITS register from that tick on.
+    the generation from samples with that tick on (the start tick's, 1, when
+    not given). ``data_bits`` lists (tick, bits): the DATA_BITS register from
+    that tick on. Ticks are 48-bit and compared in tick order, so a run may
+    cross the wrap at 2^48; the lists are kept in tick order from the start.
 
     ``run`` processes a whole stream; ``feed`` takes samples in pieces of
     constant frequency words, which a closed-loop run needs.
     """
 
-    def __init__(self, config, start, freq_changes=(), stop_tick=None, bitsync=(), gens=((0, 1),),
+    def __init__(self, config, start, freq_changes=(), stop_tick=None, bitsync=(), gens=None,
                  data_bits=None):
         self.config = config
         self.start = start
-        self.freq_changes = sorted(freq_changes)
+        order = order_key(start.tick)
+        self.freq_changes = sorted(freq_changes, key=lambda change: order(change[0]))
         self.stop_tick = stop_tick
-        self.bitsync = sorted(bitsync)
-        self.gens = sorted(gens)
-        self.data_bits = sorted(data_bits) if data_bits is not None else [(0, config.data_bits)]
+        self.bitsync = sorted(bitsync, key=lambda entry: order(entry[0]))
+        self.gens = sorted(gens if gens is not None else [(start.tick, 1)], key=lambda entry: order(entry[0]))
+        self.data_bits = (sorted(data_bits, key=lambda entry: order(entry[0])) if data_bits is not None
+                          else [(start.tick, config.data_bits)])
         self.generator = config.generator()
         self.both = self.generator.both
         self.period_steps = self.generator.chips_per_period
@@ -196,17 +201,18 @@ class Channel:
         return wrapped, np.zeros_like(wrapped)
 
     def taken(self, ticks):
-        """Mask of the stream samples that are samples of the run."""
-        keep = ticks >= self.start.tick
+        """Mask of the stream samples that are samples of the run: at or after the start tick and
+        before the stop tick, in tick order."""
+        keep = at_or_after(ticks, self.start.tick)
         if self.stop_tick is not None:
-            keep &= ticks < self.stop_tick
+            keep &= ~at_or_after(ticks, self.stop_tick)
         return keep
 
     @staticmethod
     def _at(schedule, tick, default):
         value = default
         for at, item in schedule:
-            if at <= tick:
+            if at_or_after(tick, at):
                 value = item
         return value
 
@@ -330,7 +336,10 @@ class Channel:
         x_q = np.asarray(stream.q, dtype=np.int64)[keep]
         gap = np.asarray(stream.gap, dtype=np.int64)[keep]
         words = [(self.start.tick, self.start.carr_freq, self.start.code_freq)] + self.freq_changes
-        cuts = [0] + [int(np.searchsorted(ticks, tick)) for tick, _, _ in words[1:]] + [len(ticks)]
+        # the samples of the run are at or after the start, so their distances from it are in order
+        position = diff(ticks, self.start.tick)
+        cuts = ([0] + [int(np.searchsorted(position, diff(tick, self.start.tick))) for tick, _, _ in words[1:]]
+                + [len(ticks)])
         for k, (_, carr, code) in enumerate(words):
             first, last = cuts[k], cuts[k + 1]
             if last > first:

@@ -4,6 +4,7 @@ from dataclasses import dataclass
 import numpy as np
 
 from . import lpa, trk
+from .tickorder import diff, wrap
 
 
 @dataclass
@@ -84,6 +85,8 @@ def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=
     x_i = np.asarray(stream.i, dtype=np.int64)[keep]
     x_q = np.asarray(stream.q, dtype=np.int64)[keep]
     gap = np.asarray(stream.gap, dtype=np.int64)[keep]
+    # distances from the start, in order across the tick wrap
+    positions = diff(ticks, channel.start.tick)
     words = (channel.start.carr_freq, channel.start.code_freq)
     pending = []
     outcomes = []
@@ -92,7 +95,7 @@ def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=
     while position < count:
         end = count
         if pending:
-            end = max(int(np.searchsorted(ticks, pending[0][0])), position)
+            end = max(int(np.searchsorted(positions, diff(pending[0][0], channel.start.tick))), position)
             if end == position:
                 words = pending.pop(0)[1:]
                 channel.freq_changes.append((int(ticks[position]), words[0], words[1]))
@@ -109,9 +112,9 @@ def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=
             outcome = assist.handle(BusDump.from_model(channel_index, dump), gen)
             outcomes.append(outcome)
             if outcome.update is not None:
-                pending.append((dump.tick + latency_ticks, outcome.update[0], outcome.update[1]))
+                pending.append((wrap(dump.tick + latency_ticks), outcome.update[0], outcome.update[1]))
             if outcome.bitsync is not None:
-                channel.bitsync.append((dump.tick + latency_ticks, outcome.bitsync))
+                channel.bitsync.append((wrap(dump.tick + latency_ticks), outcome.bitsync))
         if max_dumps is not None and len(channel.dumps) >= max_dumps:
             break
     return channel.dumps, outcomes

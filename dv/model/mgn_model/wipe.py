@@ -36,7 +36,7 @@ class Block:
 
 def first_tick(start_tick, rate):
     r = TICKS_PER_SAMPLE[rate]
-    return start_tick + ((r - 1 - start_tick) % r)
+    return (start_tick + ((r - 1 - start_tick) % r)) & MASK48
 
 
 def code_block(desc, generator):

@@ -1,4 +1,6 @@
-"""Capture buffer model of doc/snap.rst, fed with the same sample bursts as the bench players."""
+"""Capture buffer model of doc/snap.rst, fed with the same sample bursts as the bench players.
+Ticks are 48-bit and compared in tick order (doc/interface.rst, Tick order)."""
+from mgn_model.tickorder import TICK_HALF, wrap
 
 WORDS = 32768
 SAMPLES = WORDS * 8
@@ -58,13 +60,14 @@ class SnapModel:
     def _drop_partial(self):
         partial = self.count % 8
         for index in range(self.count - partial, self.count):
-            self.codes.pop(self.t0 + index * self.step, None)
+            self.codes.pop(wrap(self.t0 + index * self.step), None)
         self.count -= partial
 
     # intake
     def feed(self, stream, tick, gap, rate):
         if not self.running or stream != self.stream:
             return
+        tick = wrap(tick)
         if self.need_start or gap or tick != self.expect:
             if not self.need_start:
                 self.restarts += 1
@@ -80,7 +83,7 @@ class SnapModel:
         value_i, value_q = player_sample(tick, stream == 1)
         self.codes[tick] = (quantize(value_i, self.thresh), quantize(value_q, self.thresh))
         self.count += 1
-        self.expect = tick + self.step
+        self.expect = wrap(tick + self.step)
         if self.mode == 1 and self.count == SAMPLES:
             self.running = False
             self.full = True
@@ -97,30 +100,31 @@ class SnapModel:
 
     @property
     def last_tick(self):
-        return self.t0 + (self.written - 1) * self.step
+        return wrap(self.t0 + (self.written - 1) * self.step)
 
     @property
     def oldest_tick(self):
         if self.written <= SAMPLES:
             return self.t0
-        return self.last_tick - (SAMPLES - 1) * self.step
+        return wrap(self.last_tick - (SAMPLES - 1) * self.step)
 
     @property
     def wrap_tick(self):
         laps = (self.written - 1) // SAMPLES
-        return self.t0 + laps * SAMPLES * self.step
+        return wrap(self.t0 + laps * SAMPLES * self.step)
 
     def first_of_window(self, start_tick):
-        """Tick of the first sample of a window, or None when the window reaches before the session."""
-        if start_tick + self.step <= self.t0:
+        """Tick of the first sample of a window, or None when the window reaches before the session:
+        the offset from T0 plus R - 1, modulo 2^48, is before zero in tick order."""
+        offset = wrap(start_tick - self.t0 + self.step - 1)
+        if offset >= TICK_HALF:
             return None
-        number = (start_tick - self.t0 + self.step - 1) // self.step
-        return self.t0 + number * self.step
+        return wrap(self.t0 + offset // self.step * self.step)
 
     def window(self, start_tick, length):
         """Expected samples of a window, in order, from the ticks of the current session."""
         first = self.first_of_window(start_tick)
-        return [(first + index * self.step) for index in range(length)]
+        return [wrap(first + index * self.step) for index in range(length)]
 
     def code_at(self, tick):
         return self.codes.get(tick)

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 from mgn_watchdog import watchdog
+from mgn_model.tickorder import TICK_MODULUS, wrap
 import regbus
 from snap_model import ERR_GAP, ERR_LAPPED, ERR_NO_DATA, SAMPLES, SnapModel
 
@@ -572,6 +573,53 @@ async def window_after_rearm(dut):
     samples, error, _ = await bench.window(0, 9008, 40)
     assert error == 0
     bench.check_samples(samples, 9008, 40, "stopped after re-arm")
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def windows_across_the_tick_wrap(dut):
+    """Capture at 20.46 Msps runs on across the tick wrap at 2^48 in one session. A window requested
+    before capture reaches it waits and then streams across the wrap, windows that straddle the wrap or
+    follow it equal the model, and a window before the session still ends with the gap error. At
+    4.092 Msps, with the player keeping the 5-tick step across the wrap, a window that starts within
+    R - 1 ticks below 2^48 streams from the sample after the wrap."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.arm(stream=0)
+    t0 = TICK_MODULUS - 3000 + bench.rng.randrange(64)
+    ahead = TICK_MODULUS - 40
+    task = cocotb.start_soon(bench.window(0, ahead, 600, timeout=20_000))
+    await bench.cycles(3)
+    await bench.play(0, t0, 6000)
+    samples, error, _ = await task
+    assert error == 0, f"window across the wrap ended with error {error} after {len(samples)} samples"
+    bench.check_samples(samples, ahead, 600, "window requested ahead of capture")
+    assert bench.model.tag == 1 and await bench.reg_read(REG_STATUS) >> 16 == 1, "capture restarted at the wrap"
+    assert await bench.reg_tick(REG_SESSION_LO) == t0
+    assert await bench.reg_tick(REG_LAST_LO) == bench.model.last_tick < 3100
+
+    for reader in (0, 1):
+        start = TICK_MODULUS - bench.rng.randrange(100, 900)
+        samples, error, _ = await bench.window(reader, start, 1500, ready_chance=0.7)
+        assert error == 0
+        bench.check_samples(samples, start, 1500, f"reader {reader} across the wrap")
+        start = bench.rng.randrange(0, 1000)
+        samples, error, _ = await bench.window(reader, start, 700)
+        assert error == 0
+        bench.check_samples(samples, start, 700, f"reader {reader} after the wrap")
+    samples, error, _ = await bench.window(1, wrap(t0 - 1), 10)
+    assert samples == [] and error == ERR_GAP
+
+    # 4.092 Msps: ticks ..., 2^48 - 2, 3, 8, ... in one session
+    await bench.arm(stream=1)
+    t1 = TICK_MODULUS - 2 - 5 * 700
+    await bench.play(1, t1, 1400, rate=RATE_4M)
+    assert bench.model.tag == 2
+    for start, first in ((TICK_MODULUS - 1, 3), (TICK_MODULUS - 4, TICK_MODULUS - 2)):
+        samples, error, _ = await bench.window(0, start, 50)
+        assert error == 0, f"window from {start} ended with error {error}"
+        assert bench.model.first_of_window(start) == first
+        bench.check_samples(samples, start, 50, f"window from 2^48 - {TICK_MODULUS - start}")
 
 
 @cocotb.test()
