@@ -1034,6 +1034,41 @@ lock detector then declares phase lock on the wrong frequency, the prompt
 loses 3.9 dB to the frequency error, and the data signs alternate every
 dump, so bit sync never decides. The refine job leaves at most 167 Hz.
 
+Tick wrap (``test_top_tick_wrap``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tick wraps after 2^48 sample periods (159 days), which no other test
+reaches. Right after reset the bench deposits the front end's core-side
+tick counter (``u_fe.u_tick.tick_next_q`` and its modulo-10 phase
+``tick_next_phase_q``) with cocotb's ``Deposit``, 41,000 ticks (2 ms) below
+2^48. This is a backdoor of the bench only: the block has no register or
+switch for it, and the coverage build makes these two registers public
+besides the testbench. From there the test runs like the tracking tests
+(``top_trk.py``), whose helpers order ticks with the model's
+``tickorder``, with both streams at 20.46 Msps, all loops under
+``OVERRIDE`` and every expected value from the model
+(:doc:`interface`, Tick order):
+
+* the snapshot captures stream A in one session across the wrap, and a
+  PCND job (127-chip code at 4.092 Mcps, 256 points, four rotations, two
+  passes, dump on) pushed before capture reaches its start replays a window
+  from 700 ticks below 2^48 over the wrap; report and dump equal the model,
+* channel 2 (stream A, 255-chip code) starts 2 ms before the wrap and
+  tracks across it,
+* 2,000 ticks before the wrap, channel 5 (stream B) gets a stop for 500
+  ticks after it and channel 9 (stream B) a start for 700 ticks after it;
+  300 ticks before the wrap channel 5 still runs and channel 9 has not
+  started, and afterwards each changed state at its tick,
+* the time base, armed for 3,003 ticks below 2^48 with a period of 400
+  ticks, gives epochs on both sides of the wrap; their ticks equal the
+  model's grid (9 modulo 10, the step across the wrap 406 ticks), and every
+  latch of the three channels equals the model's integral,
+* the job's peak is handed off into channel 20 after the wrap. The report's
+  reference tick lies before the wrap and the start tick after it; the
+  loaded words equal the model of the hand-off arithmetic,
+* every dump of the four runs read back equals the model, channel 5's up
+  to its stop with the generation its stop command moved.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -3,3 +3,7 @@
 // Only the testbench is seen from cocotb, so the design stays private to the model.
 public_flat_rw -module "mgn_tb" -var "*"
 public_flat_rw -module "mgn_tb_player" -var "*"
+
+// The one backdoor: test_top_tick_wrap deposits the front end's tick counter and its phase.
+public_flat_rw -module "mgn_fe_tick" -var "tick_next_q"
+public_flat_rw -module "mgn_fe_tick" -var "tick_next_phase_q"

@@ -10,6 +10,7 @@ from mgn_model import fe as model_fe
 from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
 from mgn_model import lpa, trk, trkloop, trksig
+from mgn_model.tickorder import after, at_or_after, before, diff, wrap
 from top_env import TopEnv
 from top_fw import Firmware
 
@@ -142,7 +143,7 @@ class TrackingTop:
         return self.t0
 
     def cycle_of(self, tick):
-        return self.play_cycle + 3 * (tick - self.t0)
+        return self.play_cycle + 3 * diff(tick, self.t0)
 
     async def wait_tick(self, tick):
         delay = self.cycle_of(tick) - self.env.now_cycles()
@@ -153,10 +154,11 @@ class TrackingTop:
         ticks = self.outputs[stream].tick
         hits = ticks[(ticks & 0xFFFFFFFF) == low32]
         assert len(hits), f"tick low bits {low32} match no sample of stream {stream}"
-        return int(hits[np.argmin(np.abs(hits - near))])
+        return int(hits[np.argmin(np.abs(diff(hits, near)))])
 
     def now_tick(self):
-        return self.t0 + (self.env.now_cycles() - self.play_cycle) // 3
+        """The tick of the sample that enters now, as a 48-bit tick (ticks are compared in tick order)."""
+        return wrap(self.t0 + (self.env.now_cycles() - self.play_cycle) // 3)
 
     # channels
     async def program(self, watched):
@@ -262,7 +264,7 @@ class TrackingTop:
             await self.enable_dump_irq()
         waiting = self.waiting
         idle_wakes = 0
-        while self.now_tick() < until_tick:
+        while before(self.now_tick(), until_tick):
             wake = self.cycle_of(until_tick)
             if loops and waiting:
                 wake = min(wake, min(due for due, _ in waiting.values()))
@@ -271,15 +273,15 @@ class TrackingTop:
                 await self.env.cycles(max(1, min(wake - self.env.now_cycles(), 200)))
             else:
                 await self.sleep_until(wake)
-            for channel, (due, after) in list(waiting.items()):
+            for channel, (due, after_tick) in list(waiting.items()):
                 if loops and self.env.now_cycles() >= due:
                     w = self.watched[channel]
                     words = await self.read_words(channel, w.stream)
-                    if words[0] > after:
+                    if after(words[0], after_tick):
                         w.words.append(words)
                         del waiting[channel]
                     else:
-                        waiting[channel] = (self.env.now_cycles() + 40, after)
+                        waiting[channel] = (self.env.now_cycles() + 40, after_tick)
             if not int(self.tb.irq.value):
                 idle_wakes = 0
                 continue
@@ -298,7 +300,7 @@ class TrackingTop:
                         if channel in waiting:
                             # a stale or overridden dump sends no update, so the wait ends here
                             words = await self.read_words(channel, w.stream)
-                            if words[0] > waiting[channel][1] and words[0] <= dump.tick:
+                            if after(words[0], waiting[channel][1]) and at_or_after(dump.tick, words[0]):
                                 w.words.append(words)
                             del waiting[channel]
                         w.dumps.append(dump)
@@ -310,7 +312,7 @@ class TrackingTop:
     def model_run(self, watched, epoch_ticks=(), gens=None):
         changes = [w for w in watched.words[1:]]
         channel = trk.Channel(watched.config, watched.start, freq_changes=changes,
-                              gens=gens or [(0, watched.gen)])
+                              gens=gens or [(watched.start.tick, watched.gen)])
         return channel.run(self.outputs[watched.stream], epoch_ticks)
 
     def check_problems(self, problems, kind="mismatches"):
