@@ -49,19 +49,21 @@ so ``make -j4 formal`` runs them side by side.
      - Depth
      - Result
      - Time
-   * - ``snap_replay:<part>_<rate>`` (42 jobs)
-     - Replay against capture at 20.46, 4.092 and 2.046 Msps, in 14 parts
-       per rate (see `Proof in parts`_)
+   * - ``snap_replay:<part>_<rate>`` (45 jobs)
+     - Replay against capture at 20.46, 4.092 and 2.046 Msps, in 15 parts
+       per rate (see `Proof in parts`_), with stream ticks free to cross
+       the wrap at 2^48
      - smtbmc, Bitwuzla
      - k-induction, k = 1 or 2
      - proved
-     - 16.4 min (9.8 min) in all
+     - 5.7 min four at a time (14.8 min) in all
    * - ``snap_replay:cover``
-     - Both readers read the watched word, reader 0 waits for capture
+     - Both readers read the watched word, reader 0 waits for capture, and
+       reader 0 reads while the held ticks straddle the wrap
      - smtbmc, Bitwuzla
      - 14 cycles
      - reached at cycle 12
-     - 30 s (25 s)
+     - 24 s (26 s)
    * - ``snap_replay:cover_4m``, ``cover_2m`` (by hand)
      - The same at 4.092 and 2.046 Msps
      - smtbmc, Bitwuzla
@@ -74,13 +76,13 @@ so ``make -j4 formal`` runs them side by side.
      - smtbmc, Bitwuzla
      - k-induction, k = 3
      - proved
-     - 5 s (3 s)
+     - 1 s (1 s)
    * - ``snap_bound:cover``
      - The last sample of a clean read, an error at the bound, a cancel
      - smtbmc, Bitwuzla
      - 48 cycles
      - reached at cycles 10, 12 and 4
-     - 4 s (3 s)
+     - 2 s (2 s)
    * - ``ctl_order:prove``
      - Job, report and burst ordering (10 assertions, 15 helpers)
      - smtbmc, Bitwuzla
@@ -159,10 +161,26 @@ readers' requests, windows, cancels and ready, and the job abort. The
 assumptions are:
 
 * reset is asserted in the first cycle only,
-* stream ticks stay at or below 2^47 − 1, so no tick sum wraps,
+* stream ticks lie in a window of 2^47 ticks that starts at a free base
+  tick B, any tick but fixed for the whole trace: (t − B) mod 2^48 is at
+  most 2^47 − 1 for every stream tick t,
 * both streams run at the rate of the job: 20.46 Msps (R = 1) in the
   jobs ending in ``_20m``, 4.092 Msps (R = 5) in ``_4m`` and 2.046 Msps
   (R = 10) in ``_2m``.
+
+The stream ticks of a trace may therefore cross the wrap at 2^48 anywhere,
+in a session or between sessions. The window replaces the assumption of
+the earlier proof that every stream tick stays at or below 2^47 − 1, which
+is the window with B = 0 and excluded the wrap. The readers compare ticks
+in tick order and add them modulo 2^48 (interface document, Tick order),
+so the RTL behaves alike wherever the window lies, and the helpers below
+measure every tick from B, where no tick sum of capture wraps. What the
+window still excludes is a trace whose stream ticks span 2^47 ticks or
+more (79 days in one run), where the tick order no longer gives the true
+order of a window's tick and the held ticks. A session that long is
+outside the order's range (see :doc:`snap`), and we keep the window in
+every replay job for that reason. ``snap_bound`` never had a tick
+assumption: its capture inputs and requests are free 48-bit values.
 
 The rate is fixed for a whole run, because the helpers then multiply
 sample numbers by a constant. A run with a free rate per stream did not
@@ -225,8 +243,10 @@ the same functions, kept in ``mgn_snap_formal_ticks.svh``.
      - The capture step and the readers' steps are the rate's R once a
        session exists
    * - ``inv_numbers``, ``inv_unwritten``, ``inv_t0_range``
-     - Sample numbers are word-aligned where they must be, and T0 plus R
-       times each number stays below 2^48
+     - Sample numbers are word-aligned where they must be, T0 lies in the
+       window once a session exists (before that capture holds and fills
+       nothing), and T0 plus R times each number, measured from B, stays
+       below 2^48
    * - ``inv_last``
      - ``LAST_TICK`` is the tick of the last sample of the last committed
        word
@@ -262,13 +282,19 @@ the same functions, kept in ``mgn_snap_formal_ticks.svh``.
    * - ``lemma_last_exact``, ``lemma_reader_exact``
      - ``LAST_TICK`` + R is T0 plus R times the number of committed samples,
        and an issue tick at or above T0 is T0 plus R times the reader's
-       sample number, both as plain integers (no wrap at 2^48)
+       sample number, both measured from B as plain integers (no wrap at
+       2^48 from B)
    * - ``lemma_reader_scale``
      - R times the sample distance (committed samples − 1 − the reader's
        sample number) is the difference of the two multiples
    * - ``lemma_reader_distance``
      - In run, ``LAST_TICK`` less the issue tick is R times the sample
        distance
+   * - ``lemma_reader_in_window``
+     - A granted read has an issue tick at or above T0, measured from B:
+       its read check found the tick at or after the oldest held tick in
+       tick order, and that tick is never below T0 and lies, like
+       ``LAST_TICK``, in the window
    * - ``lemma_rd0_on_watch``, ``lemma_rd1_on_watch``
      - A granted read of W has a sample distance of 8 times W's distance
        in words from the newest word, plus 7, less the reader's lane
@@ -303,20 +329,30 @@ induction, and a stack of lemmas on top of it:
    the replay harness, and the jobs above assume it.
 4. ``distance`` assumes the exact and scale lemmas and the step helpers
    and proves ``lemma_reader_distance``.
-5. ``onword`` assumes the helpers and the lemmas above and proves
+5. ``window`` assumes every helper and ``lemma_last_exact`` and proves
+   ``lemma_reader_in_window`` for both readers, so that the jobs above it
+   need not rederive from the modular read check that a granted read lies
+   in the window.
+6. ``onword`` assumes the helpers and the lemmas above and proves
    ``lemma_rd0_on_watch`` and ``lemma_rd1_on_watch``. Here the read check
    compares R times one distance with constants, which is quick.
-6. ``replay`` assumes all of the above and proves the two replay
+7. ``replay`` assumes all of the above and proves the two replay
    assertions, which are then a matter of R times a lane.
 
 A lemma may be assumed in the same state by the jobs above it because no
-job below it assumes it. Each rate has its own 14 jobs.
+job below it assumes it. Each rate has its own 15 jobs.
 
-A window whose start tick lies within R − 1 ticks of 2^48 gets a first
-tick that wraps to a value below T0. ``lemma_reader_exact`` therefore
-holds only for issue ticks at or above T0, which is enough because no read
-below the oldest held tick passes the read check and that tick is never
-below T0.
+Requests are free, so a window may start anywhere. The reader takes its
+start offset Ts − T0 + R − 1 modulo 2^48 and ends a window whose offset is
+before zero in tick order with the gap error, so its first tick is at most
+2^47 + R ticks from T0 and, measured from B, never wraps. A long window
+can still run on past 2^48 ticks from B, and its issue tick then wraps to
+a value below T0 measured from B. ``lemma_reader_exact`` therefore holds
+only for issue ticks at or above T0, which is enough because no read of
+such a tick passes the read check (``lemma_reader_in_window``). In the
+earlier proof a window whose start tick lay within R − 1 ticks of 2^48 got
+its first tick wrapped below T0 in this way and ended with the lapped
+error; with the tick order the reader takes the sample after the wrap.
 
 .. list-table:: Processor time of the replay jobs in seconds (``make formal``)
    :header-rows: 1
@@ -333,94 +369,107 @@ below T0.
        ``inv_oldest``, ``inv_fill_count``, ``inv_fill_first``,
        ``inv_unwritten``, ``inv_rate_*``
      - 2
-     - 9
-     - 9
-     - 6
+     - 10
+     - 15
+     - 12
    * - ``cap_b``
      - ``inv_numbers``, ``inv_last``
      - 2
-     - 8
+     - 9
      - 31
-     - 27
+     - 29
    * - ``cap_c``
      - ``inv_pending``
      - 2
-     - 6
-     - 10
-     - 9
+     - 4
+     - 5
+     - 5
    * - ``cap_d``
      - ``inv_watch``
      - 2
-     - 8
-     - 8
-     - 7
+     - 4
+     - 4
+     - 6
    * - ``cap_e``
      - ``inv_fill_expect``
      - 2
-     - 7
-     - 12
+     - 5
+     - 8
      - 8
    * - ``rd_a``
      - ``inv_reader_step``, ``_offset``, ``_plain``, ``_taken``,
        ``_count`` and ``_finish`` of both readers
      - 2
-     - 13
-     - 14
-     - 10
+     - 4
+     - 7
+     - 4
    * - ``rd_b``
      - ``inv_reader_radix`` of both readers
      - 2
-     - 6
-     - 25
-     - 21
+     - 3
+     - 19
+     - 11
    * - ``rd_c``
      - ``inv_reader_issue`` of reader 0
      - 2
-     - 8
-     - 12
-     - 12
+     - 4
+     - 13
+     - 10
    * - ``rd_d``
      - ``inv_reader_issue`` of reader 1
      - 2
-     - 9
+     - 4
      - 13
-     - 17
+     - 10
    * - ``exact``
      - ``lemma_last_exact``, ``lemma_reader_exact``
      - 2
-     - 11
-     - 15
-     - 17
+     - 20
+     - 35
+     - 31
    * - ``distance``
      - ``lemma_reader_distance``
      - 1
-     - 35
-     - 20
-     - 19
+     - 7
+     - 15
+     - 11
+   * - ``window``
+     - ``lemma_reader_in_window`` of both readers
+     - 2
+     - 13
+     - 7
+     - 9
    * - ``onword``
      - ``lemma_rd0_on_watch``, ``lemma_rd1_on_watch``
      - 2
-     - 14
-     - 16
-     - 13
+     - 20
+     - 128
+     - 46
    * - ``replay``
      - ``rd0_reads_written_sample``, ``rd1_reads_written_sample``
      - 2
-     - 14
-     - 20
-     - 29
+     - 23
+     - 73
+     - 168
    * - ``scale``
      - ``scale_linear``
      - 1
      - 0
-     - 20
-     - 17
+     - 15
+     - 12
    * - Total
      -
      -
-     - 148
-     - 225
-     - 212
+     - 130
+     - 388
+     - 372
+
+These times are from one run of the 45 jobs four at a time (5.7 minutes of
+wall time at a load average of 5 to 9). Before the tick order the 42 jobs
+took 585 seconds in all. Most of the increase is in ``onword`` and
+``replay`` at 4.092 and 2.046 Msps, which now reason from a read check in
+tick order and ticks measured from the base. Without the ``window`` lemma
+``replay_4m`` took 310 seconds and ``replay_2m`` 457 seconds.
 
 At 4.092 and 2.046 Msps a reader needs 28 cycles from its request to its
 first read, so the covers of these rates search 40 cycles and take
@@ -439,7 +488,8 @@ Not proved
   says nothing about which bits come out.
 * Error codes, ``snap_rdK_last``, one-shot mode events and the register
   window. The timing of the end of a read is proved on its own below.
-* A 48-bit tick wrap, which the assumption above excludes.
+* A trace whose stream ticks span 2^47 ticks or more, which the window
+  assumption above excludes. The wrap at 2^48 itself is covered.
 
 Replay reader bounds
 --------------------
@@ -1069,8 +1119,9 @@ Seeded bugs
 -----------
 
 To see that the proofs can fail, we ran them on copies of the RTL with one
-change each. Every change but the burst issue at four in flight made the
-proof fail.
+change each. Every change but the burst issue at four in flight and the
+unsigned read checks made a proof fail, and the unsigned read checks made
+the replay cover fail.
 
 .. list-table::
    :header-rows: 1
@@ -1078,10 +1129,22 @@ proof fail.
 
    * - Change
      - Outcome
+   * - Reader read checks with plain unsigned compares, as before the tick
+       order (run at 20.46 Msps)
+     - ``snap_replay:window_20m`` and ``onword_20m`` still pass, because an
+       unsigned compare never grants a read while the held ticks straddle
+       the wrap: the reader waits or ends with the lapped error, which is
+       safe. ``snap_replay:cover`` fails, with
+       ``cover_rd0_reads_across_wrap`` unreached in 14 cycles. The stall
+       and the wrong error are caught by the snapshot bench
+       (``windows_across_the_tick_wrap``) and ``test_top_tick_wrap``.
    * - Reader lapped check lets a tick one below the oldest through (run
        at 4.092 Msps)
      - ``snap_replay:onword_4m`` fails (``lemma_rd0_on_watch`` in the
        induction step). ``replay_4m`` assumes that lemma and still passes.
+       Run again with the tick order: ``window_4m`` fails
+       (``lemma_reader_in_window`` of reader 0) and ``onword_4m`` fails
+       (``lemma_rd1_on_watch``), both in the induction step.
    * - A cancel is ignored while the divider runs
      - ``snap_bound:prove`` fails (``cancel_ends_read`` in the induction
        step)

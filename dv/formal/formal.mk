@@ -4,7 +4,7 @@
 FORMAL_DIR   := $(CURDIR)/dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 # Snapshot replay is proved per rate in parts (dv/formal/snap_replay.sby).
-SNAP_PARTS := cap_a cap_b cap_c cap_d cap_e rd_a rd_b rd_c rd_d exact distance onword replay scale
+SNAP_PARTS := cap_a cap_b cap_c cap_d cap_e rd_a rd_b rd_c rd_d exact distance window onword replay scale
 SNAP_RATES := 20m 4m 2m
 SNAP_JOBS  := $(foreach rate,$(SNAP_RATES),$(foreach part,$(SNAP_PARTS),snap_replay:$(part)_$(rate))) \
               snap_replay:cover snap_bound:prove snap_bound:cover

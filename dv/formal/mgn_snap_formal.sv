@@ -29,7 +29,8 @@ module mgn_snap_formal (
     input wire [23:0] icm_rd_len,
     input wire        icm_rd_cancel,
     input wire        icm_rd_ready,
-    input wire [14:0] watch_word
+    input wire [14:0] watch_word,
+    input wire [47:0] tick_base
 );
 
   `include "mgn_defs.vh"
@@ -97,11 +98,26 @@ module mgn_snap_formal (
     assume (core_rst_n == !formal_init_q);
   end
 
-  // The tick counter is assumed never to reach the top half of its range,
-  // so tick sums in capture and readers cannot wrap.
+  // Stream ticks lie in a window of 2^47 ticks from a free base, any tick but
+  // fixed for the whole trace, so they may cross the wrap at 2^48. The RTL
+  // compares ticks in tick order and adds them modulo 2^48, so it behaves
+  // alike wherever the window lies; the helpers below measure every tick from
+  // the base (rel), where no tick sum of capture wraps.
+  reg [TICK_W-1:0] tick_base_q;
+
+  always @(posedge clk_core) tick_base_q <= tick_base;
+
   always @(*) begin
-    assume (fe_a_out_tick <= TICK_CEILING);
-    assume (fe_b_out_tick <= TICK_CEILING);
+    if (!formal_init_q) assume (tick_base == tick_base_q);
+  end
+
+  function automatic [TICK_W-1:0] rel(input [TICK_W-1:0] tick);
+    rel = tick - tick_base;
+  endfunction
+
+  always @(*) begin
+    assume (rel(fe_a_out_tick) <= TICK_CEILING);
+    assume (rel(fe_b_out_tick) <= TICK_CEILING);
   end
 
   // One rate per run: the tick step is then a constant of the proof, which
@@ -226,27 +242,30 @@ module mgn_snap_formal (
   wire watch_held = cap_written && (cap_wrapped || watch_word <= last_word);
 
   wire step_ok = step == 4'd1 || step == 4'd5 || step == 4'd10;
-  wire [TICK_W+3:0] commit_end = {4'd0, cap_t0} + wide_ticks(step, commit_num_q);
-  wire [TICK_W+3:0] fill_end = {4'd0, cap_t0} + wide_ticks(step, fill_num_q);
+  wire [TICK_W+3:0] commit_end = {4'd0, rel(cap_t0)} + wide_ticks(step, commit_num_q);
+  wire [TICK_W+3:0] fill_end = {4'd0, rel(cap_t0)} + wide_ticks(step, fill_num_q);
   wire numbers_ok = commit_num_q[2:0] == 3'd0 && commit_end[TICK_W+3:TICK_W] == 4'd0 &&
       fill_end[TICK_W+3:TICK_W] == 4'd0;
-  wire last_ok = cap_last <= TICK_CEILING && commit_num_q >= 48'd8 &&
+  wire last_ok = rel(cap_last) <= TICK_CEILING && commit_num_q >= 48'd8 &&
       cap_last == next_commit - {44'd0, step};
-  wire oldest_ok = cap_oldest >= cap_t0 &&
+  wire oldest_ok = rel(cap_oldest) >= rel(cap_t0) &&
       (cap_wrapped ? (cap_oldest == cap_last - ticks(step, LAP_SPAN)) : (cap_oldest == cap_t0));
   wire pending_ok = cap_wr_first_tick == next_commit &&
       cap_wr_last_tick == next_commit + ticks(step, 48'd7) &&
-      cap_wr_addr == commit_num_q[NUM_W-1:3] && cap_wr_last_tick <= TICK_CEILING;
+      cap_wr_addr == commit_num_q[NUM_W-1:3] && rel(cap_wr_last_tick) <= TICK_CEILING;
   wire fill_count_ok = fill_num_q == fill_first_num + {45'd0, cap_lane} &&
       {cap_ptr, cap_lane} == fill_num_q[NUM_W-1:0];
   wire fill_expect_ok = cap_expect == cap_t0 + ticks(step, fill_num_q) &&
-      cap_expect <= TICK_CEILING + {44'd0, step};
+      rel(cap_expect) <= TICK_CEILING + {44'd0, step};
   wire fill_first_ok = cap_lane == 3'd0 || cap_first == cap_expect - ticks(step, {45'd0, cap_lane});
   wire watch_ok = watch_valid_q && watch_first_q == watch_expect;
   wire capture_filling = cap_running && !cap_need_start;
 
   wire ok_step = step_ok;
-  wire ok_t0_range = cap_t0 <= TICK_CEILING;
+  // T0 lies in the window once a session exists; before that the reset T0
+  // may lie anywhere from the base, and capture holds and fills nothing
+  wire ok_t0_range = u_snap.u_capture.cap_session_q ? rel(cap_t0) <= TICK_CEILING :
+      (commit_num_q == 48'd0 && fill_num_q == 48'd0 && !cap_wr_en && !cap_written && !capture_filling);
   wire ok_numbers = numbers_ok;
   wire ok_last = !cap_written || last_ok;
   wire ok_unwrapped = cap_wrapped || !cap_written || last_num <= LAST_BEFORE_LAP;
@@ -298,6 +317,7 @@ module mgn_snap_formal (
   mgn_snap_formal_reader u_reader0_inv (
       .clk_core    (clk_core),
       .core_rst_n  (core_rst_n),
+      .tick_base   (tick_base),
       .cap_t0      (cap_t0),
       .cap_start   (cap_start),
       .cap_step    (step),
@@ -327,6 +347,7 @@ module mgn_snap_formal (
   mgn_snap_formal_reader u_reader1_inv (
       .clk_core    (clk_core),
       .core_rst_n  (core_rst_n),
+      .tick_base   (tick_base),
       .cap_t0      (cap_t0),
       .cap_start   (cap_start),
       .cap_step    (step),
@@ -355,7 +376,7 @@ module mgn_snap_formal (
 
   always @(posedge clk_core) begin
     if (core_rst_n) begin
-      lemma_last_exact : assert (!cap_written || {4'd0, cap_last} + {48'd0, step} == commit_end);
+      lemma_last_exact : assert (!cap_written || {4'd0, rel(cap_last)} + {48'd0, step} == commit_end);
     end
   end
 
@@ -401,6 +422,10 @@ module mgn_snap_formal (
       cover_rd0_reads_watch : cover (rd0_on_watch && watch_valid_q);
       cover_rd1_reads_watch : cover (rd1_on_watch && watch_valid_q);
       cover_rd0_waits : cover (u_snap.rd0_waiting && u_snap.cap_written);
+      // a read while the held ticks straddle the wrap at 2^48 (LAST_TICK is
+      // then below the oldest held tick as a number), which read checks
+      // with plain unsigned compares never grant
+      cover_rd0_reads_across_wrap : cover (rd0_fire && cap_written && cap_last < cap_oldest);
     end
   end
 

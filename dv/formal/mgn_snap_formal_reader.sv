@@ -2,6 +2,7 @@
 module mgn_snap_formal_reader (
     input  wire        clk_core,
     input  wire        core_rst_n,
+    input  wire [47:0] tick_base,
     input  wire [47:0] cap_t0,
     input  wire        cap_start,
     input  wire [ 3:0] cap_step,
@@ -9,14 +10,14 @@ module mgn_snap_formal_reader (
     input  wire        rd_restart,
     input  wire [ 3:0] rd_step,
     input  wire [47:0] rd_start,
-    input  wire [48:0] setup_diff,
+    input  wire [47:0] setup_diff,
     input  wire [47:0] div_dividend,
     input  wire        div_low_bit,
     input  wire [ 2:0] div_rem,
     input  wire [17:0] div_quot,
     input  wire [ 4:0] div_count,
     input  wire [ 1:0] div_digit,
-    input  wire [48:0] setup_sum,
+    input  wire [47:0] setup_sum,
     input  wire        issue_fire,
     input  wire [ 3:0] issue_span,
     input  wire [47:0] issue_tick,
@@ -37,14 +38,18 @@ module mgn_snap_formal_reader (
 
   `include "mgn_snap_formal_ticks.svh"
 
+  // ticks from the harness's base (mgn_snap_formal)
+  function automatic [TICK_W-1:0] rel(input [TICK_W-1:0] tick);
+    rel = tick - tick_base;
+  endfunction
+
   // The dividend as the divider took it, the quotient digits at full width
   // and the full sample number of the next word to fetch.
   reg  [TICK_W-1:0] dividend_q;
   reg  [TICK_W-1:0] quotient_q;
   reg  [TICK_W-1:0] number_q;
 
-  wire [TICK_W-1:0] dividend_taken = (rd_step == 4'd10) ? {1'b0, setup_sum[TICK_W-1:1]} :
-      setup_sum[TICK_W-1:0];
+  wire [TICK_W-1:0] dividend_taken = (rd_step == 4'd10) ? {1'b0, setup_sum[TICK_W-1:1]} : setup_sum;
   wire [TICK_W-1:0] first_number = (rd_step == 4'd1) ? div_dividend : quotient_q;
 
   always @(posedge clk_core or negedge core_rst_n) begin
@@ -68,9 +73,10 @@ module mgn_snap_formal_reader (
     end
   end
 
-  // The reader still works from the T0 it took in setup.
+  // The reader still works from the T0 it took in setup. The start offset is
+  // taken modulo 2^48, as the reader takes it.
   wire same_session = !rd_restart && !cap_start;
-  wire [TICK_W:0] start_offset = {1'b0, rd_start} - {1'b0, cap_t0} + {45'd0, rd_step - 4'd1};
+  wire [TICK_W-1:0] start_offset = rd_start - cap_t0 + {44'd0, rd_step - 4'd1};
   // The divider's relations at each step count, written with constant
   // shifts: after c steps the top 2c bits of the dividend equal five times
   // the quotient so far plus the remainder.
@@ -93,9 +99,9 @@ module mgn_snap_formal_reader (
 
   wire [TICK_W+3:0] number_span = wide_ticks(rd_step, number_q);
   wire step_ok = rd_step == 4'd1 || rd_step == 4'd5 || rd_step == 4'd10;
-  wire offset_ok = setup_diff == {1'b0, rd_start} - {1'b0, cap_t0} && rd_step == cap_step;
-  wire taken_ok = start_offset[TICK_W] == 1'b0 && rd_step == cap_step &&
-      dividend_q == ((rd_step == 4'd10) ? {1'b0, start_offset[TICK_W-1:1]} : start_offset[TICK_W-1:0]);
+  wire offset_ok = setup_diff == rd_start - cap_t0 && rd_step == cap_step;
+  wire taken_ok = start_offset[TICK_W-1] == 1'b0 && rd_step == cap_step &&
+      dividend_q == ((rd_step == 4'd10) ? {1'b0, start_offset[TICK_W-1:1]} : start_offset);
   wire plain_ok = div_dividend == dividend_q;
   wire issue_ok = rd_step == cap_step && issue_tick == cap_t0 + ticks(rd_step, number_q) &&
       number_q[17:0] == {issue_addr, issue_lane} && number_span[TICK_W+3:TICK_W] == 4'd0;
@@ -129,10 +135,10 @@ module mgn_snap_formal_reader (
   // Distance to the newest written sample, in ticks and in samples. It follows
   // from the issue and capture invariants within one state, and it hands the
   // replay proof a multiple of one variable, where comparing two multiples of
-  // R took the solvers minutes. A window that starts within R - 1 ticks of
-  // the top of the tick range wraps its first tick below T0, so the lemma
+  // R took the solvers minutes. Measured from the base, a window that runs
+  // on past 2^48 ticks from it wraps its issue tick below T0, so the lemma
   // holds only for ticks at or above T0, which are the only ones read.
-  wire [TICK_W+3:0] tick_distance = {4'd0, cap_last} - {4'd0, issue_tick};
+  wire [TICK_W+3:0] tick_distance = {4'd0, rel(cap_last)} - {4'd0, rel(issue_tick)};
   wire [TICK_W+3:0] sample_distance = {4'd0, commit_num} - 52'd1 - {4'd0, number_q};
   reg  [TICK_W+3:0] scaled_distance;
 
@@ -148,7 +154,7 @@ module mgn_snap_formal_reader (
 `endif
   end
 
-  wire in_window = rd_state == ST_RUN && same_session && issue_tick >= cap_t0;
+  wire in_window = rd_state == ST_RUN && same_session && rel(issue_tick) >= rel(cap_t0);
 
   // R times a difference is the difference of the multiples. This holds for
   // any values and has its own job, so the other jobs may assume it. With
@@ -166,9 +172,19 @@ module mgn_snap_formal_reader (
     if (core_rst_n) begin
       lemma_reader_scale : assert (scale_linear);
       lemma_reader_exact :
-      assert (!in_window || {4'd0, issue_tick} == {4'd0, cap_t0} + number_span);
+      assert (!in_window || {4'd0, rel(issue_tick)} == {4'd0, rel(cap_t0)} + number_span);
       lemma_reader_distance :
       assert (!(in_window && cap_written) || tick_distance == scaled_distance);
+    end
+  end
+
+  // A granted read lies in the window. Its read check found the tick at or
+  // after the oldest held tick in tick order, and the oldest held tick is
+  // never before T0 and lies, like LAST_TICK, less than 2^47 ticks from the
+  // base, so a tick that wrapped below T0 from the base fails that check.
+  always @(posedge clk_core) begin
+    if (core_rst_n) begin
+      lemma_reader_in_window : assert (!issue_fire || in_window);
     end
   end
 

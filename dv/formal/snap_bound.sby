@@ -18,5 +18,7 @@ prep -top mgn_snap_formal_bound
 setundef -undriven -anyseq
 
 [files]
+../../rtl/include/mgn_defs.vh
+../../rtl/include/mgn_tick.vh
 ../../rtl/snap/mgn_snap_reader.v
 mgn_snap_formal_bound.sv

@@ -30,8 +30,11 @@ exact_20m exact u20m proof lemma
 exact_4m exact u4m proof lemma
 exact_2m exact u2m proof lemma
 distance_20m distance u20m proof lemma
+window_20m window u20m proof lemma
 distance_4m distance u4m proof lemma
+window_4m window u4m proof lemma
 distance_2m distance u2m proof lemma
+window_2m window u2m proof lemma
 onword_20m onword u20m proof lemma
 onword_4m onword u4m proof lemma
 onword_2m onword u2m proof lemma
@@ -54,6 +57,7 @@ scale: mode prove
 invariant: depth 2
 exact: depth 2
 distance: depth 1
+window: depth 2
 onword: depth 2
 replay: depth 2
 scale: depth 1
@@ -80,6 +84,7 @@ scale: prep -top mgn_snap_formal_scale
 proof: chformal -cover -remove
 lemma: chformal -assume -remove mgn_snap_formal/invariants_earlier
 exact: chformal -assert2assume mgn_snap_formal/inv_* mgn_snap_formal/u_reader*_inv.inv_*
+window: chformal -assert2assume mgn_snap_formal/inv_* mgn_snap_formal/u_reader*_inv.inv_* mgn_snap_formal/lemma_last_exact
 distance: chformal -assert2assume mgn_snap_formal/inv_step mgn_snap_formal/inv_rate_* mgn_snap_formal/u_reader*_inv.inv_reader_step mgn_snap_formal/lemma_last_exact mgn_snap_formal/u_reader*_inv.lemma_reader_exact mgn_snap_formal/u_reader*_inv.lemma_reader_scale
 onword: chformal -assert2assume mgn_snap_formal/inv_* mgn_snap_formal/u_reader*_inv.inv_* mgn_snap_formal/lemma_last_exact mgn_snap_formal/u_reader*_inv.lemma_*
 replay: chformal -assert2assume mgn_snap_formal/inv_* mgn_snap_formal/u_reader*_inv.inv_* mgn_snap_formal/lemma_* mgn_snap_formal/u_reader*_inv.lemma_*
@@ -94,6 +99,7 @@ rd_b: select -set keep mgn_snap_formal/u_reader*_inv.inv_reader_radix
 rd_c: select -set keep mgn_snap_formal/u_reader0_inv.inv_reader_issue
 rd_d: select -set keep mgn_snap_formal/u_reader1_inv.inv_reader_issue
 exact: select -set keep mgn_snap_formal/lemma_last_exact mgn_snap_formal/u_reader*_inv.lemma_reader_exact
+window: select -set keep mgn_snap_formal/u_reader*_inv.lemma_reader_in_window
 distance: select -set keep mgn_snap_formal/u_reader*_inv.lemma_reader_distance
 onword: select -set keep mgn_snap_formal/lemma_rd0_on_watch mgn_snap_formal/lemma_rd1_on_watch
 replay: select -set keep mgn_snap_formal/rd0_reads_written_sample mgn_snap_formal/rd1_reads_written_sample
@@ -102,6 +108,7 @@ setundef -undriven -anyseq
 
 [files]
 ../../rtl/include/mgn_defs.vh
+../../rtl/include/mgn_tick.vh
 ../../rtl/snap/mgn_snap_capture.v
 ../../rtl/snap/mgn_snap_reader.v
 ../../rtl/snap/mgn_snap.v
