@@ -69,7 +69,7 @@ so ``make -j4 formal`` runs them side by side.
      - smtbmc, Bitwuzla
      - 40 cycles
      - reached at cycle 31
-     - 9.4 min (8.5 min) each
+     - 7.9 min (7.5 min) each
    * - ``snap_bound:prove``
      - A reader that is not held up ends its read in time, a cancel ends
        it at once (two assertions, 19 helpers)
@@ -476,7 +476,8 @@ first read, so the covers of these rates search 40 cycles and take
 8.5 minutes of processor time each. They are left out of ``make formal``
 to keep its processor time down and run by hand (``make
 formal-snap_replay-cover_4m``, ``make formal-snap_replay-cover_2m``).
-Both reach a read of W by each reader and a wait of reader 0 at cycle 31.
+Both reach a read of W by each reader, a wait of reader 0 and a read of
+reader 0 across the wrap at cycle 31.
 
 Not proved
 ~~~~~~~~~~

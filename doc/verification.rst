@@ -1069,6 +1069,57 @@ besides the testbench. From there the test runs like the tracking tests
 * every dump of the four runs read back equals the model, channel 5's up
   to its stop with the generation its stop command moved.
 
+The module is registered as the group ``tick-wrap`` (``make
+test-top-tick-wrap``, and the coverage run). The snapshot bench's
+``windows_across_the_tick_wrap`` checks the readers alone across the wrap
+(:doc:`snap`), and ``dv/model/tests/test_tickorder.py`` checks that a
+tracking run, a closed loop and the snapshot window start of the model give
+across the wrap what they give away from it. The runs below were made on a
+machine shared with other simulations, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make test-top-tick-wrap`` on the RTL before the tick order (the
+       branch point's ``rtl/``, with this bench, model and checkers)
+     - Fails as it must. 300 ticks before the wrap ``RUNNING`` reads
+       ``0x4``: channel 5 has already stopped, its stop tick 500 after the
+       wrap taken as passed, and channel 9 does not run, its start tick 700
+       after the wrap taken as passed while its seek still ran, so the start
+       was missed. With those two checks taken out of a scratch copy, the
+       epochs after the wrap run away (``EPOCH_COUNT`` went from 8 to 31
+       between two polls, and ``mgn_lpa_chk`` flagged the epoch ticks 8,603,
+       9,003 and 9,403 as not 9 modulo 10). With the epoch checks also out,
+       the job ends with status ``LAPPED``: its reader took the words after
+       the wrap as older than the oldest held tick.
+   * - ``make test-snap-seed1 TESTCASES=windows_across_the_tick_wrap`` on
+       the RTL before
+     - Fails: the window requested ahead of capture stalls after 33 of its
+       600 samples at the word that straddles the wrap (issue tick
+       2^48 − 7, taken as after ``LAST_TICK``).
+   * - ``make test-top-tick-wrap``
+     - Passes in 62 s of wall time for 2.4 ms of simulated time. The first
+       sample is 40,928 ticks below 2^48. The job from 700 ticks below the
+       wrap gives a report (reference tick 2^48 − 65) and 1,024 dump words
+       equal to the model. 15 epochs from 2^48 − 2,997 to 2,609 and their
+       29 latches, 83, 110, 33 and 7 dumps of channels 2, 5, 9 and 20, and
+       the hand-off words with the start at tick 2,939 equal the model.
+   * - The same module under Verilator with every bound checker
+       (``coverage.py --modules test_top_tick_wrap``, its own build)
+     - Passes, with the same figures (first sample 40,927 ticks below
+       2^48), in 25 s of simulation after a build of 2.7 minutes in all.
+   * - ``make test-snap``, ``test-fe``, ``test-trk``, ``test-lpa``,
+       ``test-ctl`` and ``test-top-trk``
+     - All pass: snapshot 10 of 10 on seeds 1 and 2, front end 16 of 16
+       on seeds 1 and 2, tracking 13 of 13, loop assist 10 of 10, control 18
+       of 18 on seeds 1 and 2, and the nine tracking top-level tests with
+       the figures of the earlier runs, in 298 s of wall time.
+   * - ``make model-test``
+     - All 407 tests pass, the eight of ``test_tickorder.py`` among them.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
