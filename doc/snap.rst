@@ -152,9 +152,10 @@ new session at the first sample after it. A window whose first sample
 would follow the wrap in the old session's numbering (for example one that
 starts within R − 1 ticks below 2^48) has a first tick that the session
 never gets: the reader waits for it, and the window ends with the gap
-error when the new session starts. A request made after that reads the new
-session. Before the tick order, such a window ended at once with the
-lapped error, because its first tick wrapped to a value below T0.
+error when the new session starts. A window requested after that is judged
+against the new session like any other. Before the tick order, a window
+that started within R − 1 ticks below 2^48 ended at once with the lapped
+error, because its first tick wrapped to a value below T0.
 
 When a check ends the window with an error, the samples of the words
 already read are delivered first. Then ``snap_rdK_err`` pulses for one
