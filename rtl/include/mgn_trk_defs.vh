@@ -33,8 +33,9 @@ localparam integer TRK_MS_MAX = 20;
 localparam integer TRK_DATA_W = 20;
 localparam integer TRK_SEQ_W = 16;
 localparam integer TRK_OVR_W = 16;
-localparam integer TRK_FLAGS_W = 4;
-localparam integer TRK_PERIOD_W = 5;
+localparam integer TRK_FLAGS_W = 5;
+localparam integer TRK_PERIOD_W = MGN_OVL_PERIOD_W;
+localparam integer TRK_EPOCH_MS_MAX = 20;
 
 // tap order in the sum vectors: VE, E, P, L, VL
 localparam integer TRK_TAP_VE = 0;
@@ -48,6 +49,17 @@ localparam integer TRK_FLAG_GAP = 0;
 localparam integer TRK_FLAG_ALIGNED = 1;
 localparam integer TRK_FLAG_DATA = 2;
 localparam integer TRK_FLAG_PILOT = 3;
+localparam integer TRK_FLAG_JUMP = 4;
+
+// dump fields carried from the lane to the port
+localparam integer TRK_META_GEN_LSB = 0;
+localparam integer TRK_META_FLAGS_LSB = 4;
+localparam integer TRK_META_MS_LSB = 9;
+localparam integer TRK_META_BOC = 14;
+localparam integer TRK_META_DUMP_MS_LSB = 15;
+localparam integer TRK_META_TICK_LSB = 20;
+localparam integer TRK_META_EPOCH_LSB = 68;
+localparam integer TRK_META_W = 73;
 
 // channel page words (offset / 4)
 localparam [4:0] TRK_W_CTRL = 5'd0;
@@ -71,12 +83,15 @@ localparam [4:0] TRK_W_DUMP_TICK_LO = 5'd17;
 localparam [4:0] TRK_W_DUMP_TICK_HI = 5'd18;
 localparam [4:0] TRK_W_SUM_FIRST = 5'd19;
 localparam [4:0] TRK_W_SUM_LAST = 5'd28;
+localparam [4:0] TRK_W_REFUSE = 5'd29;
+localparam [4:0] TRK_W_JUMP_TICK = 5'd30;
 
 // read selectors beyond the page: latch registers of the common area
 localparam [5:0] TRK_SEL_LATCH_CHIP = 6'd32;
 localparam [5:0] TRK_SEL_LATCH_CODE = 6'd33;
 localparam [5:0] TRK_SEL_LATCH_CYCLES = 6'd34;
 localparam [5:0] TRK_SEL_LATCH_CARR = 6'd35;
+localparam [5:0] TRK_SEL_LATCH_PERIOD = 6'd36;
 
 // CTRL fields
 localparam integer TRK_CTRL_STREAM = 0;
@@ -85,7 +100,8 @@ localparam integer TRK_CTRL_DATA = 2;
 localparam integer TRK_CTRL_SLOT_LSB = 4;
 localparam integer TRK_CTRL_MS_LSB = 8;
 localparam integer TRK_CTRL_PERIOD_LSB = 16;
-localparam [31:0] TRK_CTRL_MASK = 32'h001F_1F37;
+localparam integer TRK_CTRL_EPOCH_MS_LSB = 27;
+localparam [31:0] TRK_CTRL_MASK = 32'hFFFF_1F37;
 
 // STATUS fields
 localparam integer TRK_ST_OVERRUN = 8;
@@ -119,12 +135,15 @@ localparam [MGN_RB_ADDR_W-1:0] TRK_REG_LATCH_CHIP = 12'hC80;
 localparam [MGN_RB_ADDR_W-1:0] TRK_REG_LATCH_CODE = 12'hD00;
 localparam [MGN_RB_ADDR_W-1:0] TRK_REG_LATCH_CYCLES = 12'hD80;
 localparam [MGN_RB_ADDR_W-1:0] TRK_REG_LATCH_CARR = 12'hE00;
+localparam [MGN_RB_ADDR_W-1:0] TRK_REG_LATCH_PERIOD = 12'hE80;
 localparam [MGN_RB_ADDR_W-1:0] TRK_REG_COMMON = 12'hC00;
 localparam integer TRK_PAGE_BYTES = 128;
 
 // command ops
 localparam [1:0] TRK_OP_START = 2'd1;
 localparam [1:0] TRK_OP_STOP = 2'd2;
+localparam [1:0] TRK_OP_JUMP = 2'd3;
+localparam integer TRK_CMD_DIR = 12;
 
 // interrupt status bits
 localparam integer TRK_IRQ_DUMP = 0;
@@ -136,10 +155,28 @@ localparam integer TRK_IRQ_EPOCH = 5;
 localparam integer TRK_IRQ_BITS = 6;
 
 // hand-off answers
-localparam [1:0] TRK_HO_OK = 2'd0;
-localparam [1:0] TRK_HO_BUSY = 2'd1;
-localparam [1:0] TRK_HO_MISSED = 2'd2;
-localparam [1:0] TRK_HO_MODE = 2'd3;
+localparam integer TRK_HO_ERR_W = 3;
+localparam [2:0] TRK_HO_OK = 3'd0;
+localparam [2:0] TRK_HO_BUSY = 3'd1;
+localparam [2:0] TRK_HO_MISSED = 3'd2;
+localparam [2:0] TRK_HO_MODE = 3'd3;
+localparam [2:0] TRK_HO_CONFIG = 3'd4;
+
+// REFUSE reasons
+localparam integer TRK_REFUSE_W = 4;
+localparam integer TRK_REFUSE_COUNT_W = 8;
+localparam [3:0] TRK_REFUSE_NONE = 4'd0;
+localparam [3:0] TRK_REFUSE_BUSY = 4'd1;
+localparam [3:0] TRK_REFUSE_BOTH = 4'd2;
+localparam [3:0] TRK_REFUSE_MEM_RANGE = 4'd3;
+localparam [3:0] TRK_REFUSE_MEM_OVL = 4'd4;
+localparam [3:0] TRK_REFUSE_BOC_RATE = 4'd5;
+localparam [3:0] TRK_REFUSE_JUMP = 4'd6;
+
+// code jump and subcarrier rate limits, chip steps x 2^32
+localparam [32:0] TRK_JUMP_SLEW_MAX = 33'h0_0800_0000;
+localparam [35:0] TRK_BOC_RATE_MAX = 36'h0_8000_0000;
+localparam integer TRK_JUMP_DELAY = 3;
 
 // Reads of the three-entry per-channel arrays (and the six-entry bank
 // arrays) name every index value, so that an index of 3 (or 6, 7), which the

@@ -30,7 +30,8 @@ module mgn_trk (
     output wire [ 3:0] trk_dump_gen,
     output wire [47:0] trk_dump_tick,
     output wire [ 4:0] trk_dump_ms,
-    output wire [ 3:0] trk_dump_flags,
+    output wire [ 4:0] trk_dump_flags,
+    output wire        trk_dump_boc,
     output wire [ 4:0] trk_dump_epoch,
     output wire [31:0] trk_dump_e_i,
     output wire [31:0] trk_dump_e_q,
@@ -38,6 +39,10 @@ module mgn_trk (
     output wire [31:0] trk_dump_p_q,
     output wire [31:0] trk_dump_l_i,
     output wire [31:0] trk_dump_l_q,
+    output wire [31:0] trk_dump_ve_i,
+    output wire [31:0] trk_dump_ve_q,
+    output wire [31:0] trk_dump_vl_i,
+    output wire [31:0] trk_dump_vl_q,
     output wire [31:0] trk_dump_carr_freq,
     output wire [31:0] trk_dump_code_freq,
     input  wire        lpa_nco_valid,
@@ -60,7 +65,11 @@ module mgn_trk (
     input  wire [31:0] lpa_ho_carr_freq,
     input  wire [31:0] lpa_ho_carr_phase,
     output wire        trk_ho_ack,
-    output wire [ 1:0] trk_ho_err,
+    output wire [ 2:0] trk_ho_err,
+    input  wire        lpa_jump_valid,
+    input  wire [ 4:0] lpa_jump_ch,
+    input  wire [ 3:0] lpa_jump_gen,
+    input  wire        lpa_jump_dir,
     input  wire [47:0] lpa_epoch_tick,
     input  wire        lpa_epoch_arm,
     output wire        trk_epoch_done
@@ -174,6 +183,7 @@ module mgn_trk (
   wire [ 19:0] cmd_chip;
   wire [ 31:0] cmd_code_phase;
   wire [ 31:0] cmd_carr_phase;
+  wire         cmd_dir;
   reg  [ 47:0] epoch_done_tick_q;
 
   mgn_trk_regs u_regs (
@@ -212,31 +222,46 @@ module mgn_trk (
       .cmd_chip       (cmd_chip),
       .cmd_code_phase (cmd_code_phase),
       .cmd_carr_phase (cmd_carr_phase),
+      .cmd_dir        (cmd_dir),
       .trk_irq        (trk_irq)
   );
 
   wire [63:0] chan_state_wide = {16'd0, chan_state};
 
-  // firmware commands wait one cycle, and longer while a hand-off arrives
-  reg         fw_valid_q;
-  reg  [ 4:0] fw_ch_q;
+  // start checks of the channel that starts in this cycle
+  // A hand-off and a firmware start never meet in one cycle, because firmware
+  // commands wait while a hand-off arrives, so one check serves both.
+  wire [ 31:0] lane_check_reason;
+  reg          fw_valid_q;
+  reg  [  4:0] fw_ch_q;
+  wire [  4:0] check_ch = lpa_ho_valid ? lpa_ho_ch : fw_ch_q;
+  wire [  2:0] check_lane = lane_of(check_ch);
+  wire [  1:0] check_slot = slot_of(check_ch);
+  wire [  3:0] check_reason = lane_check_reason[check_lane*4+:4];
+  wire         check_ok = (check_reason == TRK_REFUSE_NONE);
+
+  // firmware commands wait one cycle, and longer while a hand-off or a jump arrives
   reg  [ 1:0] fw_op_q;
+  reg         fw_dir_q;
   reg  [47:0] fw_tick_q;
   reg  [19:0] fw_chip_q;
   reg  [31:0] fw_code_q;
   reg  [31:0] fw_carr_q;
 
-  wire        fw_apply = fw_valid_q && !lpa_ho_valid;
+  wire        fw_apply = fw_valid_q && !lpa_ho_valid && !lpa_jump_valid;
   wire        fw_idle = (chan_state_wide[fw_ch_q*2+:2] == TRK_IDLE);
-  wire        fw_start = fw_apply && fw_op_q == TRK_OP_START && fw_idle;
-  wire        fw_refuse = fw_apply && fw_op_q == TRK_OP_START && !fw_idle;
+  wire        fw_start = fw_apply && fw_op_q == TRK_OP_START && fw_idle && check_ok;
+  wire        fw_refuse = fw_apply && fw_op_q == TRK_OP_START && !(fw_idle && check_ok);
+  wire [ 3:0] fw_refuse_reason = fw_idle ? check_reason : TRK_REFUSE_BUSY;
   wire        fw_stop = fw_apply && fw_op_q == TRK_OP_STOP;
+  wire        fw_jump = fw_apply && fw_op_q == TRK_OP_JUMP;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
       fw_valid_q <= 1'b0;
       fw_ch_q    <= 5'd0;
       fw_op_q    <= 2'd0;
+      fw_dir_q   <= 1'b0;
       fw_tick_q  <= 48'd0;
       fw_chip_q  <= 20'd0;
       fw_code_q  <= 32'd0;
@@ -249,6 +274,7 @@ module mgn_trk (
         fw_valid_q <= 1'b1;
         fw_ch_q    <= cmd_ch;
         fw_op_q    <= cmd_op;
+        fw_dir_q   <= cmd_dir;
         fw_tick_q  <= cmd_tick;
         fw_chip_q  <= cmd_chip;
         fw_code_q  <= cmd_code_phase;
@@ -261,17 +287,20 @@ module mgn_trk (
   reg ho_pend_q;
   reg [4:0] ho_ch_q;
   reg ho_refuse_late_q;
-  reg [1:0] ho_late_err_q;
+  reg [2:0] ho_late_err_q;
   reg ho_ack_q;
-  reg [1:0] ho_err_q;
+  reg [2:0] ho_err_q;
 
   wire [31:0] chan_both_wide = {8'd0, chan_both};
   wire ho_in_range = (lpa_ho_ch <= CHANNEL_LAST);
   wire ho_free = lpa_ho_valid && ho_in_range && !ho_pend_q &&
       (chan_state_wide[lpa_ho_ch*2+:2] == TRK_IDLE);
-  wire ho_accept = ho_free && !chan_both_wide[lpa_ho_ch];
+  wire ho_both = chan_both_wide[lpa_ho_ch];
+  wire ho_accept = ho_free && !ho_both && check_ok;
   wire ho_refuse = lpa_ho_valid && !ho_accept;
-  wire [1:0] ho_refuse_err = ho_free ? TRK_HO_MODE : TRK_HO_BUSY;
+  wire [2:0] ho_refuse_err = !ho_free ? TRK_HO_BUSY : (ho_both ? TRK_HO_MODE : TRK_HO_CONFIG);
+  wire [3:0] ho_refuse_reason = !ho_free ? TRK_REFUSE_BUSY :
+      (ho_both ? TRK_REFUSE_BOTH : check_reason);
 
   wire [7:0] lane_ev_start;
   wire [7:0] lane_ev_abandon;
@@ -330,6 +359,7 @@ module mgn_trk (
   wire    [ 1:0] stop_slot = slot_of(fw_ch_q);
   wire           refuse_go = fw_refuse || (lpa_ho_valid && ho_in_range && !ho_accept);
   wire    [ 4:0] refuse_ch = fw_refuse ? fw_ch_q : lpa_ho_ch;
+  wire    [ 3:0] refuse_reason = fw_refuse ? fw_refuse_reason : ho_refuse_reason;
   wire    [ 2:0] refuse_lane = lane_of(refuse_ch);
   wire    [ 1:0] refuse_slot = slot_of(refuse_ch);
   wire    [ 2:0] bump_lane = lane_of(lpa_gen_bump_ch);
@@ -341,6 +371,17 @@ module mgn_trk (
   wire           bump_ok = lpa_gen_bump && (lpa_gen_bump_ch <= CHANNEL_LAST);
   wire           nco_ok = lpa_nco_valid && (lpa_nco_ch <= CHANNEL_LAST);
   wire           sync_ok = lpa_bitsync_valid && (lpa_bitsync_ch <= CHANNEL_LAST);
+
+  // code jumps: the loop assist's for the channel's current generation, else firmware's
+  wire    [95:0] gen_bus = trk_gen;
+  wire    [ 4:0] lpa_jump_ch_safe = (lpa_jump_ch <= CHANNEL_LAST) ? lpa_jump_ch : 5'd0;
+  wire           lpa_jump_ok = lpa_jump_valid && (lpa_jump_ch <= CHANNEL_LAST) &&
+      (gen_bus[lpa_jump_ch_safe*4+:4] == lpa_jump_gen);
+  wire           jump_go = lpa_jump_ok || fw_jump;
+  wire    [ 4:0] jump_ch = lpa_jump_valid ? lpa_jump_ch : fw_ch_q;
+  wire           jump_dir = lpa_jump_valid ? lpa_jump_dir : fw_dir_q;
+  wire    [ 2:0] jump_lane = lane_of(jump_ch);
+  wire    [ 1:0] jump_slot = slot_of(jump_ch);
 
   // dump scanner: lowest pending channel first
   reg            scan_valid;
@@ -426,7 +467,7 @@ module mgn_trk (
   wire [7:0] lane_ev_missed;
   wire [7:0] lane_ev_gap;
   wire [319:0] lane_view_sums[0:MGN_LANES-1];
-  wire [65:0] lane_view_meta[0:MGN_LANES-1];
+  wire [TRK_META_W-1:0] lane_view_meta[0:MGN_LANES-1];
   wire [63:0] lane_view_freq[0:MGN_LANES-1];
 
   genvar lane;
@@ -458,6 +499,14 @@ module mgn_trk (
           .stop_tick       (fw_tick_q),
           .refused_valid   (refuse_go && refuse_lane == LANE_INDEX),
           .refused_slot    (refuse_slot),
+          .refused_reason  (refuse_reason),
+          .check_slot      (check_slot),
+          .check_ho        (lpa_ho_valid),
+          .check_code_freq (lpa_ho_code_freq),
+          .check_reason    (lane_check_reason[lane*4+:4]),
+          .jump_valid      (jump_go && jump_lane == LANE_INDEX),
+          .jump_slot       (jump_slot),
+          .jump_dir        (jump_dir),
           .bump_valid      (bump_ok && bump_lane == LANE_INDEX),
           .bump_slot       (bump_slot),
           .nco_valid       (nco_ok && nco_lane == LANE_INDEX),
@@ -527,8 +576,8 @@ module mgn_trk (
   reg         dump_valid_q;
   reg [  4:0] dump_ch_q;
   reg [  4:0] dump_epoch_q;
-  reg [191:0] dump_sums_q;
-  reg [ 60:0] dump_meta_q;
+  reg [319:0] dump_sums_q;
+  reg [TRK_META_EPOCH_LSB-1:0] dump_meta_q;
   reg [ 63:0] dump_freq_q;
 
   always @(posedge clk_core or negedge core_rst_n) begin
@@ -536,18 +585,19 @@ module mgn_trk (
       dump_valid_q <= 1'b0;
       dump_ch_q    <= 5'd0;
       dump_epoch_q <= 5'd0;
-      dump_sums_q  <= 192'd0;
-      dump_meta_q  <= 61'd0;
+      dump_sums_q  <= 320'd0;
+      dump_meta_q  <= {TRK_META_EPOCH_LSB{1'b0}};
       dump_freq_q  <= 64'd0;
     end else begin
       dump_valid_q <= scan_valid;
       if (scan_valid) begin
         dump_ch_q <= scan_ch;
         dump_epoch_q <= first_epoch(
-            lane_view_meta[scan_lane][65:61], lane_view_meta[scan_lane][12:8]
+            lane_view_meta[scan_lane][TRK_META_EPOCH_LSB+:5],
+            lane_view_meta[scan_lane][TRK_META_MS_LSB+:5]
         );
-        dump_sums_q <= lane_view_sums[scan_lane][TRK_TAP_E*64+:192];
-        dump_meta_q <= lane_view_meta[scan_lane][60:0];
+        dump_sums_q <= lane_view_sums[scan_lane];
+        dump_meta_q <= lane_view_meta[scan_lane][TRK_META_EPOCH_LSB-1:0];
         dump_freq_q <= lane_view_freq[scan_lane];
       end
     end
@@ -555,17 +605,22 @@ module mgn_trk (
 
   assign trk_dump_valid     = dump_valid_q;
   assign trk_dump_ch        = dump_ch_q;
-  assign trk_dump_gen       = dump_meta_q[3:0];
-  assign trk_dump_flags     = dump_meta_q[7:4];
-  assign trk_dump_ms        = dump_meta_q[12:8];
+  assign trk_dump_gen       = dump_meta_q[TRK_META_GEN_LSB+:4];
+  assign trk_dump_flags     = dump_meta_q[TRK_META_FLAGS_LSB+:TRK_FLAGS_W];
+  assign trk_dump_boc       = dump_meta_q[TRK_META_BOC];
+  assign trk_dump_ms        = dump_meta_q[TRK_META_DUMP_MS_LSB+:5];
   assign trk_dump_epoch     = dump_epoch_q;
-  assign trk_dump_tick      = dump_meta_q[60:13];
-  assign trk_dump_e_i       = dump_sums_q[0+:32];
-  assign trk_dump_e_q       = dump_sums_q[32+:32];
-  assign trk_dump_p_i       = dump_sums_q[64+:32];
-  assign trk_dump_p_q       = dump_sums_q[96+:32];
-  assign trk_dump_l_i       = dump_sums_q[128+:32];
-  assign trk_dump_l_q       = dump_sums_q[160+:32];
+  assign trk_dump_tick      = dump_meta_q[TRK_META_TICK_LSB+:MGN_TICK_W];
+  assign trk_dump_ve_i      = dump_sums_q[(2*TRK_TAP_VE)*32+:32];
+  assign trk_dump_ve_q      = dump_sums_q[(2*TRK_TAP_VE+1)*32+:32];
+  assign trk_dump_e_i       = dump_sums_q[(2*TRK_TAP_E)*32+:32];
+  assign trk_dump_e_q       = dump_sums_q[(2*TRK_TAP_E+1)*32+:32];
+  assign trk_dump_p_i       = dump_sums_q[(2*TRK_TAP_P)*32+:32];
+  assign trk_dump_p_q       = dump_sums_q[(2*TRK_TAP_P+1)*32+:32];
+  assign trk_dump_l_i       = dump_sums_q[(2*TRK_TAP_L)*32+:32];
+  assign trk_dump_l_q       = dump_sums_q[(2*TRK_TAP_L+1)*32+:32];
+  assign trk_dump_vl_i      = dump_sums_q[(2*TRK_TAP_VL)*32+:32];
+  assign trk_dump_vl_q      = dump_sums_q[(2*TRK_TAP_VL+1)*32+:32];
   assign trk_dump_carr_freq = dump_freq_q[31:0];
   assign trk_dump_code_freq = dump_freq_q[63:32];
 

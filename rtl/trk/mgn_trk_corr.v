@@ -10,19 +10,21 @@ module mgn_trk_corr (
     input  wire         corr_valid_s1,
     input  wire [  1:0] corr_slot_s1,
     input  wire [  7:0] corr_f8_s1,
+    input  wire [  3:0] corr_boc_k_s1,
+    input  wire         corr_boc_cos_s1,
     input  wire [  9:0] corr_hist_s1,
     input  wire [  8:0] corr_el_s1,
     input  wire [  8:0] corr_v_s1,
     input  wire         corr_negate_s1,
     input  wire         corr_fresh_s1,
     input  wire         corr_close_s1,
-    input  wire [ 65:0] corr_meta_s1,
+    input  wire [ 72:0] corr_meta_s1,
     input  wire [ 63:0] corr_freq_s1,
     input  wire [  9:0] corr_w_i_s4,
     input  wire [  9:0] corr_w_q_s4,
     input  wire [  1:0] view_slot,
     output wire [319:0] view_sums,
-    output wire [ 65:0] view_meta,
+    output wire [ 72:0] view_meta,
     output wire [ 63:0] view_freq,
     input  wire [  1:0] rd_slot,
     input  wire [  4:0] rd_word,
@@ -45,22 +47,16 @@ module mgn_trk_corr (
   localparam integer LANE_CH = 3;
   localparam integer BANKS = 2 * LANE_CH;
   localparam integer SUMS_W = TRK_SUMS * MGN_CORR_W;
-  localparam integer META_W = 66;
+  localparam integer META_W = TRK_META_W;
 
-  // meta layout: {epoch[4:0], tick[47:0], ms[4:0], flags[3:0], gen[3:0]}
-  localparam integer META_GEN_LSB = 0;
-  localparam integer META_FLAGS_LSB = 4;
-  localparam integer META_MS_LSB = 8;
-  localparam integer META_TICK_LSB = 13;
-  localparam integer META_EPOCH_LSB = 61;
-
-  // tap selection
+  // tap selection and subcarrier sign
   reg [2*TRK_TAPS-1:0] tap_rep_s1;
   reg signed [10:0] tap_offset;
   reg signed [10:0] tap_sum;
-  reg [7:0] unused_fraction;
   reg signed [2:0] tap_step;
   reg [2:0] tap_index;
+  reg [11:0] tap_phase;
+  reg tap_negative;
   integer tap;
   wire [15:0] tap_hist_wide = {6'd0, corr_hist_s1};
 
@@ -76,9 +72,11 @@ module mgn_trk_corr (
       endcase
       tap_sum = $signed({3'b000, corr_f8_s1}) + tap_offset;
       tap_step = tap_sum[10:8];
-      unused_fraction = tap_sum[7:0];
       tap_index = 3'd2 - tap_step;
-      tap_rep_s1[2*tap+:2] = tap_hist_wide[2*tap_index+:2];
+      tap_phase = {4'd0, tap_sum[7:0]} * {8'd0, corr_boc_k_s1} +
+          (corr_boc_cos_s1 ? 12'd128 : 12'd0);
+      tap_negative = tap_phase[MGN_BOC_PHASE_W];
+      tap_rep_s1[2*tap+:2] = tap_hist_wide[2*tap_index+:2] ^ {1'b0, tap_negative};
     end
   end
 
@@ -276,16 +274,17 @@ module mgn_trk_corr (
     case (rd_word)
       TRK_W_DUMP_SEQ: begin
         rd_data = {
-          3'd0,
-          rd_meta[META_MS_LSB+:5],
-          rd_meta[META_FLAGS_LSB+:4],
-          rd_meta[META_GEN_LSB+:4],
+          2'd0,
+          rd_meta[TRK_META_FLAGS_LSB+TRK_FLAG_JUMP],
+          rd_meta[TRK_META_MS_LSB+:5],
+          rd_meta[TRK_META_FLAGS_LSB+:4],
+          rd_meta[TRK_META_GEN_LSB+:4],
           `TRK_PICK6(seq_q, rd_bank)
         };
       end
-      TRK_W_DUMP_TICK_LO: rd_data = rd_meta[META_TICK_LSB+:32];
+      TRK_W_DUMP_TICK_LO: rd_data = rd_meta[TRK_META_TICK_LSB+:32];
       TRK_W_DUMP_TICK_HI: begin
-        rd_data = {11'd0, rd_meta[META_EPOCH_LSB+:5], rd_meta[META_TICK_LSB+32+:16]};
+        rd_data = {11'd0, rd_meta[TRK_META_EPOCH_LSB+:5], rd_meta[TRK_META_TICK_LSB+32+:16]};
       end
       default: begin
         if (rd_word >= TRK_W_SUM_FIRST && rd_word <= TRK_W_SUM_LAST) begin

@@ -28,6 +28,14 @@ module mgn_trk_lane (
     input  wire [ 47:0] stop_tick,
     input  wire         refused_valid,
     input  wire [  1:0] refused_slot,
+    input  wire [  3:0] refused_reason,
+    input  wire [  1:0] check_slot,
+    input  wire         check_ho,
+    input  wire [ 31:0] check_code_freq,
+    output reg  [  3:0] check_reason,
+    input  wire         jump_valid,
+    input  wire [  1:0] jump_slot,
+    input  wire         jump_dir,
     input  wire         bump_valid,
     input  wire [  1:0] bump_slot,
     input  wire         nco_valid,
@@ -47,7 +55,7 @@ module mgn_trk_lane (
     output reg  [ 31:0] rd_data,
     input  wire         rd_mark,
     output wire [319:0] view_sums,
-    output wire [ 65:0] view_meta,
+    output wire [ 72:0] view_meta,
     output wire [ 63:0] view_freq,
     input  wire         sent,
     output wire [  2:0] pend,
@@ -105,11 +113,34 @@ module mgn_trk_lane (
   reg [ 3:0] dump_gen_q   [0:LANE_CH-1];
   reg [47:0] last_tick_q  [0:LANE_CH-1];
   reg [ 3:0] sticky_q     [0:LANE_CH-1];
-  reg [25:0] latch_chip_q [0:LANE_CH-1];
+  reg [31:0] latch_chip_q [0:LANE_CH-1];
   reg [31:0] latch_code_q [0:LANE_CH-1];
   reg [63:0] latch_carr_q [0:LANE_CH-1];
+  reg [ 4:0] epoch_ms_q   [0:LANE_CH-1];
+  reg [ 4:0] epoch_cap_q  [0:LANE_CH-1];
+  reg        jump_flag_q  [0:LANE_CH-1];
+  reg [31:0] jump_tick_q  [0:LANE_CH-1];
+  reg [ 3:0] refuse_q     [0:LANE_CH-1];
+  reg [ 7:0] refuse_count_q[0:LANE_CH-1];
+  reg [ 4:0] boc_q        [0:LANE_CH-1];
   reg [ 2:0] latch_hit_q;
   reg [ 2:0] passed_q;
+
+  // most epochs per dump for an epoch length, so that a dump stays within 20 ms
+  function [4:0] epoch_cap(input [4:0] epoch_ms);
+    begin
+      case (epoch_ms)
+        5'd1: epoch_cap = 5'd20;
+        5'd2: epoch_cap = 5'd10;
+        5'd3: epoch_cap = 5'd6;
+        5'd4: epoch_cap = 5'd5;
+        5'd5: epoch_cap = 5'd4;
+        5'd6: epoch_cap = 5'd3;
+        5'd7, 5'd8, 5'd9, 5'd10: epoch_cap = 5'd2;
+        default: epoch_cap = 5'd1;
+      endcase
+    end
+  endfunction
 
   // slot counter
   // Each lane keeps its own copy to hold the slot select's fanout inside the
@@ -133,12 +164,34 @@ module mgn_trk_lane (
   wire [ 9:0] run_hist;
   wire [19:0] run_index;
   wire        run_prompt_slot;
-  wire [ 4:0] run_period;
+  wire [10:0] run_period;
   wire        run_epoch_begin;
   reg         run_take;
   reg         run_step;
   reg         seek_cancel;
   wire [31:0] start_ctrl = `TRK_PICK3(ctrl_q, start_slot);
+  wire [11:0] slot_boc_k;
+  wire [ 2:0] slot_boc_cos;
+  wire [ 2:0] slot_mem_range;
+  wire [ 2:0] slot_mem_ovl;
+
+  wire [4:0] start_epoch_field = start_ctrl[TRK_CTRL_EPOCH_MS_LSB+:5];
+  wire [4:0] start_epoch_ms = (start_epoch_field == 5'd0) ? 5'd1 :
+      ((start_epoch_field > TRK_EPOCH_MS_MAX[4:0]) ? TRK_EPOCH_MS_MAX[4:0] : start_epoch_field);
+
+  function [7:0] refuse_count_next(input [7:0] count, input [1:0] more);
+    reg [8:0] total;
+    begin
+      total = {1'b0, count} + {7'd0, more};
+      refuse_count_next = total[8] ? 8'hFF : total[7:0];
+    end
+  endfunction
+
+  assign run_period[10:5] = 6'd0;
+  assign slot_boc_k = {boc_q[2][3:0], boc_q[1][3:0], boc_q[0][3:0]};
+  assign slot_boc_cos = {boc_q[2][4], boc_q[1][4], boc_q[0][4]};
+  assign slot_mem_range = 3'b000;
+  assign slot_mem_ovl = 3'b000;
 
   mgn_cgen_lane u_cgen (
       .clk(clk),
@@ -168,7 +221,7 @@ module mgn_trk_lane (
       .run_hist(run_hist),
       .run_index(run_index),
       .run_prompt_slot(run_prompt_slot),
-      .run_period(run_period),
+      .run_period(run_period[4:0]),
       .run_epoch_begin(run_epoch_begin)
   );
 
@@ -176,8 +229,8 @@ module mgn_trk_lane (
   wire                   s0_stream = `TRK_PICK3(stream_q, s0);
   wire [            4:0] s0_wr = s0_stream ? buf_b_wr : buf_a_wr;
   wire [            4:0] s0_waiting = s0_wr - `TRK_PICK3(rd_q, s0);
-  wire                   s0_jump = (s0_waiting > TRK_BUF_DEPTH[4:0]);
-  wire [            4:0] s0_rd = s0_jump ? s0_wr - TRK_BUF_DEPTH[4:0] : `TRK_PICK3(rd_q, s0);
+  wire                   s0_skip = (s0_waiting > TRK_BUF_DEPTH[4:0]);
+  wire [            4:0] s0_rd = s0_skip ? s0_wr - TRK_BUF_DEPTH[4:0] : `TRK_PICK3(rd_q, s0);
   wire                   s0_avail = (s0_waiting != 5'd0);
   wire [          519:0] s0_buf = s0_stream ? buf_b : buf_a;
   wire [TRK_ENTRY_W-1:0] s0_entry = s0_buf[s0_rd[2:0]*TRK_ENTRY_W+:TRK_ENTRY_W];
@@ -253,18 +306,70 @@ module mgn_trk_lane (
   wire [31:0] s0_carr_freq = `TRK_PICK3(carr_freq_q, s0);
   wire [31:0] s0_code_freq = `TRK_PICK3(code_freq_q, s0);
   wire [63:0] s0_carr_next = s0_carr + {{32{s0_carr_freq[31]}}, s0_carr_freq};
-  wire [32:0] s0_code_sum = {1'b0, s0_code} + {1'b0, s0_code_freq};
+  wire [15:0] boc_k_wide = {4'd0, slot_boc_k};
+  wire [ 3:0] mem_range_wide = {1'b0, slot_mem_range};
+  wire [ 3:0] mem_ovl_wide = {1'b0, slot_mem_ovl};
+  wire [ 3:0] boc_cos_wide = {1'b0, slot_boc_cos};
+  wire [ 3:0] s0_boc_k = boc_k_wide[s0*4+:4];
+  wire [31:0] s0_code_next;
+  wire        s0_chip;
+  wire        s0_slewed;
+  wire        s0_jump_begin;
+  wire        jump_refused;
+  wire [ 2:0] jump_cancel = (start_valid ? (3'b001 << start_slot) : 3'b000) |
+      ((stop_valid && `TRK_PICK3(state_q, stop_slot) != TRK_IDLE) ? (3'b001 << stop_slot) : 3'b000);
+  wire [ 2:0] jump_clear = (s0_state != TRK_IDLE && s0_state_next == TRK_IDLE) ? (3'b001 << s0) : 3'b000;
+
+  mgn_trk_jump u_jump (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (jump_valid),
+      .req_slot      (jump_slot),
+      .req_dir       (jump_dir),
+      .req_running   (`TRK_PICK3(state_q, jump_slot) == TRK_RUN),
+      .req_refused   (jump_refused),
+      .cancel        (jump_cancel),
+      .clear         (jump_clear),
+      .step_slot     (s0),
+      .step_take     (s0_take),
+      .step_code     (s0_code),
+      .step_code_freq(s0_code_freq),
+      .step_boc_k    (s0_boc_k),
+      .step_code_next(s0_code_next),
+      .step_chip     (s0_chip),
+      .step_slewed   (s0_slewed),
+      .step_begin    (s0_jump_begin)
+  );
 
   always @(*) begin
     run_take = s0_take;
-    run_step = s0_take && s0_code_sum[32];
+    run_step = s0_take && s0_chip;
+  end
+
+  // start and hand-off checks of the memory and subcarrier settings
+  wire [31:0] check_freq = check_ho ? check_code_freq : `TRK_PICK3(code_freq_q, check_slot);
+  wire [ 3:0] check_boc_k = boc_k_wide[check_slot*4+:4];
+  wire [35:0] check_rate = {4'd0, check_freq} * {32'd0, check_boc_k};
+
+  always @(*) begin
+    if (mem_range_wide[check_slot]) begin
+      check_reason = TRK_REFUSE_MEM_RANGE;
+    end else if (mem_ovl_wide[check_slot]) begin
+      check_reason = TRK_REFUSE_MEM_OVL;
+    end else if (check_rate > TRK_BOC_RATE_MAX) begin
+      check_reason = TRK_REFUSE_BOC_RATE;
+    end else begin
+      check_reason = TRK_REFUSE_NONE;
+    end
   end
 
   // epochs and dump boundaries
   wire [31:0] s0_ctrl = `TRK_PICK3(ctrl_q, s0);
   wire [4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
-  wire [ 4:0] s0_dump_ms = (s0_ms_field == 5'd0) ? 5'd1 :
+  wire [ 4:0] s0_ms_clamped = (s0_ms_field == 5'd0) ? 5'd1 :
       ((s0_ms_field > TRK_MS_MAX[4:0]) ? TRK_MS_MAX[4:0] : s0_ms_field);
+  wire [ 4:0] s0_epoch_cap = `TRK_PICK3(epoch_cap_q, s0);
+  wire [ 4:0] s0_dump_ms = (s0_ms_clamped > s0_epoch_cap) ? s0_epoch_cap : s0_ms_clamped;
   wire s0_first = (s0_state != TRK_RUN);
   wire s0_epoch = run_epoch_begin && !s0_first;
   wire [4:0] s0_num_next = !s0_epoch ?
@@ -284,15 +389,26 @@ module mgn_trk_lane (
   wire [19:0] s0_bits = s0_new_dump ? `TRK_PICK3(data_bits_q, s0) : `TRK_PICK3(data_copy_q, s0);
   wire [31:0] s0_bits_wide = {12'd0, s0_bits};
   wire s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : `TRK_PICK3(data_wipe_q, s0);
-  wire s0_gap = s0_gap_flag || s0_jump;
-  wire [3:0] s0_flags = {
+  wire s0_gap = s0_gap_flag || s0_skip;
+  wire [4:0] s0_flags = {
+    `TRK_PICK3(jump_flag_q, s0),
     `TRK_PICK3(pilot_q, s0),
     `TRK_PICK3(data_wipe_q, s0),
     `TRK_PICK3(aligned_q, s0),
     `TRK_PICK3(gap_pend_q, s0)
   };
-  wire [65:0] s0_meta = {
-    s0_num_next, `TRK_PICK3(last_tick_q, s0), s0_ms_inc, s0_flags, `TRK_PICK3(dump_gen_q, s0)
+  wire [4:0] s0_epoch_ms = `TRK_PICK3(epoch_ms_q, s0);
+  wire [9:0] s0_true_ms = {5'd0, s0_ms_inc} * {5'd0, s0_epoch_ms};
+  wire unused_true_ms = ^s0_true_ms[9:5];
+  wire s0_boc = (s0_boc_k != 4'd0);
+  wire [TRK_META_W-1:0] s0_meta = {
+    s0_num_next,
+    `TRK_PICK3(last_tick_q, s0),
+    s0_true_ms[4:0],
+    s0_boc,
+    s0_ms_inc,
+    s0_flags,
+    `TRK_PICK3(dump_gen_q, s0)
   };
 
   // pipeline into the wipe and the correlators
@@ -305,7 +421,9 @@ module mgn_trk_lane (
   reg corr_negate_s1;
   reg corr_fresh_s1;
   reg corr_close_s1;
-  reg [65:0] corr_meta_s1;
+  reg [TRK_META_W-1:0] corr_meta_s1;
+  reg [3:0] corr_boc_k_s1;
+  reg corr_boc_cos_s1;
   reg [63:0] corr_freq_s1;
   reg [7:0] wipe_i_s1;
   reg [7:0] wipe_q_s1;
@@ -325,7 +443,9 @@ module mgn_trk_lane (
       corr_negate_s1 <= 1'b0;
       corr_fresh_s1  <= 1'b0;
       corr_close_s1  <= 1'b0;
-      corr_meta_s1   <= 66'd0;
+      corr_meta_s1   <= {TRK_META_W{1'b0}};
+      corr_boc_k_s1  <= 4'd0;
+      corr_boc_cos_s1 <= 1'b0;
       corr_freq_s1   <= 64'd0;
       wipe_i_s1      <= 8'd0;
       wipe_q_s1      <= 8'd0;
@@ -341,6 +461,8 @@ module mgn_trk_lane (
       corr_fresh_s1  <= s0_take && s0_new_dump;
       corr_close_s1  <= s0_take && s0_close;
       corr_meta_s1   <= s0_meta;
+      corr_boc_k_s1  <= s0_boc_k;
+      corr_boc_cos_s1 <= boc_cos_wide[s0];
       corr_freq_s1   <= {s0_code_freq, s0_carr_freq};
       wipe_i_s1      <= s0_i;
       wipe_q_s1      <= s0_q;
@@ -379,6 +501,8 @@ module mgn_trk_lane (
       .corr_valid_s1 (corr_valid_s1),
       .corr_slot_s1  (corr_slot_s1),
       .corr_f8_s1    (corr_f8_s1),
+      .corr_boc_k_s1 (corr_boc_k_s1),
+      .corr_boc_cos_s1(corr_boc_cos_s1),
       .corr_hist_s1  (corr_hist_s1),
       .corr_el_s1    (corr_el_s1),
       .corr_v_s1     (corr_v_s1),
@@ -409,7 +533,7 @@ module mgn_trk_lane (
   );
 
   // register read
-  wire [25:0] rd_latch_chip = `TRK_PICK3(latch_chip_q, rd_slot);
+  wire [31:0] rd_latch_chip = `TRK_PICK3(latch_chip_q, rd_slot);
   wire [63:0] rd_latch_carr = `TRK_PICK3(latch_carr_q, rd_slot);
   wire [31:0] rd_status = {
     corr_ovr_count,
@@ -431,7 +555,12 @@ module mgn_trk_lane (
       {1'b0, TRK_W_SPACING} : rd_data = `TRK_PICK3(spacing_q, rd_slot);
       {1'b0, TRK_W_DATA_BITS} : rd_data = {12'd0, `TRK_PICK3(data_bits_q, rd_slot)};
       {1'b0, TRK_W_FREQ_TICK} : rd_data = `TRK_PICK3(freq_tick_q, rd_slot);
+      {1'b0, TRK_W_REFUSE} : begin
+        rd_data = {16'd0, `TRK_PICK3(refuse_count_q, rd_slot), 4'd0, `TRK_PICK3(refuse_q, rd_slot)};
+      end
+      {1'b0, TRK_W_JUMP_TICK} : rd_data = `TRK_PICK3(jump_tick_q, rd_slot);
       TRK_SEL_LATCH_CHIP: rd_data = {3'd0, rd_latch_chip[25:21], 3'd0, rd_latch_chip[20:0]};
+      TRK_SEL_LATCH_PERIOD: rd_data = {21'd0, rd_latch_chip[31:21]};
       TRK_SEL_LATCH_CODE: rd_data = `TRK_PICK3(latch_code_q, rd_slot);
       TRK_SEL_LATCH_CYCLES: rd_data = rd_latch_carr[63:32];
       TRK_SEL_LATCH_CARR: rd_data = rd_latch_carr[31:0];
@@ -482,7 +611,14 @@ module mgn_trk_lane (
         dump_gen_q[ch]    <= 4'd0;
         last_tick_q[ch]   <= 48'd0;
         sticky_q[ch]      <= 4'd0;
-        latch_chip_q[ch]  <= 26'd0;
+        latch_chip_q[ch]  <= 32'd0;
+        epoch_ms_q[ch]    <= 5'd1;
+        epoch_cap_q[ch]   <= 5'd20;
+        jump_flag_q[ch]   <= 1'b0;
+        jump_tick_q[ch]   <= 32'd0;
+        refuse_q[ch]      <= TRK_REFUSE_NONE;
+        refuse_count_q[ch] <= 8'd0;
+        boc_q[ch]         <= 5'd0;
         latch_code_q[ch]  <= 32'd0;
         latch_carr_q[ch]  <= 64'd0;
       end
@@ -510,7 +646,7 @@ module mgn_trk_lane (
 
       if (s0_take) begin
         carr_q[s0]      <= s0_carr_next;
-        code_q[s0]      <= s0_code_sum[31:0];
+        code_q[s0]      <= s0_code_next;
         last_tick_q[s0] <= s0_tick;
         num_q[s0]       <= s0_num_next;
         window_q[s0]    <= s0_window;
@@ -518,7 +654,7 @@ module mgn_trk_lane (
         if (s0_new_dump) begin
           data_copy_q[s0] <= `TRK_PICK3(data_bits_q, s0);
           data_wipe_q[s0] <= s0_ctrl[TRK_CTRL_DATA];
-          aligned_q[s0]   <= s0_edge;
+          aligned_q[s0]   <= s0_edge || (`TRK_PICK3(epoch_ms_q, s0) != 5'd1);
           dump_gen_q[s0]  <= `TRK_PICK3(gen_q, s0);
         end
         if (s0_close) begin
@@ -528,6 +664,14 @@ module mgn_trk_lane (
         end
         if (s0_gap) begin
           sticky_q[s0][TRK_ST_GAP-TRK_ST_OVERRUN] <= 1'b1;
+        end
+        if (s0_new_dump) begin
+          jump_flag_q[s0] <= s0_slewed;
+        end else if (s0_window && s0_slewed) begin
+          jump_flag_q[s0] <= 1'b1;
+        end
+        if (s0_jump_begin) begin
+          jump_tick_q[s0] <= s0_tick[31:0];
         end
         if (`TRK_PICK3(fresh_q, s0)) begin
           fresh_q[s0]     <= 1'b0;
@@ -552,6 +696,19 @@ module mgn_trk_lane (
       end
       if (refused_valid) begin
         sticky_q[refused_slot][TRK_ST_REFUSED-TRK_ST_OVERRUN] <= 1'b1;
+      end
+
+      // refusals: a start or hand-off and a jump can be refused in one cycle
+      for (ch = 0; ch < LANE_CH; ch = ch + 1) begin
+        if (refused_valid && refused_slot == ch[1:0]) begin
+          refuse_q[ch] <= refused_reason;
+        end else if (jump_refused && jump_slot == ch[1:0]) begin
+          refuse_q[ch] <= TRK_REFUSE_JUMP;
+        end
+        refuse_count_q[ch] <= refuse_count_next(
+            refuse_count_q[ch],
+            {1'b0, refused_valid && refused_slot == ch[1:0]} +
+            {1'b0, jump_refused && jump_slot == ch[1:0]});
       end
       if (sync_valid) begin
         bitsync_q[sync_slot] <= 1'b1;
@@ -590,6 +747,9 @@ module mgn_trk_lane (
           TRK_W_EPOCH_STEPS: epoch_steps_q[wr_slot] <= wr_data[19:0];
           TRK_W_SPACING:     spacing_q[wr_slot] <= wr_data & SPACING_MASK;
           TRK_W_DATA_BITS:   data_bits_q[wr_slot] <= wr_data[19:0];
+          TRK_W_GEN_CTRL: begin
+            boc_q[wr_slot] <= {wr_data[MGN_GEN_BOC_COS], wr_data[MGN_GEN_BOC_K_LSB+:MGN_GEN_BOC_K_W]};
+          end
           default:           ;
         endcase
       end
@@ -614,6 +774,9 @@ module mgn_trk_lane (
         window_q[start_slot]     <= 1'b0;
         ms_q[start_slot]         <= 5'd0;
         gap_pend_q[start_slot]   <= 1'b0;
+        jump_flag_q[start_slot]  <= 1'b0;
+        epoch_ms_q[start_slot]   <= start_epoch_ms;
+        epoch_cap_q[start_slot]  <= epoch_cap(start_epoch_ms);
       end
 
       // generations

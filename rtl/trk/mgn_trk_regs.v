@@ -39,6 +39,7 @@ module mgn_trk_regs (
     output wire [ 19:0] cmd_chip,
     output wire [ 31:0] cmd_code_phase,
     output wire [ 31:0] cmd_carr_phase,
+    output wire         cmd_dir,
     output wire         trk_irq
 );
 
@@ -47,6 +48,7 @@ module mgn_trk_regs (
 
   localparam [4:0] PAGE_LATCH_CHIP = 5'd25;
   localparam [4:0] PAGE_LATCH_CARR = 5'd28;
+  localparam [4:0] PAGE_LATCH_PERIOD = 5'd29;
   localparam [4:0] CHANNEL_LAST = 5'd23;
 
   // channel to lane and slot
@@ -111,7 +113,7 @@ module mgn_trk_regs (
   wire [4:0] dec_word = req_addr_q[6:2];
   wire [4:0] dec_array = req_addr_q[11:7];
   wire [4:0] dec_array_ch = req_addr_q[6:2];
-  wire        dec_latch = (dec_array >= PAGE_LATCH_CHIP) && (dec_array <= PAGE_LATCH_CARR) &&
+  wire        dec_latch = (dec_array >= PAGE_LATCH_CHIP) && (dec_array <= PAGE_LATCH_PERIOD) &&
       (dec_array_ch <= CHANNEL_LAST);
   wire [4:0] dec_ch = dec_page ? dec_page_ch : dec_array_ch;
   wire [2:0] dec_lane = lane_of(dec_ch);
@@ -119,8 +121,9 @@ module mgn_trk_regs (
   wire [1:0] dec_state = chan_state_wide[dec_ch*2+:2];
   wire dec_gen_word = (dec_word >= TRK_W_GEN_CTRL) && (dec_word <= TRK_W_OVERLAY);
   wire dec_page_rw = (dec_word <= TRK_W_DATA_BITS);
-  wire dec_page_hit = (dec_word <= TRK_W_SUM_LAST);
-  wire [5:0] dec_sel = dec_page ? {1'b0, dec_word} : {1'b1, 3'b000, dec_array[1:0] - 2'd1};
+  wire dec_page_hit = (dec_word <= TRK_W_JUMP_TICK);
+  wire [2:0] dec_array_index = dec_array[2:0] - PAGE_LATCH_CHIP[2:0];
+  wire [5:0] dec_sel = dec_page ? {1'b0, dec_word} : TRK_SEL_LATCH_CHIP + {3'b000, dec_array_index};
 
   // common registers
   reg [23:0] latch_valid_q;
@@ -150,8 +153,7 @@ module mgn_trk_regs (
       TRK_REG_IRQ_STATUS:     common_data[TRK_IRQ_BITS-1:0] = irq_status_q;
       TRK_REG_IRQ_ENABLE:     common_data[TRK_IRQ_BITS-1:0] = irq_enable_q;
       TRK_REG_CMD: begin
-        common_write_bad = (cmd_write_ch > CHANNEL_LAST) || (cmd_write_op != TRK_OP_START &&
-                                                             cmd_write_op != TRK_OP_STOP);
+        common_write_bad = (cmd_write_ch > CHANNEL_LAST) || (cmd_write_op == 2'd0);
       end
       TRK_REG_CMD_TICK_LO:    common_data = cmd_tick_q[31:0];
       TRK_REG_CMD_TICK_HI:    common_data[15:0] = cmd_tick_q[47:32];
@@ -316,5 +318,6 @@ module mgn_trk_regs (
   assign cmd_chip       = cmd_chip_q;
   assign cmd_code_phase = cmd_code_q;
   assign cmd_carr_phase = cmd_carr_q;
+  assign cmd_dir        = req_wdata_q[TRK_CMD_DIR];
 
 endmodule
