@@ -14,7 +14,7 @@ module mgn_trk_chk (
     input logic [ 4:0] trk_dump_epoch,
     input logic        lpa_ho_valid,
     input logic [ 4:0] lpa_ho_ch,
-    input logic [ 1:0] trk_ho_err,
+    input logic [ 2:0] trk_ho_err,
     input logic [23:0] chan_both,
     input logic [23:0] latch_valid,
     input logic [23:0] latch_set,
@@ -32,7 +32,13 @@ module mgn_trk_chk (
     input logic        cmd_valid,
     input logic        fw_valid_q,
     input logic        fw_apply,
-    input logic [15:0] lane_slots
+    input logic [15:0] lane_slots,
+    input logic        refuse_go,
+    input logic [ 4:0] refuse_ch,
+    input logic [ 3:0] refuse_reason,
+    input logic        start_go,
+    input logic [ 4:0] start_ch,
+    input logic [47:0] chan_state
 );
 
   default clocking @(posedge clk_core);
@@ -88,7 +94,7 @@ module mgn_trk_chk (
 
   mode_refusal_answered :
   assert property (lpa_ho_valid && lpa_ho_ch <= 5'd23 && !ho_pend_q && chan_both[lpa_ho_ch]
-                   |-> ##[1:2] trk_ho_ack && trk_ho_err != 2'd0)
+                   |-> ##[1:2] trk_ho_ack && trk_ho_err != 3'd0)
   else $error("mgn_trk: hand-off to a both-codes channel not refused");
 
   // latch valid bits: set by a latch, cleared by a LATCH_CARR read or by an
@@ -130,6 +136,22 @@ module mgn_trk_chk (
   assert property (lane_slots == {8{lane_slots[1:0]}})
   else $error("mgn_trk: lane slot counters disagree (%h)", lane_slots);
 
+  // a refused start or hand-off starts nothing, and an idle channel stays idle
+  refused_not_started :
+  assert property (refuse_go |-> !(start_go && start_ch == refuse_ch))
+  else $error("mgn_trk: channel %0d started in the cycle it was refused", refuse_ch);
+
+  refused_idle_kept :
+  assert property (refuse_go && refuse_reason != 4'd1 |-> chan_state[refuse_ch*2+:2] == 2'd0 ##1
+                   chan_state[$past(
+      refuse_ch
+  )*2+:2] == 2'd0)
+  else $error("mgn_trk: refused channel %0d left IDLE", refuse_ch);
+
+  refusal_has_reason :
+  assert property (refuse_go |-> refuse_reason != 4'd0 && refuse_reason <= 4'd5)
+  else $error("mgn_trk: start refusal with reason %0d", refuse_reason);
+
   epoch_done_pulse :
   assert property (trk_epoch_done |=> !trk_epoch_done)
   else $error("mgn_trk: epoch completion longer than one cycle");
@@ -156,7 +178,21 @@ module mgn_trk_lane_chk (
     input logic [ 2:0] pend,
     input logic [ 1:0] ev_slot_corr,
     input logic        seek_busy,
-    input logic [ 1:0] seek_slot
+    input logic [ 1:0] seek_slot,
+    input logic [31:0] code_freq_0,
+    input logic [31:0] code_freq_1,
+    input logic [31:0] code_freq_2,
+    input logic [ 2:0] freq_write,
+    input logic [ 7:0] refuse_count_0,
+    input logic [ 7:0] refuse_count_1,
+    input logic [ 7:0] refuse_count_2,
+    input logic [ 3:0] refuse_0,
+    input logic [ 3:0] refuse_1,
+    input logic [ 3:0] refuse_2,
+    input logic        refused_valid,
+    input logic [ 1:0] refused_slot,
+    input logic        jump_refused,
+    input logic [ 1:0] jump_slot
 );
 
   localparam logic [1:0] RUN = 2'd3;
@@ -202,8 +238,14 @@ module mgn_trk_lane_chk (
   // copy, which made slots 1 and 2 fail as soon as slot 0 started.
   logic [2:0][63:0] carr;
   logic [2:0][31:0] code;
+  logic [2:0][31:0] code_freq;
+  logic [2:0][ 7:0] refuse_count;
+  logic [2:0][ 3:0] refuse;
   assign carr = {carr_2, carr_1, carr_0};
   assign code = {code_2, code_1, code_0};
+  assign code_freq = {code_freq_2, code_freq_1, code_freq_0};
+  assign refuse_count = {refuse_count_2, refuse_count_1, refuse_count_0};
+  assign refuse = {refuse_2, refuse_1, refuse_0};
 
   genvar ch;
   generate
@@ -216,6 +258,23 @@ module mgn_trk_lane_chk (
           code[ch]
       ))
       else $error("mgn_trk_lane: channel slot %0d phase moved without a sample", ch);
+
+      // a code jump never writes CODE_FREQ
+      code_freq_by_write_only :
+      assert property (!freq_write[ch] |=> $stable(code_freq[ch]))
+      else $error("mgn_trk_lane: channel slot %0d CODE_FREQ changed without a write", ch);
+
+      // REFUSE moves only with a refusal of its own channel, and every refusal counts
+      refuse_only_on_refusal :
+      assert property (!(refused_valid && refused_slot == ch) && !(jump_refused && jump_slot == ch)
+                       |=> $stable(refuse_count[ch]) && $stable(refuse[ch]))
+      else $error("mgn_trk_lane: channel slot %0d REFUSE changed without a refusal", ch);
+
+      refusal_counted :
+      assert property ((refused_valid && refused_slot == ch || jump_refused && jump_slot == ch) &&
+                       refuse_count[ch] != 8'hFF |=> refuse_count[ch] != $past(refuse_count[ch]) &&
+                       refuse[ch] != 4'd0)
+      else $error("mgn_trk_lane: refusal of channel slot %0d not counted", ch);
 
       run_left_in_turn :
       assert property (state[ch*2+:2] == RUN && lane_slot != ch |=> state[ch*2+:2] == RUN)
@@ -256,6 +315,12 @@ bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
     .cmd_valid(cmd_valid),
     .fw_valid_q(fw_valid_q),
     .fw_apply(fw_apply),
+    .refuse_go(refuse_go),
+    .refuse_ch(refuse_ch),
+    .refuse_reason(refuse_reason),
+    .start_go(start_go),
+    .start_ch(start_ch),
+    .chan_state(chan_state),
     .lane_slots({
       g_lane[7].u_lane.lane_slot_q,
       g_lane[6].u_lane.lane_slot_q,
@@ -288,5 +353,108 @@ bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
     .pend         (pend),
     .ev_slot_corr (u_corr.corr_slot_s4),
     .seek_busy    (u_cgen.seek_busy),
-    .seek_slot    (u_cgen.seek_slot_q)
+    .seek_slot    (u_cgen.seek_slot_q),
+    .code_freq_0  (code_freq_q[0]),
+    .code_freq_1  (code_freq_q[1]),
+    .code_freq_2  (code_freq_q[2]),
+    .freq_write   (((nco_valid && nco_gen == gen_q[nco_slot]) ? 3'b001 << nco_slot : 3'b000) |
+                   ((start_valid && start_ho) ? 3'b001 << start_slot : 3'b000) |
+                   ((wr_en && wr_word == 5'd3) ? 3'b001 << wr_slot : 3'b000)),
+    .refuse_count_0(refuse_count_q[0]),
+    .refuse_count_1(refuse_count_q[1]),
+    .refuse_count_2(refuse_count_q[2]),
+    .refuse_0     (refuse_q[0]),
+    .refuse_1     (refuse_q[1]),
+    .refuse_2     (refuse_q[2]),
+    .refused_valid(refused_valid),
+    .refused_slot (refused_slot),
+    .jump_refused (jump_refused),
+    .jump_slot    (jump_slot)
+);
+
+module mgn_trk_jump_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] step_slot,
+    input logic        step_take,
+    input logic        step_on,
+    input logic        step_start,
+    input logic        step_late,
+    input logic [ 3:0] step_boc_k,
+    input logic [31:0] step_code,
+    input logic [31:0] step_code_freq,
+    input logic [32:0] step_slice,
+    input logic [32:0] step_rest_next,
+    input logic [33:0] step_sum
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam logic [32:0] SLEW_MAX = 33'd1 << 27;
+
+  // slices of the jump under way per slot, summed here on their own
+  logic [2:0][33:0] slewed;
+
+  function automatic logic [33:0] half_period(input logic [3:0] boc_k);
+    if (boc_k == 4'd0) return 34'd1 << 32;
+    return ((34'd1 << 33) + {30'd0, boc_k}) / (34'd2 * {30'd0, boc_k});
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slewed <= '0;
+    end else if (step_on) begin
+      slewed[step_slot] <= (step_start ? 34'd0 : slewed[step_slot]) + {1'b0, step_slice};
+    end
+  end
+
+  jump_ends_after_half_period :
+  assert property (step_on && step_rest_next == 33'd0 |->
+                   (step_start ? 34'd0 : slewed[step_slot]) + {1'b0, step_slice} == half_period(step_boc_k))
+  else $error("mgn_trk_jump: slot %0d jump slewed %0d, half-period %0d", step_slot,
+              (step_start ? 34'd0 : slewed[step_slot]) + {1'b0, step_slice}, half_period(step_boc_k));
+
+  jump_never_beyond_half_period :
+  assert property (step_on |-> (step_start ? 34'd0 : slewed[step_slot]) + {1'b0, step_slice} <=
+                   half_period(step_boc_k))
+  else $error("mgn_trk_jump: slot %0d slewed past its half-period", step_slot);
+
+  slice_bounded :
+  assert property (step_on |-> step_slice <= SLEW_MAX &&
+                   (!step_late || step_slice <= {1'b0, step_code_freq}))
+  else $error("mgn_trk_jump: slice %0d above its limit", step_slice);
+
+  slice_only_in_jump :
+  assert property (!step_on |-> step_slice == 33'd0)
+  else $error("mgn_trk_jump: slice outside a jump");
+
+  // the prompt moves at most one chip step per sample, never back
+  one_chip_step_at_most :
+  assert property (step_take |-> step_sum < (34'd1 << 33))
+  else $error("mgn_trk_jump: code step of %0d", step_sum);
+
+  step_matches_words :
+  assert property (step_take |-> step_sum == (step_late ?
+      {2'd0, step_code} + {2'd0, step_code_freq} - {1'd0, step_slice} :
+      {2'd0, step_code} + {2'd0, step_code_freq} + {1'd0, step_slice}))
+  else $error("mgn_trk_jump: code step differs from CODE_FREQ and the slice");
+
+endmodule
+
+bind mgn_trk_jump mgn_trk_jump_chk u_mgn_trk_jump_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .step_slot     (step_slot),
+    .step_take     (step_take),
+    .step_on       (step_on),
+    .step_start    (step_start),
+    .step_late     (step_late),
+    .step_boc_k    (step_boc_k),
+    .step_code     (step_code),
+    .step_code_freq(step_code_freq),
+    .step_slice    (step_slice),
+    .step_rest_next(step_rest_next),
+    .step_sum      (step_sum)
 );
