@@ -8,7 +8,8 @@ module mgn_trk_log (
     input logic [ 3:0] trk_dump_gen,
     input logic [47:0] trk_dump_tick,
     input logic [ 4:0] trk_dump_ms,
-    input logic [ 3:0] trk_dump_flags,
+    input logic [ 4:0] trk_dump_flags,
+    input logic        trk_dump_boc,
     input logic [ 4:0] trk_dump_epoch,
     input logic [31:0] trk_dump_e_i,
     input logic [31:0] trk_dump_e_q,
@@ -16,10 +17,14 @@ module mgn_trk_log (
     input logic [31:0] trk_dump_p_q,
     input logic [31:0] trk_dump_l_i,
     input logic [31:0] trk_dump_l_q,
+    input logic [31:0] trk_dump_ve_i,
+    input logic [31:0] trk_dump_ve_q,
+    input logic [31:0] trk_dump_vl_i,
+    input logic [31:0] trk_dump_vl_q,
     input logic [31:0] trk_dump_carr_freq,
     input logic [31:0] trk_dump_code_freq,
     input logic        trk_ho_ack,
-    input logic [ 1:0] trk_ho_err,
+    input logic [ 2:0] trk_ho_err,
     input logic        trk_epoch_done
 );
 
@@ -66,11 +71,13 @@ module mgn_trk_log (
         opened = path;
       end
       if (trk_dump_valid) begin
-        $fwrite(fd, "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle,
-                trk_dump_ch, trk_dump_gen, trk_dump_tick, trk_dump_ms, trk_dump_flags,
+        $fwrite(fd, "dump %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                cycle, trk_dump_ch, trk_dump_gen, trk_dump_tick, trk_dump_ms, trk_dump_flags,
                 $signed(trk_dump_e_i), $signed(trk_dump_e_q), $signed(trk_dump_p_i),
                 $signed(trk_dump_p_q), $signed(trk_dump_l_i), $signed(trk_dump_l_q),
-                trk_dump_carr_freq, trk_dump_code_freq, trk_dump_epoch);
+                trk_dump_carr_freq, trk_dump_code_freq, trk_dump_epoch, trk_dump_boc,
+                $signed(trk_dump_ve_i), $signed(trk_dump_ve_q), $signed(trk_dump_vl_i),
+                $signed(trk_dump_vl_q));
         dumps <= dumps + 1;
       end
       if (trk_ho_ack) begin

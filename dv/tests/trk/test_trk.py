@@ -8,7 +8,8 @@ from mgn_model import cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
 from trk_env import CLOCK_PS, TrkEnv
 from trk_plan import (CMD, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS, LATCH_CARR,
-                      LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_VALID, OP_START, OP_STOP, RATE_HZ, RUNNING,
+                      LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID, OP_JUMP, OP_START, OP_STOP,
+                      RATE_HZ, RUNNING,
                       Plan, code_rate_word, command, compare_dumps, nh_bits, program, read_dump, reg,
                       short_fields, short_signal, standard_fields, start)
 
@@ -220,14 +221,16 @@ async def registers(dut):
         assert err == 1, f"offset {offset:#x} ({'write' if write else 'read'}) was not refused"
     # every read-only register of the common block refuses a write and keeps its value
     for offset in (RUNNING, DUMP_READY, EPOCH_TICK_LO, EPOCH_TICK_HI, LATCH_VALID, LATCH_CHIP, LATCH_CHIP + 4 * 23,
-                   LATCH_CODE + 4 * 5, LATCH_CYCLES + 4 * 17, LATCH_CARR + 4 * 10):
+                   LATCH_CODE + 4 * 5, LATCH_CYCLES + 4 * 17, LATCH_CARR + 4 * 10, LATCH_PERIOD + 4 * 7,
+                   reg(4, "REFUSE"), reg(9, "JUMP_TICK")):
         _, err = await env.access(offset, True, 0xFFFFFFFF)
         assert err == 1, f"write to read-only offset {offset:#x} was not refused"
         assert await env.read(offset) == 0, f"read-only offset {offset:#x} changed by a refused write"
-    for value in (24 | OP_START << 8, 3, 3 | 3 << 8):
+    for value in (24 | OP_START << 8, 3, 24 | OP_JUMP << 8):
         _, err = await env.access(CMD, True, value)
         assert err == 1, f"CMD {value:#x} was not refused"
     assert await env.read(RUNNING) == 0
+    assert await env.read(reg(3, "REFUSE")) == 0, "REFUSE set by commands the bus refused"
 
 
 @cocotb.test()
@@ -764,3 +767,117 @@ async def handoff_meets_gen_ctrl_write(dut):
     assert await env.read(reg(20, "GEN_CTRL")) & (3 | 3 << 20) == 2, "GEN_CTRL write lost"
     assert await env.read(reg(20, "STATUS")) & 3 == 0, "channel started by a refused hand-off"
     await scenario.finish()
+
+
+# REFUSE reasons and the BOC rate limit (the specification's refusal table)
+REFUSE_BUSY, REFUSE_BOTH, REFUSE_MEM_RANGE, REFUSE_MEM_OVL, REFUSE_BOC_RATE, REFUSE_JUMP = range(1, 7)
+HO_CONFIG = 4
+
+
+def boc_rate_refused(boc_k, code_freq):
+    return boc_k * code_freq > 2**31
+
+
+async def refuse_of(env, channel):
+    word = await env.read(reg(channel, "REFUSE"))
+    return word & 0xF, word >> 8 & 0xFF
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def refusals(dut):
+    """Start, hand-off and jump refusals: REFUSE reason and count, and a refused start changes nothing.
+    BOC_RATE is tried at its limit and one step past it for BOC_K 2 and 15, by firmware and by hand-off."""
+    env = TrkEnv(dut)
+    await env.start("refusals")
+    channel = 7
+    fields = cgen.test127_fields()
+    config = trk.ChannelConfig(fields=fields)
+    for name, value in config.register_writes(0):
+        await env.write(reg(channel, name), value)
+    gen_ctrl = config.gen_ctrl_word()
+    far = 1 << 40
+    count = 0
+
+    async def expect(reason, what):
+        nonlocal count
+        count += 1
+        seen = await refuse_of(env, channel)
+        assert seen == (reason, count), f"{what}: REFUSE reason and count {seen}, expected {(reason, count)}"
+
+    async def state():
+        return await env.read(reg(channel, "STATUS")) & 3
+
+    async def stop():
+        await command(env, channel, OP_STOP, 0)
+        await env.cycles(10)
+        assert await state() == 0, "channel not idle after a stop"
+
+    for boc_k in (2, 15):
+        await env.write(reg(channel, "GEN_CTRL"), gen_ctrl | boc_k << 24)
+        limit = 2**31 // boc_k
+        assert not boc_rate_refused(boc_k, limit) and boc_rate_refused(boc_k, limit + 1)
+
+        # one step past the limit: refused, and nothing else changes
+        await env.write(reg(channel, "CODE_FREQ"), limit + 1)
+        before = await env.read(reg(channel, "STATUS"))
+        await command(env, channel, OP_START, far)
+        await expect(REFUSE_BOC_RATE, f"firmware start, BOC_K {boc_k}, CODE_FREQ one past the limit")
+        status = await env.read(reg(channel, "STATUS"))
+        assert status & 3 == 0 and status >> 10 & 1, f"STATUS {status:#x} after a refused start"
+        assert status >> 12 & 0xF == before >> 12 & 0xF, "a refused start changed the generation"
+        assert await env.read(reg(channel, "CODE_FREQ")) == limit + 1
+
+        # at the limit: started
+        await env.write(reg(channel, "STATUS"), 1 << 10)
+        await env.write(reg(channel, "CODE_FREQ"), limit)
+        await command(env, channel, OP_START, far)
+        await env.cycles(4)
+        assert await state() != 0, f"start at the BOC rate limit of BOC_K {boc_k} refused"
+        assert await refuse_of(env, channel) == (REFUSE_BOC_RATE, count), "an accepted start moved REFUSE"
+
+        # a start to a channel that is not idle, then a jump to a channel that is not running
+        await command(env, channel, OP_START, far)
+        await expect(REFUSE_BUSY, "start of a seeking channel")
+        await env.write(CMD, channel | OP_JUMP << 8)
+        await env.cycles(2)
+        await expect(REFUSE_JUMP, "jump of a channel that is not running")
+        await stop()
+
+        # hand-offs one past the limit and at it
+        ho = trk.Start(tick=far, chip=0, code_phase=0, carr_phase=0, carr_freq=0x1000 + boc_k, code_freq=limit + 1)
+        watch = cocotb.start_soon(handoff_answer(env, 8))
+        await FallingEdge(env.clk)
+        await pulse_handoff(env, channel, ho)
+        assert await watch == HO_CONFIG, "hand-off past the BOC rate limit not refused with error 4"
+        await expect(REFUSE_BOC_RATE, f"hand-off, BOC_K {boc_k}, one past the limit")
+        assert await state() == 0
+        assert await env.read(reg(channel, "CARR_FREQ")) != ho.carr_freq, "a refused hand-off wrote the frequency words"
+        ho.code_freq = limit
+        await FallingEdge(env.clk)
+        await pulse_handoff(env, channel, ho)
+        await env.cycles(4)
+        assert await state() != 0, f"hand-off at the BOC rate limit of BOC_K {boc_k} refused"
+        assert await env.read(reg(channel, "CODE_FREQ")) == limit
+        watch = cocotb.start_soon(handoff_answer(env, 200))
+        await stop()
+        assert await watch == 2, "a stopped hand-off was not answered as missed"
+        assert await refuse_of(env, channel) == (REFUSE_BOC_RATE, count), "an accepted hand-off moved REFUSE"
+
+    # no subcarrier: any code rate starts
+    await env.write(reg(channel, "GEN_CTRL"), gen_ctrl)
+    await env.write(reg(channel, "CODE_FREQ"), 0xFFFFFFFF)
+    await command(env, channel, OP_START, far)
+    await env.cycles(4)
+    assert await state() != 0, "start without a subcarrier refused at a high code rate"
+    await stop()
+
+    # a hand-off to a both-codes channel
+    await env.write(reg(channel, "GEN_CTRL"), 2 | fields["g1_len"] << 4)
+    watch = cocotb.start_soon(handoff_answer(env, 8))
+    await FallingEdge(env.clk)
+    await pulse_handoff(env, channel, trk.Start(tick=far, chip=0, code_phase=0, carr_phase=0, carr_freq=0,
+                                                code_freq=0))
+    assert await watch == 3
+    await expect(REFUSE_BOTH, "hand-off to a both-codes channel")
+    assert await refuse_of(env, 6) == (0, 0) and await refuse_of(env, 8) == (0, 0), "REFUSE of another channel"

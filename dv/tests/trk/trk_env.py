@@ -14,7 +14,7 @@ CLOCK_PS = 16290
 
 class Dump:
     FIELDS = ("cycle", "ch", "gen", "tick", "ms", "flags", "e_i", "e_q", "p_i", "p_q", "l_i", "l_q",
-              "carr_freq", "code_freq", "epoch")
+              "carr_freq", "code_freq", "epoch", "boc", "ve_i", "ve_q", "vl_i", "vl_q")
 
     def __init__(self, values):
         for name, value in zip(self.FIELDS, values):
@@ -22,6 +22,10 @@ class Dump:
 
     def sums(self):
         return (self.e_i, self.e_q, self.p_i, self.p_q, self.l_i, self.l_q)
+
+    def all_sums(self):
+        """VE, E, P, L and VL sums in the model's order."""
+        return (self.ve_i, self.ve_q) + self.sums() + (self.vl_i, self.vl_q)
 
     def __repr__(self):
         return f"Dump(ch {self.ch}, tick {self.tick}, ms {self.ms}, P {self.p_i}/{self.p_q})"
@@ -63,7 +67,7 @@ class TrkEnv:
                      "lpa_gen_bump_ch", "lpa_bitsync_valid", "lpa_bitsync_ch", "lpa_bitsync_ms",
                      "lpa_ho_valid", "lpa_ho_ch", "lpa_ho_tick", "lpa_ho_chip", "lpa_ho_code_phase",
                      "lpa_ho_code_freq", "lpa_ho_carr_freq", "lpa_ho_carr_phase", "lpa_epoch_tick",
-                     "lpa_epoch_arm"):
+                     "lpa_epoch_arm", "lpa_jump_valid", "lpa_jump_ch", "lpa_jump_gen", "lpa_jump_dir"):
             getattr(dut, name).value = 0
 
     # time

@@ -10,12 +10,13 @@ REG = dict(CTRL=0x00, STATUS=0x04, CARR_FREQ=0x08, CODE_FREQ=0x0C, GEN_CTRL=0x10
            G1_INIT=0x1C, G2_TAPS=0x20, G2_INIT=0x24, G1_RESET=0x28, OVERLAY=0x2C, EPOCH_STEPS=0x30,
            SPACING=0x34, DATA_BITS=0x38, FREQ_TICK=0x3C, DUMP_SEQ=0x40, DUMP_TICK_LO=0x44, DUMP_TICK_HI=0x48,
            VE_I=0x4C, VE_Q=0x50, E_I=0x54, E_Q=0x58, P_I=0x5C, P_Q=0x60, L_I=0x64, L_Q=0x68, VL_I=0x6C,
-           VL_Q=0x70)
+           VL_Q=0x70, REFUSE=0x74, JUMP_TICK=0x78)
 IRQ_STATUS, IRQ_ENABLE, CMD = 0xC00, 0xC04, 0xC08
 CMD_TICK_LO, CMD_TICK_HI, CMD_CHIP, CMD_CODE_PHASE, CMD_CARR_PHASE = 0xC0C, 0xC10, 0xC14, 0xC18, 0xC1C
 RUNNING, DUMP_READY, EPOCH_TICK_LO, EPOCH_TICK_HI, LATCH_VALID = 0xC20, 0xC24, 0xC28, 0xC2C, 0xC30
-LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_CARR = 0xC80, 0xD00, 0xD80, 0xE00
-OP_START, OP_STOP = 1, 2
+LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_CARR, LATCH_PERIOD = 0xC80, 0xD00, 0xD80, 0xE00, 0xE80
+OP_START, OP_STOP, OP_JUMP = 1, 2, 3
+CMD_DIR = 12
 RATE_HZ = {trksig.RATE_20M: trksig.TICK_HZ, trksig.RATE_4M: trksig.TICK_HZ / 5, trksig.RATE_2M: trksig.TICK_HZ / 10}
 SUM_REGS = ("VE_I", "VE_Q", "E_I", "E_Q", "P_I", "P_Q", "L_I", "L_Q", "VL_I", "VL_Q")
 
@@ -105,8 +106,7 @@ def compare_dumps(log, expected, channel):
     if len(got) != len(expected):
         problems.append(f"channel {channel}: {len(got)} dumps, model {len(expected)}")
     for k, (g, e) in enumerate(zip(got, expected)):
-        want = (e.sums[2], e.sums[3], e.sums[4], e.sums[5], e.sums[6], e.sums[7])
-        pairs = [("E/P/L sums", g.sums(), want), ("tick", g.tick, e.tick), ("ms", g.ms, e.ms),
+        pairs = [("sums", g.all_sums(), tuple(e.sums)), ("tick", g.tick, e.tick), ("ms", g.ms, e.ms),
                  ("flags", g.flags, e.flags), ("gen", g.gen, e.gen), ("carr_freq", g.carr_freq, e.carr_freq),
                  ("code_freq", g.code_freq, e.code_freq), ("first epoch", g.epoch, (e.epoch - e.ms) % 20)]
         for name, seen, model in pairs:
