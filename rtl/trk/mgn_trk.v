@@ -231,14 +231,14 @@ module mgn_trk (
   // start checks of the channel that starts in this cycle
   // A hand-off and a firmware start never meet in one cycle, because firmware
   // commands wait while a hand-off arrives, so one check serves both.
-  wire [ 31:0] lane_check_reason;
-  reg          fw_valid_q;
-  reg  [  4:0] fw_ch_q;
-  wire [  4:0] check_ch = lpa_ho_valid ? lpa_ho_ch : fw_ch_q;
-  wire [  2:0] check_lane = lane_of(check_ch);
-  wire [  1:0] check_slot = slot_of(check_ch);
-  wire [  3:0] check_reason = lane_check_reason[check_lane*4+:4];
-  wire         check_ok = (check_reason == TRK_REFUSE_NONE);
+  wire [31:0] lane_check_reason;
+  reg         fw_valid_q;
+  reg  [ 4:0] fw_ch_q;
+  wire [ 4:0] check_ch = lpa_ho_valid ? lpa_ho_ch : fw_ch_q;
+  wire [ 2:0] check_lane = lane_of(check_ch);
+  wire [ 1:0] check_slot = slot_of(check_ch);
+  wire [ 3:0] check_reason = lane_check_reason[check_lane*4+:4];
+  wire        check_ok = (check_reason == TRK_REFUSE_NONE);
 
   // firmware commands wait one cycle, and longer while a hand-off or a jump arrives
   reg  [ 1:0] fw_op_q;
@@ -347,49 +347,49 @@ module mgn_trk (
   assign trk_ho_err = ho_err_q;
 
   // start, stop and refusal buses
-  wire           start_go = ho_accept || fw_start;
-  wire    [ 4:0] start_ch = ho_accept ? lpa_ho_ch : fw_ch_q;
-  wire    [47:0] start_tick = ho_accept ? lpa_ho_tick : fw_tick_q;
-  wire    [19:0] start_chip = ho_accept ? lpa_ho_chip : fw_chip_q;
-  wire    [31:0] start_code = ho_accept ? lpa_ho_code_phase : fw_code_q;
-  wire    [31:0] start_carr = ho_accept ? lpa_ho_carr_phase : fw_carr_q;
-  wire    [ 2:0] start_lane = lane_of(start_ch);
-  wire    [ 1:0] start_slot = slot_of(start_ch);
-  wire    [ 2:0] stop_lane = lane_of(fw_ch_q);
-  wire    [ 1:0] stop_slot = slot_of(fw_ch_q);
-  wire           refuse_go = fw_refuse || (lpa_ho_valid && ho_in_range && !ho_accept);
-  wire    [ 4:0] refuse_ch = fw_refuse ? fw_ch_q : lpa_ho_ch;
-  wire    [ 3:0] refuse_reason = fw_refuse ? fw_refuse_reason : ho_refuse_reason;
-  wire    [ 2:0] refuse_lane = lane_of(refuse_ch);
-  wire    [ 1:0] refuse_slot = slot_of(refuse_ch);
-  wire    [ 2:0] bump_lane = lane_of(lpa_gen_bump_ch);
-  wire    [ 1:0] bump_slot = slot_of(lpa_gen_bump_ch);
-  wire    [ 2:0] nco_lane = lane_of(lpa_nco_ch);
-  wire    [ 1:0] nco_slot = slot_of(lpa_nco_ch);
-  wire    [ 2:0] sync_lane = lane_of(lpa_bitsync_ch);
-  wire    [ 1:0] sync_slot = slot_of(lpa_bitsync_ch);
-  wire           bump_ok = lpa_gen_bump && (lpa_gen_bump_ch <= CHANNEL_LAST);
-  wire           nco_ok = lpa_nco_valid && (lpa_nco_ch <= CHANNEL_LAST);
-  wire           sync_ok = lpa_bitsync_valid && (lpa_bitsync_ch <= CHANNEL_LAST);
+  wire start_go = ho_accept || fw_start;
+  wire [4:0] start_ch = ho_accept ? lpa_ho_ch : fw_ch_q;
+  wire [47:0] start_tick = ho_accept ? lpa_ho_tick : fw_tick_q;
+  wire [19:0] start_chip = ho_accept ? lpa_ho_chip : fw_chip_q;
+  wire [31:0] start_code = ho_accept ? lpa_ho_code_phase : fw_code_q;
+  wire [31:0] start_carr = ho_accept ? lpa_ho_carr_phase : fw_carr_q;
+  wire [2:0] start_lane = lane_of(start_ch);
+  wire [1:0] start_slot = slot_of(start_ch);
+  wire [2:0] stop_lane = lane_of(fw_ch_q);
+  wire [1:0] stop_slot = slot_of(fw_ch_q);
+  wire refuse_go = fw_refuse || (lpa_ho_valid && ho_in_range && !ho_accept);
+  wire [4:0] refuse_ch = fw_refuse ? fw_ch_q : lpa_ho_ch;
+  wire [3:0] refuse_reason = fw_refuse ? fw_refuse_reason : ho_refuse_reason;
+  wire [2:0] refuse_lane = lane_of(refuse_ch);
+  wire [1:0] refuse_slot = slot_of(refuse_ch);
+  wire [2:0] bump_lane = lane_of(lpa_gen_bump_ch);
+  wire [1:0] bump_slot = slot_of(lpa_gen_bump_ch);
+  wire [2:0] nco_lane = lane_of(lpa_nco_ch);
+  wire [1:0] nco_slot = slot_of(lpa_nco_ch);
+  wire [2:0] sync_lane = lane_of(lpa_bitsync_ch);
+  wire [1:0] sync_slot = slot_of(lpa_bitsync_ch);
+  wire bump_ok = lpa_gen_bump && (lpa_gen_bump_ch <= CHANNEL_LAST);
+  wire nco_ok = lpa_nco_valid && (lpa_nco_ch <= CHANNEL_LAST);
+  wire sync_ok = lpa_bitsync_valid && (lpa_bitsync_ch <= CHANNEL_LAST);
 
   // code jumps: the loop assist's for the channel's current generation, else firmware's
-  wire    [95:0] gen_bus = trk_gen;
-  wire    [ 4:0] lpa_jump_ch_safe = (lpa_jump_ch <= CHANNEL_LAST) ? lpa_jump_ch : 5'd0;
+  wire [95:0] gen_bus = trk_gen;
+  wire [4:0] lpa_jump_ch_safe = (lpa_jump_ch <= CHANNEL_LAST) ? lpa_jump_ch : 5'd0;
   wire           lpa_jump_ok = lpa_jump_valid && (lpa_jump_ch <= CHANNEL_LAST) &&
       (gen_bus[lpa_jump_ch_safe*4+:4] == lpa_jump_gen);
-  wire           jump_go = lpa_jump_ok || fw_jump;
-  wire    [ 4:0] jump_ch = lpa_jump_valid ? lpa_jump_ch : fw_ch_q;
-  wire           jump_dir = lpa_jump_valid ? lpa_jump_dir : fw_dir_q;
-  wire    [ 2:0] jump_lane = lane_of(jump_ch);
-  wire    [ 1:0] jump_slot = slot_of(jump_ch);
+  wire jump_go = lpa_jump_ok || fw_jump;
+  wire [4:0] jump_ch = lpa_jump_valid ? lpa_jump_ch : fw_ch_q;
+  wire jump_dir = lpa_jump_valid ? lpa_jump_dir : fw_dir_q;
+  wire [2:0] jump_lane = lane_of(jump_ch);
+  wire [1:0] jump_slot = slot_of(jump_ch);
 
   // dump scanner: lowest pending channel first
-  reg            scan_valid;
-  reg     [ 2:0] scan_lane;
-  reg     [ 4:0] scan_ch;
-  integer        scan_lane_index;
-  integer        scan_slot_index;
-  reg     [ 4:0] scan_index;
+  reg scan_valid;
+  reg [2:0] scan_lane;
+  reg [4:0] scan_ch;
+  integer scan_lane_index;
+  integer scan_slot_index;
+  reg [4:0] scan_index;
 
   always @(*) begin
     scan_valid = 1'b0;
@@ -573,12 +573,12 @@ module mgn_trk (
     end
   endfunction
 
-  reg         dump_valid_q;
-  reg [  4:0] dump_ch_q;
-  reg [  4:0] dump_epoch_q;
-  reg [319:0] dump_sums_q;
+  reg                          dump_valid_q;
+  reg [                   4:0] dump_ch_q;
+  reg [                   4:0] dump_epoch_q;
+  reg [                 319:0] dump_sums_q;
   reg [TRK_META_EPOCH_LSB-1:0] dump_meta_q;
-  reg [ 63:0] dump_freq_q;
+  reg [                  63:0] dump_freq_q;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -79,12 +79,15 @@ module mgn_trk_jump (
   wire step_on = step_take && (active_wide[step_slot] || step_start);
   wire step_late = dir_wide[step_slot];
   wire [REST_W-1:0] step_rest = active_wide[step_slot] ?
-      `TRK_PICK3(rest_q, step_slot) : half_period(step_boc_k);
+  `TRK_PICK3(rest_q, step_slot)
+  : half_period(
+      step_boc_k
+  );
   wire [REST_W-1:0] step_freq_wide = {1'b0, step_code_freq};
-  wire [REST_W-1:0] step_headroom = step_late ? step_freq_wide :
-      (33'h1_0000_0000 - step_freq_wide);
-  wire [REST_W-1:0] step_slice = step_on ?
-      smaller(step_rest, smaller(TRK_JUMP_SLEW_MAX, step_headroom)) : {REST_W{1'b0}};
+  wire [REST_W-1:0] step_headroom = step_late ? step_freq_wide : (33'h1_0000_0000 - step_freq_wide);
+  wire [REST_W-1:0] step_slice = step_on ? smaller(
+      step_rest, smaller(TRK_JUMP_SLEW_MAX, step_headroom)
+  ) : {REST_W{1'b0}};
   wire [REST_W-1:0] step_rest_next = step_rest - step_slice;
 
   // The slice is at most 2^32 - CODE_FREQ toward VE and at most CODE_FREQ toward

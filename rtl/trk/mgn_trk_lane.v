@@ -32,7 +32,7 @@ module mgn_trk_lane (
     input  wire [  1:0] check_slot,
     input  wire         check_ho,
     input  wire [ 31:0] check_code_freq,
-    output reg  [  3:0] check_reason,
+    output wire [  3:0] check_reason,
     input  wire         jump_valid,
     input  wire [  1:0] jump_slot,
     input  wire         jump_dir,
@@ -78,69 +78,25 @@ module mgn_trk_lane (
   `include "mgn_trk_defs.vh"
 
   localparam integer LANE_CH = 3;
-  localparam [4:0] MS_LAST = 5'd19;
-  localparam [31:0] SPACING_MASK = 32'h01FF_01FF;
 
   // registers and state of three channels
-  reg [31:0] ctrl_q       [0:LANE_CH-1];
-  reg [31:0] carr_freq_q  [0:LANE_CH-1];
-  reg [31:0] code_freq_q  [0:LANE_CH-1];
-  reg [19:0] epoch_steps_q[0:LANE_CH-1];
-  reg [31:0] spacing_q    [0:LANE_CH-1];
-  reg [19:0] data_bits_q  [0:LANE_CH-1];
-  reg [31:0] freq_tick_q  [0:LANE_CH-1];
-  reg        fresh_q      [0:LANE_CH-1];
-  reg [ 1:0] state_q      [0:LANE_CH-1];
-  reg [ 3:0] gen_q        [0:LANE_CH-1];
-  reg        stream_q     [0:LANE_CH-1];
-  reg        pilot_q      [0:LANE_CH-1];
-  reg [ 4:0] rd_q         [0:LANE_CH-1];
-  reg [47:0] start_tick_q [0:LANE_CH-1];
-  reg [47:0] stop_tick_q  [0:LANE_CH-1];
-  reg        stop_armed_q [0:LANE_CH-1];
-  reg        seek_done_q  [0:LANE_CH-1];
-  reg [63:0] carr_q       [0:LANE_CH-1];
-  reg [31:0] code_q       [0:LANE_CH-1];
-  reg [ 4:0] num_q        [0:LANE_CH-1];
-  reg        bitsync_q    [0:LANE_CH-1];
-  reg [ 4:0] edge_q       [0:LANE_CH-1];
-  reg        window_q     [0:LANE_CH-1];
-  reg [ 4:0] ms_q         [0:LANE_CH-1];
-  reg [19:0] data_copy_q  [0:LANE_CH-1];
-  reg        data_wipe_q  [0:LANE_CH-1];
-  reg        aligned_q    [0:LANE_CH-1];
-  reg        gap_pend_q   [0:LANE_CH-1];
-  reg [ 3:0] dump_gen_q   [0:LANE_CH-1];
-  reg [47:0] last_tick_q  [0:LANE_CH-1];
-  reg [ 3:0] sticky_q     [0:LANE_CH-1];
-  reg [31:0] latch_chip_q [0:LANE_CH-1];
-  reg [31:0] latch_code_q [0:LANE_CH-1];
-  reg [63:0] latch_carr_q [0:LANE_CH-1];
-  reg [ 4:0] epoch_ms_q   [0:LANE_CH-1];
-  reg [ 4:0] epoch_cap_q  [0:LANE_CH-1];
-  reg        jump_flag_q  [0:LANE_CH-1];
-  reg [31:0] jump_tick_q  [0:LANE_CH-1];
-  reg [ 3:0] refuse_q     [0:LANE_CH-1];
-  reg [ 7:0] refuse_count_q[0:LANE_CH-1];
-  reg [ 4:0] boc_q        [0:LANE_CH-1];
+  reg [ 1:0] state_q     [0:LANE_CH-1];
+  reg [ 3:0] gen_q       [0:LANE_CH-1];
+  reg        stream_q    [0:LANE_CH-1];
+  reg [ 4:0] rd_q        [0:LANE_CH-1];
+  reg [47:0] start_tick_q[0:LANE_CH-1];
+  reg [47:0] stop_tick_q [0:LANE_CH-1];
+  reg        stop_armed_q[0:LANE_CH-1];
+  reg        seek_done_q [0:LANE_CH-1];
+  reg [63:0] carr_q      [0:LANE_CH-1];
+  reg [31:0] code_q      [0:LANE_CH-1];
+  reg [ 3:0] sticky_q    [0:LANE_CH-1];
+  reg [31:0] latch_chip_q[0:LANE_CH-1];
+  reg [31:0] latch_code_q[0:LANE_CH-1];
+  reg [63:0] latch_carr_q[0:LANE_CH-1];
   reg [ 2:0] latch_hit_q;
   reg [ 2:0] passed_q;
 
-  // most epochs per dump for an epoch length, so that a dump stays within 20 ms
-  function [4:0] epoch_cap(input [4:0] epoch_ms);
-    begin
-      case (epoch_ms)
-        5'd1: epoch_cap = 5'd20;
-        5'd2: epoch_cap = 5'd10;
-        5'd3: epoch_cap = 5'd6;
-        5'd4: epoch_cap = 5'd5;
-        5'd5: epoch_cap = 5'd4;
-        5'd6: epoch_cap = 5'd3;
-        5'd7, 5'd8, 5'd9, 5'd10: epoch_cap = 5'd2;
-        default: epoch_cap = 5'd1;
-      endcase
-    end
-  endfunction
 
   // slot counter
   // Each lane keeps its own copy to hold the slot select's fanout inside the
@@ -157,6 +113,31 @@ module mgn_trk_lane (
 
   wire [ 1:0] s0 = lane_slot_q;
 
+  // channel page words
+  wire [95:0] page_ctrl;
+  wire [95:0] page_carr_freq;
+  wire [95:0] page_code_freq;
+  wire [59:0] page_epoch_steps;
+  wire [95:0] page_spacing;
+  wire [59:0] page_data_bits;
+  wire [31:0] page_rd_data;
+  wire [31:0] ctrl_word        [0:LANE_CH-1];
+  wire [31:0] carr_freq_word   [0:LANE_CH-1];
+  wire [31:0] code_freq_word   [0:LANE_CH-1];
+  wire [31:0] spacing_word     [0:LANE_CH-1];
+  wire [19:0] data_bits_word   [0:LANE_CH-1];
+
+  genvar word_slot;
+  generate
+    for (word_slot = 0; word_slot < LANE_CH; word_slot = word_slot + 1) begin : g_word
+      assign ctrl_word[word_slot]      = page_ctrl[word_slot*32+:32];
+      assign carr_freq_word[word_slot] = page_carr_freq[word_slot*32+:32];
+      assign code_freq_word[word_slot] = page_code_freq[word_slot*32+:32];
+      assign spacing_word[word_slot]   = page_spacing[word_slot*32+:32];
+      assign data_bits_word[word_slot] = page_data_bits[word_slot*20+:20];
+    end
+  endgenerate
+
   // code generator slice
   wire [31:0] cgen_rd_data;
   wire        cgen_done;
@@ -169,27 +150,14 @@ module mgn_trk_lane (
   reg         run_take;
   reg         run_step;
   reg         seek_cancel;
-  wire [31:0] start_ctrl = `TRK_PICK3(ctrl_q, start_slot);
+  wire [31:0] start_ctrl = `TRK_PICK3(ctrl_word, start_slot);
   wire [11:0] slot_boc_k;
   wire [ 2:0] slot_boc_cos;
   wire [ 2:0] slot_mem_range;
   wire [ 2:0] slot_mem_ovl;
 
-  wire [4:0] start_epoch_field = start_ctrl[TRK_CTRL_EPOCH_MS_LSB+:5];
-  wire [4:0] start_epoch_ms = (start_epoch_field == 5'd0) ? 5'd1 :
-      ((start_epoch_field > TRK_EPOCH_MS_MAX[4:0]) ? TRK_EPOCH_MS_MAX[4:0] : start_epoch_field);
-
-  function [7:0] refuse_count_next(input [7:0] count, input [1:0] more);
-    reg [8:0] total;
-    begin
-      total = {1'b0, count} + {7'd0, more};
-      refuse_count_next = total[8] ? 8'hFF : total[7:0];
-    end
-  endfunction
 
   assign run_period[10:5] = 6'd0;
-  assign slot_boc_k = {boc_q[2][3:0], boc_q[1][3:0], boc_q[0][3:0]};
-  assign slot_boc_cos = {boc_q[2][4], boc_q[1][4], boc_q[0][4]};
   assign slot_mem_range = 3'b000;
   assign slot_mem_ovl = 3'b000;
 
@@ -203,7 +171,7 @@ module mgn_trk_lane (
       .cfg_rd_slot(rd_slot),
       .cfg_rd_word(rd_sel[2:0] - TRK_W_GEN_CTRL[2:0]),
       .cfg_rd_data(cgen_rd_data),
-      .cfg_epoch_steps({epoch_steps_q[2], epoch_steps_q[1], epoch_steps_q[0]}),
+      .cfg_epoch_steps(page_epoch_steps),
       .seek_req(start_valid),
       .seek_req_slot(start_slot),
       .seek_req_chip(start_chip),
@@ -303,21 +271,20 @@ module mgn_trk_lane (
   // NCO steps
   wire [31:0] s0_code = `TRK_PICK3(code_q, s0);
   wire [63:0] s0_carr = `TRK_PICK3(carr_q, s0);
-  wire [31:0] s0_carr_freq = `TRK_PICK3(carr_freq_q, s0);
-  wire [31:0] s0_code_freq = `TRK_PICK3(code_freq_q, s0);
+  wire [31:0] s0_carr_freq = `TRK_PICK3(carr_freq_word, s0);
+  wire [31:0] s0_code_freq = `TRK_PICK3(code_freq_word, s0);
   wire [63:0] s0_carr_next = s0_carr + {{32{s0_carr_freq[31]}}, s0_carr_freq};
   wire [15:0] boc_k_wide = {4'd0, slot_boc_k};
-  wire [ 3:0] mem_range_wide = {1'b0, slot_mem_range};
-  wire [ 3:0] mem_ovl_wide = {1'b0, slot_mem_ovl};
-  wire [ 3:0] boc_cos_wide = {1'b0, slot_boc_cos};
-  wire [ 3:0] s0_boc_k = boc_k_wide[s0*4+:4];
+  wire [3:0] boc_cos_wide = {1'b0, slot_boc_cos};
+  wire [3:0] s0_boc_k = boc_k_wide[s0*4+:4];
   wire [31:0] s0_code_next;
-  wire        s0_chip;
-  wire        s0_slewed;
-  wire        s0_jump_begin;
-  wire        jump_refused;
-  wire [ 2:0] jump_cancel = (start_valid ? (3'b001 << start_slot) : 3'b000) |
-      ((stop_valid && `TRK_PICK3(state_q, stop_slot) != TRK_IDLE) ? (3'b001 << stop_slot) : 3'b000);
+  wire s0_chip;
+  wire s0_slewed;
+  wire s0_jump_begin;
+  wire jump_refused;
+  wire [2:0] jump_cancel = (start_valid ? (3'b001 << start_slot) : 3'b000) | ((stop_valid &&
+  `TRK_PICK3(state_q, stop_slot)
+  != TRK_IDLE) ? (3'b001 << stop_slot) : 3'b000);
   wire [ 2:0] jump_clear = (s0_state != TRK_IDLE && s0_state_next == TRK_IDLE) ? (3'b001 << s0) : 3'b000;
 
   mgn_trk_jump u_jump (
@@ -346,70 +313,92 @@ module mgn_trk_lane (
     run_step = s0_take && s0_chip;
   end
 
-  // start and hand-off checks of the memory and subcarrier settings
-  wire [31:0] check_freq = check_ho ? check_code_freq : `TRK_PICK3(code_freq_q, check_slot);
-  wire [ 3:0] check_boc_k = boc_k_wide[check_slot*4+:4];
-  wire [35:0] check_rate = {4'd0, check_freq} * {32'd0, check_boc_k};
-
-  always @(*) begin
-    if (mem_range_wide[check_slot]) begin
-      check_reason = TRK_REFUSE_MEM_RANGE;
-    end else if (mem_ovl_wide[check_slot]) begin
-      check_reason = TRK_REFUSE_MEM_OVL;
-    end else if (check_rate > TRK_BOC_RATE_MAX) begin
-      check_reason = TRK_REFUSE_BOC_RATE;
-    end else begin
-      check_reason = TRK_REFUSE_NONE;
-    end
-  end
+  mgn_trk_page u_page (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_en          (wr_en),
+      .wr_slot        (wr_slot),
+      .wr_word        (wr_word),
+      .wr_data        (wr_data),
+      .nco_valid      (nco_valid && nco_gen == `TRK_PICK3(gen_q, nco_slot)),
+      .nco_slot       (nco_slot),
+      .nco_carr_freq  (nco_carr_freq),
+      .nco_code_freq  (nco_code_freq),
+      .ho_valid       (start_valid && start_ho),
+      .ho_slot        (start_slot),
+      .ho_carr_freq   (start_carr_freq),
+      .ho_code_freq   (start_code_freq),
+      .take           (s0_take),
+      .take_slot      (s0),
+      .take_tick      (s0_tick[31:0]),
+      .jump_begin     (s0_jump_begin),
+      .refused_valid  (refused_valid),
+      .refused_slot   (refused_slot),
+      .refused_reason (refused_reason),
+      .jump_refused   (jump_refused),
+      .jump_slot      (jump_slot),
+      .check_slot     (check_slot),
+      .check_ho       (check_ho),
+      .check_code_freq(check_code_freq),
+      .check_boc_k    (slot_boc_k),
+      .check_mem_range(slot_mem_range),
+      .check_mem_ovl  (slot_mem_ovl),
+      .check_reason   (check_reason),
+      .ctrl           (page_ctrl),
+      .carr_freq      (page_carr_freq),
+      .code_freq      (page_code_freq),
+      .epoch_steps    (page_epoch_steps),
+      .spacing        (page_spacing),
+      .data_bits      (page_data_bits),
+      .boc_k          (slot_boc_k),
+      .boc_cos        (slot_boc_cos),
+      .rd_slot        (rd_slot),
+      .rd_word        (rd_sel[4:0]),
+      .rd_data        (page_rd_data)
+  );
 
   // epochs and dump boundaries
-  wire [31:0] s0_ctrl = `TRK_PICK3(ctrl_q, s0);
-  wire [4:0] s0_ms_field = s0_ctrl[TRK_CTRL_MS_LSB+:5];
-  wire [ 4:0] s0_ms_clamped = (s0_ms_field == 5'd0) ? 5'd1 :
-      ((s0_ms_field > TRK_MS_MAX[4:0]) ? TRK_MS_MAX[4:0] : s0_ms_field);
-  wire [ 4:0] s0_epoch_cap = `TRK_PICK3(epoch_cap_q, s0);
-  wire [ 4:0] s0_dump_ms = (s0_ms_clamped > s0_epoch_cap) ? s0_epoch_cap : s0_ms_clamped;
-  wire s0_first = (s0_state != TRK_RUN);
-  wire s0_epoch = run_epoch_begin && !s0_first;
-  wire [4:0] s0_num_next = !s0_epoch ?
-  `TRK_PICK3(num_q, s0)
-  : ((
-  `TRK_PICK3(num_q, s0)
-  == MS_LAST) ? 5'd0 :
-  `TRK_PICK3(num_q, s0)
-  + 5'd1);
-  wire s0_edge = `TRK_PICK3(bitsync_q, s0) && (s0_num_next == `TRK_PICK3(edge_q, s0));
-  wire [4:0] s0_ms_inc = `TRK_PICK3(ms_q, s0) + 5'd1;
-  wire s0_open = s0_epoch && !`TRK_PICK3(window_q, s0);
-  wire s0_close = s0_epoch && `TRK_PICK3(window_q, s0) && ((s0_ms_inc >= s0_dump_ms) || s0_edge);
-  wire s0_new_dump = s0_open || s0_close;
-  wire s0_window = `TRK_PICK3(window_q, s0) || s0_open;
-  wire [4:0] s0_ms_next = s0_new_dump ? 5'd0 : (s0_epoch ? s0_ms_inc : `TRK_PICK3(ms_q, s0));
-  wire [19:0] s0_bits = s0_new_dump ? `TRK_PICK3(data_bits_q, s0) : `TRK_PICK3(data_copy_q, s0);
-  wire [31:0] s0_bits_wide = {12'd0, s0_bits};
-  wire s0_data_wipe = s0_new_dump ? s0_ctrl[TRK_CTRL_DATA] : `TRK_PICK3(data_wipe_q, s0);
+  wire [31:0] s0_ctrl = `TRK_PICK3(ctrl_word, s0);
   wire s0_gap = s0_gap_flag || s0_skip;
-  wire [4:0] s0_flags = {
-    `TRK_PICK3(jump_flag_q, s0),
-    `TRK_PICK3(pilot_q, s0),
-    `TRK_PICK3(data_wipe_q, s0),
-    `TRK_PICK3(aligned_q, s0),
-    `TRK_PICK3(gap_pend_q, s0)
-  };
-  wire [4:0] s0_epoch_ms = `TRK_PICK3(epoch_ms_q, s0);
-  wire [9:0] s0_true_ms = {5'd0, s0_ms_inc} * {5'd0, s0_epoch_ms};
-  wire unused_true_ms = ^s0_true_ms[9:5];
-  wire s0_boc = (s0_boc_k != 4'd0);
-  wire [TRK_META_W-1:0] s0_meta = {
-    s0_num_next,
-    `TRK_PICK3(last_tick_q, s0),
-    s0_true_ms[4:0],
-    s0_boc,
-    s0_ms_inc,
-    s0_flags,
-    `TRK_PICK3(dump_gen_q, s0)
-  };
+  wire s0_window;
+  wire s0_new_dump;
+  wire s0_close;
+  wire s0_negate;
+  wire [TRK_META_W-1:0] s0_meta;
+  wire rd_bitsync;
+  wire [4:0] rd_edge;
+
+  mgn_trk_epoch u_epoch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot             (s0),
+      .take             (s0_take),
+      .running          (s0_state == TRK_RUN),
+      .epoch_begin      (run_epoch_begin),
+      .dump_ms_field    (s0_ctrl[TRK_CTRL_MS_LSB+:5]),
+      .data_wipe        (s0_ctrl[TRK_CTRL_DATA]),
+      .data_bits        (`TRK_PICK3(data_bits_word, s0)),
+      .gen              (`TRK_PICK3(gen_q, s0)),
+      .tick             (s0_tick),
+      .gap              (s0_gap),
+      .slewed           (s0_slewed),
+      .boc              (s0_boc_k != 4'd0),
+      .start_valid      (start_valid),
+      .start_slot       (start_slot),
+      .start_pilot      (start_ctrl[TRK_CTRL_PILOT]),
+      .start_epoch_field(start_ctrl[TRK_CTRL_EPOCH_MS_LSB+:5]),
+      .sync_valid       (sync_valid),
+      .sync_slot        (sync_slot),
+      .sync_ms          (sync_ms),
+      .window           (s0_window),
+      .new_dump         (s0_new_dump),
+      .close            (s0_close),
+      .negate           (s0_negate),
+      .meta             (s0_meta),
+      .rd_slot          (rd_slot),
+      .rd_bitsync       (rd_bitsync),
+      .rd_edge          (rd_edge)
+  );
 
   // pipeline into the wipe and the correlators
   reg corr_valid_s1;
@@ -429,44 +418,44 @@ module mgn_trk_lane (
   reg [7:0] wipe_q_s1;
   reg [5:0] wipe_index_s1;
 
-  wire [31:0] s0_spacing = `TRK_PICK3(spacing_q, s0);
+  wire [31:0] s0_spacing = `TRK_PICK3(spacing_word, s0);
   wire unused_spacing = ^{s0_spacing[31:25], s0_spacing[15:9]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_valid_s1  <= 1'b0;
-      corr_slot_s1   <= 2'd0;
-      corr_f8_s1     <= 8'd0;
-      corr_hist_s1   <= 10'd0;
-      corr_el_s1     <= 9'd0;
-      corr_v_s1      <= 9'd0;
-      corr_negate_s1 <= 1'b0;
-      corr_fresh_s1  <= 1'b0;
-      corr_close_s1  <= 1'b0;
-      corr_meta_s1   <= {TRK_META_W{1'b0}};
-      corr_boc_k_s1  <= 4'd0;
+      corr_valid_s1   <= 1'b0;
+      corr_slot_s1    <= 2'd0;
+      corr_f8_s1      <= 8'd0;
+      corr_hist_s1    <= 10'd0;
+      corr_el_s1      <= 9'd0;
+      corr_v_s1       <= 9'd0;
+      corr_negate_s1  <= 1'b0;
+      corr_fresh_s1   <= 1'b0;
+      corr_close_s1   <= 1'b0;
+      corr_meta_s1    <= {TRK_META_W{1'b0}};
+      corr_boc_k_s1   <= 4'd0;
       corr_boc_cos_s1 <= 1'b0;
-      corr_freq_s1   <= 64'd0;
-      wipe_i_s1      <= 8'd0;
-      wipe_q_s1      <= 8'd0;
-      wipe_index_s1  <= 6'd0;
+      corr_freq_s1    <= 64'd0;
+      wipe_i_s1       <= 8'd0;
+      wipe_q_s1       <= 8'd0;
+      wipe_index_s1   <= 6'd0;
     end else begin
-      corr_valid_s1  <= s0_take && s0_window;
-      corr_slot_s1   <= s0;
-      corr_f8_s1     <= s0_code[31:24];
-      corr_hist_s1   <= run_hist;
-      corr_el_s1     <= s0_spacing[TRK_SPACING_EL_LSB+:TRK_SPACING_W];
-      corr_v_s1      <= s0_spacing[TRK_SPACING_V_LSB+:TRK_SPACING_W];
-      corr_negate_s1 <= s0_data_wipe && s0_bits_wide[s0_ms_next];
-      corr_fresh_s1  <= s0_take && s0_new_dump;
-      corr_close_s1  <= s0_take && s0_close;
-      corr_meta_s1   <= s0_meta;
-      corr_boc_k_s1  <= s0_boc_k;
+      corr_valid_s1   <= s0_take && s0_window;
+      corr_slot_s1    <= s0;
+      corr_f8_s1      <= s0_code[31:24];
+      corr_hist_s1    <= run_hist;
+      corr_el_s1      <= s0_spacing[TRK_SPACING_EL_LSB+:TRK_SPACING_W];
+      corr_v_s1       <= s0_spacing[TRK_SPACING_V_LSB+:TRK_SPACING_W];
+      corr_negate_s1  <= s0_negate;
+      corr_fresh_s1   <= s0_take && s0_new_dump;
+      corr_close_s1   <= s0_take && s0_close;
+      corr_meta_s1    <= s0_meta;
+      corr_boc_k_s1   <= s0_boc_k;
       corr_boc_cos_s1 <= boc_cos_wide[s0];
-      corr_freq_s1   <= {s0_code_freq, s0_carr_freq};
-      wipe_i_s1      <= s0_i;
-      wipe_q_s1      <= s0_q;
-      wipe_index_s1  <= s0_carr[31:26];
+      corr_freq_s1    <= {s0_code_freq, s0_carr_freq};
+      wipe_i_s1       <= s0_i;
+      wipe_q_s1       <= s0_q;
+      wipe_index_s1   <= s0_carr[31:26];
     end
   end
 
@@ -496,40 +485,40 @@ module mgn_trk_lane (
   wire [ 1:0] corr_ev_slot;
 
   mgn_trk_corr u_corr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .corr_valid_s1 (corr_valid_s1),
-      .corr_slot_s1  (corr_slot_s1),
-      .corr_f8_s1    (corr_f8_s1),
-      .corr_boc_k_s1 (corr_boc_k_s1),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .corr_valid_s1  (corr_valid_s1),
+      .corr_slot_s1   (corr_slot_s1),
+      .corr_f8_s1     (corr_f8_s1),
+      .corr_boc_k_s1  (corr_boc_k_s1),
       .corr_boc_cos_s1(corr_boc_cos_s1),
-      .corr_hist_s1  (corr_hist_s1),
-      .corr_el_s1    (corr_el_s1),
-      .corr_v_s1     (corr_v_s1),
-      .corr_negate_s1(corr_negate_s1),
-      .corr_fresh_s1 (corr_fresh_s1),
-      .corr_close_s1 (corr_close_s1),
-      .corr_meta_s1  (corr_meta_s1),
-      .corr_freq_s1  (corr_freq_s1),
-      .corr_w_i_s4   (wipe_i_s4),
-      .corr_w_q_s4   (wipe_q_s4),
-      .view_slot     (view_slot),
-      .view_sums     (view_sums),
-      .view_meta     (view_meta),
-      .view_freq     (view_freq),
-      .rd_slot       (rd_slot),
-      .rd_word       (rd_sel[4:0]),
-      .rd_data       (corr_rd_data),
-      .rd_ovr_count  (corr_ovr_count),
-      .mark_read     (rd_mark),
-      .mark_slot     (rd_slot),
-      .sent          (sent),
-      .sent_slot     (view_slot),
-      .pend          (pend),
-      .unread        (unread),
-      .ev_close      (corr_ev_close),
-      .ev_overrun    (corr_ev_overrun),
-      .ev_slot       (corr_ev_slot)
+      .corr_hist_s1   (corr_hist_s1),
+      .corr_el_s1     (corr_el_s1),
+      .corr_v_s1      (corr_v_s1),
+      .corr_negate_s1 (corr_negate_s1),
+      .corr_fresh_s1  (corr_fresh_s1),
+      .corr_close_s1  (corr_close_s1),
+      .corr_meta_s1   (corr_meta_s1),
+      .corr_freq_s1   (corr_freq_s1),
+      .corr_w_i_s4    (wipe_i_s4),
+      .corr_w_q_s4    (wipe_q_s4),
+      .view_slot      (view_slot),
+      .view_sums      (view_sums),
+      .view_meta      (view_meta),
+      .view_freq      (view_freq),
+      .rd_slot        (rd_slot),
+      .rd_word        (rd_sel[4:0]),
+      .rd_data        (corr_rd_data),
+      .rd_ovr_count   (corr_ovr_count),
+      .mark_read      (rd_mark),
+      .mark_slot      (rd_slot),
+      .sent           (sent),
+      .sent_slot      (view_slot),
+      .pend           (pend),
+      .unread         (unread),
+      .ev_close       (corr_ev_close),
+      .ev_overrun     (corr_ev_overrun),
+      .ev_slot        (corr_ev_slot)
   );
 
   // register read
@@ -539,26 +528,15 @@ module mgn_trk_lane (
     corr_ovr_count,
     `TRK_PICK3(gen_q, rd_slot),
     `TRK_PICK3(sticky_q, rd_slot),
-    `TRK_PICK3(edge_q, rd_slot),
-    `TRK_PICK3(bitsync_q, rd_slot),
+    rd_edge,
+    rd_bitsync,
     `TRK_PICK3(state_q, rd_slot)
   };
 
   always @(*) begin
     rd_data = 32'd0;
     case (rd_sel)
-      {1'b0, TRK_W_CTRL} : rd_data = `TRK_PICK3(ctrl_q, rd_slot);
       {1'b0, TRK_W_STATUS} : rd_data = rd_status;
-      {1'b0, TRK_W_CARR_FREQ} : rd_data = `TRK_PICK3(carr_freq_q, rd_slot);
-      {1'b0, TRK_W_CODE_FREQ} : rd_data = `TRK_PICK3(code_freq_q, rd_slot);
-      {1'b0, TRK_W_EPOCH_STEPS} : rd_data = {12'd0, `TRK_PICK3(epoch_steps_q, rd_slot)};
-      {1'b0, TRK_W_SPACING} : rd_data = `TRK_PICK3(spacing_q, rd_slot);
-      {1'b0, TRK_W_DATA_BITS} : rd_data = {12'd0, `TRK_PICK3(data_bits_q, rd_slot)};
-      {1'b0, TRK_W_FREQ_TICK} : rd_data = `TRK_PICK3(freq_tick_q, rd_slot);
-      {1'b0, TRK_W_REFUSE} : begin
-        rd_data = {16'd0, `TRK_PICK3(refuse_count_q, rd_slot), 4'd0, `TRK_PICK3(refuse_q, rd_slot)};
-      end
-      {1'b0, TRK_W_JUMP_TICK} : rd_data = `TRK_PICK3(jump_tick_q, rd_slot);
       TRK_SEL_LATCH_CHIP: rd_data = {3'd0, rd_latch_chip[25:21], 3'd0, rd_latch_chip[20:0]};
       TRK_SEL_LATCH_PERIOD: rd_data = {21'd0, rd_latch_chip[31:21]};
       TRK_SEL_LATCH_CODE: rd_data = `TRK_PICK3(latch_code_q, rd_slot);
@@ -569,6 +547,8 @@ module mgn_trk_lane (
           rd_data = cgen_rd_data;
         end else if (rd_sel >= {1'b0, TRK_W_DUMP_SEQ} && rd_sel <= {1'b0, TRK_W_SUM_LAST}) begin
           rd_data = corr_rd_data;
+        end else if (!rd_sel[5]) begin
+          rd_data = page_rd_data;
         end
       end
     endcase
@@ -580,47 +560,20 @@ module mgn_trk_lane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (ch = 0; ch < LANE_CH; ch = ch + 1) begin
-        ctrl_q[ch]        <= 32'd0;
-        carr_freq_q[ch]   <= 32'd0;
-        code_freq_q[ch]   <= 32'd0;
-        epoch_steps_q[ch] <= 20'd0;
-        spacing_q[ch]     <= 32'd0;
-        data_bits_q[ch]   <= 20'd0;
-        freq_tick_q[ch]   <= 32'd0;
-        fresh_q[ch]       <= 1'b0;
-        state_q[ch]       <= TRK_IDLE;
-        gen_q[ch]         <= 4'd0;
-        stream_q[ch]      <= 1'b0;
-        pilot_q[ch]       <= 1'b0;
-        rd_q[ch]          <= 5'd0;
-        start_tick_q[ch]  <= 48'd0;
-        stop_tick_q[ch]   <= 48'd0;
-        stop_armed_q[ch]  <= 1'b0;
-        seek_done_q[ch]   <= 1'b0;
-        carr_q[ch]        <= 64'd0;
-        code_q[ch]        <= 32'd0;
-        num_q[ch]         <= 5'd0;
-        bitsync_q[ch]     <= 1'b0;
-        edge_q[ch]        <= 5'd0;
-        window_q[ch]      <= 1'b0;
-        ms_q[ch]          <= 5'd0;
-        data_copy_q[ch]   <= 20'd0;
-        data_wipe_q[ch]   <= 1'b0;
-        aligned_q[ch]     <= 1'b0;
-        gap_pend_q[ch]    <= 1'b0;
-        dump_gen_q[ch]    <= 4'd0;
-        last_tick_q[ch]   <= 48'd0;
-        sticky_q[ch]      <= 4'd0;
-        latch_chip_q[ch]  <= 32'd0;
-        epoch_ms_q[ch]    <= 5'd1;
-        epoch_cap_q[ch]   <= 5'd20;
-        jump_flag_q[ch]   <= 1'b0;
-        jump_tick_q[ch]   <= 32'd0;
-        refuse_q[ch]      <= TRK_REFUSE_NONE;
-        refuse_count_q[ch] <= 8'd0;
-        boc_q[ch]         <= 5'd0;
-        latch_code_q[ch]  <= 32'd0;
-        latch_carr_q[ch]  <= 64'd0;
+        state_q[ch]      <= TRK_IDLE;
+        gen_q[ch]        <= 4'd0;
+        stream_q[ch]     <= 1'b0;
+        rd_q[ch]         <= 5'd0;
+        start_tick_q[ch] <= 48'd0;
+        stop_tick_q[ch]  <= 48'd0;
+        stop_armed_q[ch] <= 1'b0;
+        seek_done_q[ch]  <= 1'b0;
+        carr_q[ch]       <= 64'd0;
+        code_q[ch]       <= 32'd0;
+        sticky_q[ch]     <= 4'd0;
+        latch_chip_q[ch] <= 32'd0;
+        latch_code_q[ch] <= 32'd0;
+        latch_carr_q[ch] <= 64'd0;
       end
       latch_hit_q <= 3'd0;
       passed_q    <= 3'd0;
@@ -645,37 +598,10 @@ module mgn_trk_lane (
       end
 
       if (s0_take) begin
-        carr_q[s0]      <= s0_carr_next;
-        code_q[s0]      <= s0_code_next;
-        last_tick_q[s0] <= s0_tick;
-        num_q[s0]       <= s0_num_next;
-        window_q[s0]    <= s0_window;
-        ms_q[s0]        <= s0_ms_next;
-        if (s0_new_dump) begin
-          data_copy_q[s0] <= `TRK_PICK3(data_bits_q, s0);
-          data_wipe_q[s0] <= s0_ctrl[TRK_CTRL_DATA];
-          aligned_q[s0]   <= s0_edge || (`TRK_PICK3(epoch_ms_q, s0) != 5'd1);
-          dump_gen_q[s0]  <= `TRK_PICK3(gen_q, s0);
-        end
-        if (s0_close) begin
-          gap_pend_q[s0] <= s0_gap;
-        end else begin
-          gap_pend_q[s0] <= `TRK_PICK3(gap_pend_q, s0) || s0_gap;
-        end
+        carr_q[s0] <= s0_carr_next;
+        code_q[s0] <= s0_code_next;
         if (s0_gap) begin
           sticky_q[s0][TRK_ST_GAP-TRK_ST_OVERRUN] <= 1'b1;
-        end
-        if (s0_new_dump) begin
-          jump_flag_q[s0] <= s0_slewed;
-        end else if (s0_window && s0_slewed) begin
-          jump_flag_q[s0] <= 1'b1;
-        end
-        if (s0_jump_begin) begin
-          jump_tick_q[s0] <= s0_tick[31:0];
-        end
-        if (`TRK_PICK3(fresh_q, s0)) begin
-          fresh_q[s0]     <= 1'b0;
-          freq_tick_q[s0] <= s0_tick[31:0];
         end
         if (s0_at_epoch) begin
           latch_chip_q[s0] <= {run_period, run_prompt_slot, run_index};
@@ -698,60 +624,8 @@ module mgn_trk_lane (
         sticky_q[refused_slot][TRK_ST_REFUSED-TRK_ST_OVERRUN] <= 1'b1;
       end
 
-      // refusals: a start or hand-off and a jump can be refused in one cycle
-      for (ch = 0; ch < LANE_CH; ch = ch + 1) begin
-        if (refused_valid && refused_slot == ch[1:0]) begin
-          refuse_q[ch] <= refused_reason;
-        end else if (jump_refused && jump_slot == ch[1:0]) begin
-          refuse_q[ch] <= TRK_REFUSE_JUMP;
-        end
-        refuse_count_q[ch] <= refuse_count_next(
-            refuse_count_q[ch],
-            {1'b0, refused_valid && refused_slot == ch[1:0]} +
-            {1'b0, jump_refused && jump_slot == ch[1:0]});
-      end
-      if (sync_valid) begin
-        bitsync_q[sync_slot] <= 1'b1;
-        edge_q[sync_slot]    <= sync_ms;
-      end
-
-      // frequency words: loop-assist update, then hand-off, then firmware
-      if (nco_valid && nco_gen == `TRK_PICK3(gen_q, nco_slot)) begin
-        carr_freq_q[nco_slot] <= nco_carr_freq;
-        code_freq_q[nco_slot] <= nco_code_freq;
-        fresh_q[nco_slot]     <= 1'b1;
-      end
-      if (start_valid && start_ho) begin
-        carr_freq_q[start_slot] <= start_carr_freq;
-        code_freq_q[start_slot] <= start_code_freq;
-        fresh_q[start_slot]     <= 1'b1;
-      end
-
-      // register writes
-      if (wr_en) begin
-        case (wr_word)
-          TRK_W_CTRL:        ctrl_q[wr_slot] <= wr_data & TRK_CTRL_MASK;
-          TRK_W_STATUS: begin
-            sticky_q[wr_slot] <=
-            `TRK_PICK3(sticky_q, wr_slot)
-            & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
-          end
-          TRK_W_CARR_FREQ: begin
-            carr_freq_q[wr_slot] <= wr_data;
-            fresh_q[wr_slot]     <= 1'b1;
-          end
-          TRK_W_CODE_FREQ: begin
-            code_freq_q[wr_slot] <= wr_data;
-            fresh_q[wr_slot]     <= 1'b1;
-          end
-          TRK_W_EPOCH_STEPS: epoch_steps_q[wr_slot] <= wr_data[19:0];
-          TRK_W_SPACING:     spacing_q[wr_slot] <= wr_data & SPACING_MASK;
-          TRK_W_DATA_BITS:   data_bits_q[wr_slot] <= wr_data[19:0];
-          TRK_W_GEN_CTRL: begin
-            boc_q[wr_slot] <= {wr_data[MGN_GEN_BOC_COS], wr_data[MGN_GEN_BOC_K_LSB+:MGN_GEN_BOC_K_W]};
-          end
-          default:           ;
-        endcase
+      if (wr_en && wr_word == TRK_W_STATUS) begin
+        sticky_q[wr_slot] <= `TRK_PICK3(sticky_q, wr_slot) & ~wr_data[TRK_ST_GAP:TRK_ST_OVERRUN];
       end
 
       // commands
@@ -762,21 +636,12 @@ module mgn_trk_lane (
       if (start_valid) begin
         state_q[start_slot]      <= TRK_SEEK;
         stream_q[start_slot]     <= start_ctrl[TRK_CTRL_STREAM];
-        pilot_q[start_slot]      <= start_ctrl[TRK_CTRL_PILOT];
         rd_q[start_slot]         <= start_ctrl[TRK_CTRL_STREAM] ? buf_b_wr : buf_a_wr;
         start_tick_q[start_slot] <= start_tick;
         stop_armed_q[start_slot] <= 1'b0;
         seek_done_q[start_slot]  <= 1'b0;
         carr_q[start_slot]       <= {32'd0, start_carr_phase};
         code_q[start_slot]       <= start_code_phase;
-        num_q[start_slot]        <= 5'd0;
-        bitsync_q[start_slot]    <= 1'b0;
-        window_q[start_slot]     <= 1'b0;
-        ms_q[start_slot]         <= 5'd0;
-        gap_pend_q[start_slot]   <= 1'b0;
-        jump_flag_q[start_slot]  <= 1'b0;
-        epoch_ms_q[start_slot]   <= start_epoch_ms;
-        epoch_cap_q[start_slot]  <= epoch_cap(start_epoch_ms);
       end
 
       // generations
