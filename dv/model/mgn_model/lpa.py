@@ -147,6 +147,7 @@ class Outcome:
     e_d: int = 0
     events: list = field(default_factory=list)
     bitsync: int = None
+    side_peak: object = None
 
 
 class LoopAssist:
@@ -157,6 +158,7 @@ class LoopAssist:
         self.state = [ChannelState() for _ in range(24)]
         self.noted = [None] * 24
         self.counts = dict(stale=0, gap=0, dumps=0)
+        self.monitor = SidePeakMonitor()
 
     def bump_override(self, channel, trk_gen):
         """An OVERRIDE change of the channel: note the generation it leads to."""
@@ -182,6 +184,7 @@ class LoopAssist:
             raise ValueError("a dump must carry the epoch of its first sample")
         out = Outcome()
         self.counts["dumps"] += 1
+        out.side_peak = self.monitor.handle(dump, trk_gen, self.override >> dump.ch & 1)
         st = self.state[dump.ch]
         if dump.gen != trk_gen:
             self.counts["stale"] += 1
@@ -264,6 +267,10 @@ class LoopAssist:
                 out.events.append("cn_loss")
 
         # bit sync
+        if dump.flags & 2 and st.bitsync is None:
+            # a symbol-length dump is on its symbol edge already, so it is the decision, with no edge sent
+            st.bitsync = 0
+            out.events.append("bitsync")
         sign = 1 if dump.p_i < 0 else 0
         counts = (ms == 1 and not dump.flags & 3 and st.prev is not None and st.prev[2] == 1
                   and st.bitsync is None)
@@ -282,6 +289,105 @@ class LoopAssist:
         st.prev = (i_n, q_n, ms)
         st.prev_sign = sign
         return out
+
+
+@dataclass
+class SidePeakEvent:
+    direction: int
+    override: bool
+    jump: tuple = None
+
+
+@dataclass
+class SpmWindow:
+    gen: int
+    shift: int
+    count: int = 0
+    s_ve: int = 0
+    s_vl: int = 0
+    s_p: int = 0
+
+
+@dataclass
+class SpmStatus:
+    events: int = 0
+    direction: int = 0
+    override: bool = False
+
+    def word(self):
+        return self.events | self.direction << 8 | int(self.override) << 9
+
+
+def spm_shift(values):
+    """Smallest s in 0..19 with every value >> s inside [-4,096, 4,095], two bits under the power range."""
+    for s in range(20):
+        if all(-4096 <= (v >> s) <= 4095 for v in values):
+            return s
+    return 19
+
+
+def spm_power(i, q, shift):
+    i = min(max(i >> shift, LOW15), HIGH15)
+    q = min(max(q >> shift, LOW15), HIGH15)
+    return i * i + q * q
+
+
+def side_wins(s_ve, s_vl, s_p, margin):
+    """0 when VE wins, 1 when VL wins, None when neither; the larger sum when both, VE on a tie."""
+    bar = (256 + margin) * s_p
+    ve_wins, vl_wins = 256 * s_ve > bar, 256 * s_vl > bar
+    if not (ve_wins or vl_wins):
+        return None
+    return 1 if vl_wins and (not ve_wins or s_vl > s_ve) else 0
+
+
+class SidePeakMonitor:
+    """Per channel: |VE|², |VL|² and |P|² summed over a window of dumps, against a margin."""
+
+    def __init__(self):
+        self.config = [(False, 1, 0)] * 24
+        self.windows = [None] * 24
+        self.status = [SpmStatus() for _ in range(24)]
+        self.irq = False
+
+    def configure(self, channel, on=True, window=1, margin=0):
+        self.config[channel] = (bool(on), window & 0xFF, margin & 0xFF)
+
+    def cfg_word(self, channel):
+        on, window, margin = self.config[channel]
+        return int(on) | window << 8 | margin << 16
+
+    def handle(self, dump, trk_gen, override):
+        """One dump as it leaves the queue; returns a SidePeakEvent when a side won."""
+        c = dump.ch
+        on, window, margin = self.config[c]
+        if dump.gen != trk_gen:
+            self.windows[c] = None
+            return None
+        if not on or not getattr(dump, "boc", False) or dump.flags & 0x11:
+            self.windows[c] = None
+            return None
+        sums = (dump.ve_i, dump.ve_q, dump.vl_i, dump.vl_q, dump.p_i, dump.p_q)
+        w = self.windows[c]
+        if w is None or w.gen != dump.gen or getattr(dump, "lost", False):
+            w = self.windows[c] = SpmWindow(gen=dump.gen, shift=spm_shift(sums))
+        w.s_ve += spm_power(dump.ve_i, dump.ve_q, w.shift)
+        w.s_vl += spm_power(dump.vl_i, dump.vl_q, w.shift)
+        w.s_p += spm_power(dump.p_i, dump.p_q, w.shift)
+        w.count += 1
+        if w.count < (window or 1):
+            return None
+        self.windows[c] = None
+        direction = side_wins(w.s_ve, w.s_vl, w.s_p, margin)
+        if direction is None:
+            return None
+        st = self.status[c]
+        st.events = min(st.events + 1, 255)
+        st.direction = direction
+        st.override = bool(override)
+        self.irq = True
+        jump = None if override else (c, w.gen, direction)
+        return SidePeakEvent(direction=direction, override=bool(override), jump=jump)
 
 
 class DumpQueue:

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cgen
+from .jump import JumpState, half_period
 
 MASK32 = 0xFFFFFFFF
 MASK64 = 2**64 - 1
@@ -41,13 +42,14 @@ class ChannelConfig:
     spacing_el: int = 128
     spacing_v: int = 256
     data_bits: int = 0
+    epoch_ms: int = 1
 
     def generator(self):
         return cgen.Generator(self.fields, self.l2c_sel)
 
     def ctrl_word(self, stream):
         return (stream | int(self.pilot_wipe) << 1 | int(self.data_wipe) << 2 | self.slot_sel << 4
-                | self.dump_ms << 8 | self.start_period << 16)
+                | self.dump_ms << 8 | self.start_period << 16 | (self.epoch_ms & 0x1F) << 27)
 
     def gen_ctrl_word(self):
         f = self.fields
@@ -94,6 +96,18 @@ class DumpOut:
     carr_freq: int
     code_freq: int
     first_tick: int
+    jump: bool = False
+    epoch_ms: int = 1
+
+    @property
+    def bus_ms(self):
+        """trk_dump_ms: the dump's length in ms, its epochs times EPOCH_MS, in five bits."""
+        return (self.ms * self.epoch_ms) & 0x1F
+
+    @property
+    def bus_flags(self):
+        """trk_dump_flags: the page's four flags and the jump flag."""
+        return self.flags | int(self.jump) << 4
 
 
 @dataclass
@@ -128,7 +142,7 @@ class Channel:
     """
 
     def __init__(self, config, start, freq_changes=(), stop_tick=None, bitsync=(), gens=((0, 1),),
-                 data_bits=None):
+                 data_bits=None, jumps=()):
         self.config = config
         self.start = start
         self.freq_changes = sorted(freq_changes)
@@ -165,6 +179,20 @@ class Channel:
         self.epoch_in_dump = 0
         self.dumps = []
         self.latches = {}
+        self._setup_jumps(jumps)
+
+    # code jumps
+    def _setup_jumps(self, jumps):
+        """Requests as (tick, direction). One before the start or at the stop finds the channel out of RUN."""
+        self.jump = JumpState(half=half_period(self.config.fields.get("boc_k", 0)))
+        self.jump_in_dump = False
+        for tick, direction in sorted(jumps):
+            outside = tick < self.start.tick or (self.stop_tick is not None and tick >= self.stop_tick)
+            (self.jump.refused if outside else self.jump.requests).append((tick, direction))
+
+    @property
+    def epoch_ms(self):
+        return self.config.epoch_ms or 1
 
     # positions
     def replica(self, positions):
@@ -221,11 +249,14 @@ class Channel:
             self.held += 1
             dump_ms = min(max(self.config.dump_ms, 1), 20)
             if self.held >= dump_ms or on_edge:
-                flags = (int(self.gap_since) | int(self.aligned) << 1 | int(self.wipe_copy) << 2
+                # epochs of more than 1 ms are symbols, so every such dump is aligned
+                aligned = self.aligned or self.epoch_ms > 1
+                flags = (int(self.gap_since) | int(aligned) << 1 | int(self.wipe_copy) << 2
                          | int(self.config.pilot_wipe) << 3)
                 closed = DumpOut(sums=tuple(self.sums), tick=self.previous_tick, ms=self.held, flags=flags,
                                  epoch=self.epoch_number, gen=self.dump_gen, carr_freq=carr_word & MASK32,
-                                 code_freq=code_word & MASK32, first_tick=self.first_tick)
+                                 code_freq=code_word & MASK32, first_tick=self.first_tick, jump=self.jump_in_dump,
+                                 epoch_ms=self.epoch_ms)
                 self.dumps.append(closed)
                 self.gap_since = False
                 self.open = False
@@ -241,6 +272,7 @@ class Channel:
             self.wipe_copy = self.config.data_wipe
             self.bits_copy = self._at(self.data_bits, tick, 0)
             self.epoch_in_dump = 0
+            self.jump_in_dump = False
         return closed
 
     def feed(self, ticks, x_i, x_q, gap, carr_word, code_word, latch_ticks=(), stop_at_dump=False):
@@ -260,7 +292,9 @@ class Channel:
         carrier = np.uint64(self.carrier) + step * index
         theta = (carrier & np.uint64(MASK32)).astype(np.int64)
         cycles = ((carrier >> np.uint64(32)) & np.uint64(MASK32)).astype(np.int64)
-        total = self.code_total + (code_word & MASK32) * np.arange(count, dtype=np.int64)
+        slew, slewed = self.jump.plan(ticks, code_word)
+        slew_before = np.concatenate([[0], np.cumsum(slew)[:-1]])
+        total = self.code_total + (code_word & MASK32) * np.arange(count, dtype=np.int64) + slew_before
         prompt = total >> 32
         frac = total & MASK32
 
@@ -288,6 +322,8 @@ class Channel:
                 sign = -1 if self.wipe_copy and (self.bits_copy >> self.epoch_in_dump) & 1 else 1
                 for k in range(10):
                     self.sums[k] += sign * int(prefix[k][last] - prefix[k][first])
+                if slewed[first:last].any():
+                    self.jump_in_dump = True
             if gap_prefix[last] > gap_prefix[first]:
                 self.gap_since = True
 
@@ -316,7 +352,8 @@ class Channel:
                                            cycles=int(cycles[n]), carr=int(theta[n]))
 
         self.carrier = (self.carrier + (signed32(carr_word) & MASK64) * consumed) & MASK64
-        self.code_total += (code_word & MASK32) * consumed
+        self.code_total += (code_word & MASK32) * consumed + int(slew[:consumed].sum())
+        self.jump.plan(ticks[:consumed], code_word, commit=True)
         self.last_prompt = int(prompt[consumed - 1])
         self.taken_count += consumed
         return consumed

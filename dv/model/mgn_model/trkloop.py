@@ -25,18 +25,29 @@ class BusDump:
     epoch: int = None
     lost: bool = False
     tick: int = 0
+    ve_i: int = 0
+    ve_q: int = 0
+    vl_i: int = 0
+    vl_q: int = 0
+    boc: bool = False
 
     @classmethod
-    def from_sums(cls, channel, dump, carr_freq=0, code_freq=0):
-        """From a dump with sums, ms, flags, gen and its closing epoch (the model's or the design's)."""
+    def from_sums(cls, channel, dump, carr_freq=0, code_freq=0, epoch_ms=1, boc=False):
+        """From a dump with sums, ms (epochs), flags, gen and its closing epoch (the model's or the design's).
+
+        The bus carries the length in ms, the epochs times EPOCH_MS, and the jump flag as flag [4].
+        """
         s = dump.sums
-        return cls(ch=channel, gen=dump.gen, ms=dump.ms, flags=dump.flags, e_i=s[2], e_q=s[3], p_i=s[4],
-                   p_q=s[5], l_i=s[6], l_q=s[7], carr_freq=carr_freq, code_freq=code_freq,
-                   epoch=start_epoch(dump), tick=dump.tick)
+        flags = dump.flags | int(getattr(dump, "jump", False)) << 4
+        if (epoch_ms or 1) > 1:
+            flags |= 2
+        return cls(ch=channel, gen=dump.gen, ms=(dump.ms * (epoch_ms or 1)) & 0x1F, flags=flags, e_i=s[2], e_q=s[3],
+                   p_i=s[4], p_q=s[5], l_i=s[6], l_q=s[7], carr_freq=carr_freq, code_freq=code_freq,
+                   epoch=start_epoch(dump), tick=dump.tick, ve_i=s[0], ve_q=s[1], vl_i=s[8], vl_q=s[9], boc=boc)
 
     @classmethod
-    def from_model(cls, channel, dump):
-        return cls.from_sums(channel, dump, dump.carr_freq, dump.code_freq)
+    def from_model(cls, channel, dump, boc=False):
+        return cls.from_sums(channel, dump, dump.carr_freq, dump.code_freq, epoch_ms=dump.epoch_ms, boc=boc)
 
 
 def start_epoch(dump):
@@ -72,12 +83,16 @@ def code_coefficients(rate_hz, dump_s, dll_bn=1.0, spacing_chips=0.5, shift=None
     raise ValueError("code loop gain too large for the coefficient format")
 
 
-def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=1, max_dumps=None):
+def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=1, max_dumps=None,
+               jump_latency_ticks=20):
     """Run a channel with the loop assist writing its words back after each dump.
 
     Returns the dumps and, per dump, the loop assist's outcome. An update is in
-    force from the first sample at or after the dump's last tick plus the latency.
+    force from the first sample at or after the dump's last tick plus the latency,
+    and a jump the side-peak monitor asks for begins at the dump's last tick plus
+    its own latency.
     """
+    boc = bool(channel.config.fields.get("boc_k", 0))
     ticks_all = np.asarray(stream.tick, dtype=np.int64)
     keep = channel.taken(ticks_all)
     ticks = ticks_all[keep]
@@ -106,8 +121,10 @@ def close_loop(channel, stream, assist, channel_index=0, latency_ticks=120, gen=
                             words[0], words[1], stop_at_dump=True)
         position += used
         for dump in channel.dumps[before:]:
-            outcome = assist.handle(BusDump.from_model(channel_index, dump), gen)
+            outcome = assist.handle(BusDump.from_model(channel_index, dump, boc=boc), gen)
             outcomes.append(outcome)
+            if outcome.side_peak is not None and outcome.side_peak.jump is not None:
+                channel.jump.requests.append((dump.tick + jump_latency_ticks, outcome.side_peak.jump[2]))
             if outcome.update is not None:
                 pending.append((dump.tick + latency_ticks, outcome.update[0], outcome.update[1]))
             if outcome.bitsync is not None:
