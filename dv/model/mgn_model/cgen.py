@@ -1,7 +1,7 @@
 """Bit-accurate code generator and the register settings firmware programs for each code."""
 import numpy as np
 
-from . import codes
+from . import boc, codes
 
 L2C_BOTH, L2C_CM, L2C_CL = 0, 1, 2
 SLOT_ALL, SLOT_CM, SLOT_CL = 0, 1, 2
@@ -24,10 +24,9 @@ def register_output(taps, init, length, chips):
 class Generator:
     """The acquisition generator after a load, as a function of its chip index."""
 
-    def __init__(self, fields, l2c_sel=L2C_BOTH):
-        self.mode = fields.get("gen_mode", 0)
-        if self.mode == 3:
-            self.mode = 1
+    def __init__(self, fields, l2c_sel=L2C_BOTH, memory=None):
+        self.gen_mode = fields.get("gen_mode", 0)
+        self.mode = 1 if self.gen_mode == 3 else self.gen_mode
         self.g1_len = fields["g1_len"]
         self.g2_len = fields.get("g2_len", 1)
         self.g1_taps = fields["g1_taps"]
@@ -39,11 +38,25 @@ class Generator:
         self.ovl_len = fields.get("ovl_len", 0)
         self.ovl_en = fields.get("ovl_en", 0)
         self.overlay = fields.get("overlay", 0)
+        self.ovl_mem = fields.get("ovl_mem", 0)
+        self.boc_k = fields.get("boc_k", 0)
+        self.boc_cos = fields.get("boc_cos", 0)
+        self.memory = boc.as_memory(memory)
         self.l2c_sel = 1 if l2c_sel == 3 else l2c_sel
         self.slot_keep = fields.get("slot_keep", SLOT_ALL)
         if self.mode == 2 and self.slot_keep != SLOT_ALL:
             self.l2c_sel = L2C_BOTH
         length = self.gen_len + 1
+        if self.gen_mode == 3:
+            # the memory code runs as G1 alone; G2 is idle
+            if self.memory is None:
+                raise ValueError("a memory code needs the code memory image")
+            self.mem_base = self.g1_taps & 0x1FFF
+            self.ovl_base = self.g2_taps & 0x1FFF
+            self.ovl_mlen = self.g1_reset & 0xFFF
+            self.g1 = self.memory.bits(self.mem_base, np.arange(length))
+            self.g2 = np.zeros(length, dtype=np.uint8)
+            return
         g1_period = length if self.g1_reset == 0 else min(self.g1_reset, length)
         self.g1 = register_output(self.g1_taps, self.g1_init, self.g1_len, g1_period)
         self.g2 = register_output(self.g2_taps, self.g2_init, self.g2_len, length)
@@ -97,18 +110,42 @@ class Generator:
             return slot == 1
         return np.ones(slot.shape, dtype=bool)
 
-    def overlay_bits(self, first, count):
-        position = np.arange(first, first + count, dtype=np.int64)
-        if not self.ovl_en or self.ovl_len == 0:
-            return np.zeros(count, dtype=np.uint8)
-        period = (position // self.chips_per_period) % self.ovl_len
+    @property
+    def memory_overlay(self):
+        return self.gen_mode == 3 and self.ovl_mem
+
+    @property
+    def overlay_length(self):
+        """Overlay periods before the overlay repeats (0 without an overlay)."""
+        return self.ovl_mlen if self.memory_overlay else self.ovl_len
+
+    def overlay_of_period(self, period):
+        """Overlay bit of overlay periods (already reduced modulo the overlay length)."""
+        period = np.asarray(period, dtype=np.int64)
+        if self.memory_overlay:
+            return self.memory.bits(self.ovl_base, period)
         return ((self.overlay >> period) & 1).astype(np.uint8)
+
+    def overlay_bits(self, first, count, start_period=0):
+        position = np.arange(first, first + count, dtype=np.int64)
+        length = self.overlay_length
+        if not self.ovl_en or length == 0:
+            return np.zeros(count, dtype=np.uint8)
+        period = (start_period + position // self.chips_per_period) % length
+        return self.overlay_of_period(period)
+
+    def subcarrier(self, phi):
+        return boc.subcarrier_sign(phi, self.boc_k, self.boc_cos)
 
     def seek(self, target):
         """Stream position of a seek to chip index target (slot 0)."""
         if target > self.gen_len:
             target = 0
         return 2 * target if self.both else target
+
+
+def memory_fields(length, mem_base, overlay_base=None, overlay_len=0, boc_k=2, boc_cos=False):
+    return boc.memory_fields(length, mem_base, overlay_base, overlay_len, boc_k, boc_cos)
 
 
 def bits_to_init(chips):

@@ -2,7 +2,7 @@
 import math
 from dataclasses import dataclass, field
 
-from . import gen
+from . import boc, gen
 
 DESC_WORDS = 32
 
@@ -52,6 +52,9 @@ FIELDS = {
     "ovl_len": (16, 14, 5),
     "ovl_en": (16, 19, 1),
     "slot_keep": (16, 20, 2),
+    "ovl_mem": (16, 22, 1),
+    "boc_k": (16, 24, 4),
+    "boc_cos": (16, 28, 1),
     "gen_len": (17, 0, 20),
     "g1_taps": (18, 0, 27),
     "g1_init": (19, 0, 27),
@@ -334,6 +337,8 @@ REFUSE_PASSES, REFUSE_PREFILT, REFUSE_WINDOW, REFUSE_RATE, REFUSE_DETECTOR = 6, 
 REFUSE_UNSUPPORTED, REFUSE_GEN, REFUSE_ROT, REFUSE_DUMP_ADDR = 11, 12, 13, 14
 REFUSE_BRANCHES, REFUSE_CANDS, REFUSE_OVERLAY = 15, 16, 17
 REFUSE_SEG_DETECTOR, REFUSE_CODE_PLANES, REFUSE_SLOT_KEEP = 18, 19, 20
+REFUSE_MEM_RATE, REFUSE_MEM_RANGE, REFUSE_MEM_OVL, REFUSE_BOC_RATE = 21, 22, 23, 24
+GEN_MEMORY = 3
 MAX_PLANES, MAX_CODE_PLANES = 20, 75
 QUEUE_DEPTH = 16
 
@@ -368,7 +373,9 @@ def refusal(words, queued=0):
         (REFUSE_CELLS, nrot * nsub * window * field("planes") > (16384 if field("segment") else 32768)),
         (REFUSE_RATE, field("rate") == 3),
         (REFUSE_DETECTOR, field("detector") > 4),
-        (REFUSE_GEN, field("gen_mode") == 3 or not 1 <= field("g1_len") <= 27 or not 1 <= field("g2_len") <= 27
+        # the register overlay still applies in mode 3, so its length is checked in every mode
+        (REFUSE_GEN, field("gen_mode") != GEN_MEMORY and (not 1 <= field("g1_len") <= 27
+                                                          or not 1 <= field("g2_len") <= 27)
          or field("ovl_len") > 20),
         (REFUSE_ROT, unpack(words, "rot_step") == 0 and nrot > 1),
         (REFUSE_DUMP_ADDR, field("dump") and field("dump_addr") % 8 != 0),
@@ -383,4 +390,4 @@ def refusal(words, queued=0):
     for code, failed in checks:
         if failed:
             return code
-    return 0
+    return boc.push_refusal(field)

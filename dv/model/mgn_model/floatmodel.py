@@ -8,7 +8,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from . import cgen, gen, wipe
+from . import boc, cgen, gen, wipe
 from .firmware import unpack
 
 DETECTORS = ("coherent", "pcnd", "pcdd", "pcdd_real")
@@ -81,7 +81,10 @@ def replica(job, generator):
     start = generator.seek(job.code_phase)
     steps = np.floor(k * job.chip_rate).astype(np.int64)
     chips = generator.chips(0, generator.chips_per_period)
-    return 1.0 - 2.0 * chips[(start + steps) % generator.chips_per_period]
+    value = 1.0 - 2.0 * chips[(start + steps) % generator.chips_per_period]
+    if generator.boc_k:
+        value = value * boc.subcarrier(np.mod(k * job.chip_rate, 1.0), generator.boc_k, generator.boc_cos)
+    return value
 
 
 def block(job, samples, p, h, s):
@@ -117,14 +120,14 @@ def correlate(job, data, code_spectrum, rot):
     return np.fft.ifft(np.roll(spectrum, -rot) * code_spectrum)
 
 
-def run(desc, samples, l2c_sel=cgen.L2C_BOTH, detectors=DETECTORS):
+def run(desc, samples, l2c_sel=cgen.L2C_BOTH, detectors=DETECTORS, memory=None):
     """Grids of every detector, shape (planes, bins, points), over the kept window."""
     job = FloatJob.from_descriptor(desc)
     generator = cgen.Generator(
         {name: unpack(desc, name) for name in (
             "gen_mode", "g1_len", "g2_len", "g1_taps", "g1_init", "g2_taps", "g2_init",
-            "gen_len", "g1_reset", "ovl_len", "ovl_en", "overlay")},
-        l2c_sel,
+            "gen_len", "g1_reset", "ovl_len", "ovl_en", "overlay", "ovl_mem", "boc_k", "boc_cos")},
+        l2c_sel, memory,
     )
     code_spectrum = np.conj(np.fft.fft(replica(job, generator)))
     bins = job.nrot * job.nsub
@@ -156,6 +159,22 @@ def run(desc, samples, l2c_sel=cgen.L2C_BOTH, detectors=DETECTORS):
         "pcdd_real": differential.real,
     }
     return {name: grids[name][:, :, points] for name in detectors}, points, job
+
+
+def mboc_loss_db(kind, chips=3300, samples_per_chip=96, seed=1):
+    """Power lost when an MBOC pilot is correlated with a BOC(1,1) replica at zero lag, in dB.
+
+    The signal and the replica are both scaled to unit power, so a matched replica gives 0 dB.
+    """
+    code = 1.0 - 2.0 * boc.random_chips(chips, seed)
+    t = np.arange(chips * samples_per_chip) / samples_per_chip
+    whole = np.floor(t).astype(np.int64)
+    fraction = t - whole
+    signal = code[whole] * boc.spreading(whole, fraction, mboc=kind)
+    replica = code[whole] * boc.subcarrier(fraction, 2)
+    signal = signal / np.sqrt(np.mean(np.abs(signal) ** 2))
+    gain = np.abs(np.mean(signal * replica)) ** 2 / np.mean(replica ** 2)
+    return -10.0 * np.log10(gain)
 
 
 def psnr(grid, points, n, excl_points, excl_bins, cell=None):

@@ -3,6 +3,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import boc
+
 FS_FE = 20.46e6
 RATE_HZ = {0: 2.046e6, 1: 4.092e6, 2: 20.46e6}
 CARRIER_HZ = {0: 1575.42e6, 1: 1227.60e6, 2: 1176.45e6}
@@ -26,6 +28,9 @@ class Satellite:
     ``data_chips`` set, a data bit lasts that many chips instead, and with ``data_slot``
     set to 0 or 1 the data flip only the chips of that parity (the CM slots of an L2C
     multiplex are 0).
+    ``boc_k`` half-periods of a square subcarrier per chip (cosine-phased with
+    ``boc_cos``) multiply every chip, or ``mboc`` names an MBOC waveform instead
+    ("cboc", "tmboc" or "qmboc").
     """
 
     code: np.ndarray
@@ -42,6 +47,10 @@ class Satellite:
     data_slot: int = None
     overlay: tuple = None
     coupled: bool = True
+    boc_k: int = 0
+    boc_cos: bool = False
+    mboc: str = None
+    mboc_pilot: bool = True
 
 
 @dataclass
@@ -90,6 +99,8 @@ def satellite_baseband(sat, t, if_hz, rate):
     chips = satellite_chips(sat, t)
     whole = np.floor(chips).astype(np.int64)
     symbol = 1.0 - 2.0 * sat.code[np.mod(whole, length)].astype(np.float64)
+    if sat.boc_k or sat.mboc:
+        symbol = symbol * boc.spreading(whole, chips - whole, sat.boc_k, sat.boc_cos, sat.mboc, sat.mboc_pilot)
 
     period = np.floor_divide(whole, length)
     if sat.overlay is not None:

@@ -10,6 +10,7 @@ MASK32 = (1 << 32) - 1
 GENERATOR_FIELDS = (
     "gen_mode", "g1_len", "g2_len", "g1_taps", "g1_init", "g2_taps", "g2_init",
     "gen_len", "g1_reset", "ovl_len", "ovl_en", "overlay", "slot_keep",
+    "ovl_mem", "boc_k", "boc_cos",
 )
 
 
@@ -33,11 +34,11 @@ class JobResult:
     peaks: object = None
 
 
-def generator(desc, l2c_sel=cgen.L2C_BOTH):
-    return cgen.Generator({name: unpack(desc, name) for name in GENERATOR_FIELDS}, l2c_sel)
+def generator(desc, l2c_sel=cgen.L2C_BOTH, memory=None):
+    return cgen.Generator({name: unpack(desc, name) for name in GENERATOR_FIELDS}, l2c_sel, memory)
 
 
-def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, excised=None):
+def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, excised=None, memory=None):
     """Wipe blocks and every inverse frame of a job in output order, as (block, bin, frame).
 
     ``excised`` marks the signal spectrum bins that excision zeroes.
@@ -48,7 +49,7 @@ def engine(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, excised=None):
     nsub = unpack(desc, "nsub")
     rot_first = unpack(desc, "rot_first")
     rot_step = unpack(desc, "rot_step")
-    blocks = wipe.job_blocks(desc, i_codes, q_codes, generator(desc, l2c_sel))
+    blocks = wipe.job_blocks(desc, i_codes, q_codes, generator(desc, l2c_sel, memory))
     code = fft.code_frame(blocks[0].re, blocks[0].im, blocks[0].exp, log2n, scale)
     sat = code.saturations
     rotations = [fft.rotation(rot_first, rot_step, r, log2n) for r in range(nrot)]
@@ -97,13 +98,13 @@ def accumulate(desc, run, keep_writebacks=False):
     return result
 
 
-def run(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, keep_frames=False):
+def run(desc, i_codes, q_codes, l2c_sel=cgen.L2C_BOTH, keep_frames=False, memory=None):
     """Bit-accurate job. Samples are snapshot codes indexed from job sample 0.
 
     The report words hold the fields mgn_pk fills. SEQ, TAG, STATUS and DUMP_ERR
     come from the controller and are left at zero.
     """
-    result = accumulate(desc, engine(desc, i_codes, q_codes, l2c_sel), keep_writebacks=keep_frames)
+    result = accumulate(desc, engine(desc, i_codes, q_codes, l2c_sel, memory=memory), keep_writebacks=keep_frames)
     if not keep_frames:
         result.frames = []
     return result

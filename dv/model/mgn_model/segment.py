@@ -55,12 +55,14 @@ def code_segment(desc, generator, j, turn=0):
     cfg = SegConfig.from_descriptor(desc)
     start = generator.seek(unpack(desc, "code_phase"))
     k = np.arange(cfg.half, dtype=np.int64)
-    steps = (((turn * cfg.segments + j) * cfg.half + k) * unpack(desc, "chip_rate")) >> 28
+    g = (turn * cfg.segments + j) * cfg.half + k
+    steps = (g * unpack(desc, "chip_rate")) >> 28
     chips = generator.period_chips()
     position = (start + steps) % generator.chips_per_period
     re = np.zeros(cfg.n, dtype=np.int64)
     re[:cfg.half] = np.where(chips[position] == 0, wipe.CODE_LEVEL, -wipe.CODE_LEVEL)
     re[:cfg.half] = np.where(generator.kept(position), re[:cfg.half], 0)
+    re[:cfg.half] *= wipe.boc_signs(generator, g, unpack(desc, "chip_rate"))
     return wipe.Block(kind=0, re=re, im=np.zeros(cfg.n, dtype=np.int64), exp=wipe.CODE_BLOCK_EXP)
 
 

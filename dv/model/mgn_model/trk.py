@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import cgen
+from . import boc, cgen
 
 MASK32 = 0xFFFFFFFF
 MASK64 = 2**64 - 1
@@ -41,9 +41,10 @@ class ChannelConfig:
     spacing_el: int = 128
     spacing_v: int = 256
     data_bits: int = 0
+    memory: object = None
 
     def generator(self):
-        return cgen.Generator(self.fields, self.l2c_sel)
+        return cgen.Generator(self.fields, self.l2c_sel, self.memory)
 
     def ctrl_word(self, stream):
         return (stream | int(self.pilot_wipe) << 1 | int(self.data_wipe) << 2 | self.slot_sel << 4
@@ -52,7 +53,7 @@ class ChannelConfig:
     def gen_ctrl_word(self):
         f = self.fields
         return (f.get("gen_mode", 0) | f["g1_len"] << 4 | f.get("g2_len", 1) << 9 | f.get("ovl_len", 0) << 14
-                | f.get("ovl_en", 0) << 19 | self.l2c_sel << 20)
+                | f.get("ovl_en", 0) << 19 | self.l2c_sel << 20 | boc_ctrl_bits(f))
 
     def register_writes(self, stream):
         """(name, value) pairs for the channel page, in the order firmware writes them."""
@@ -173,21 +174,27 @@ class Channel:
         chips = _chips_at(self.generator, np.mod(positions, cpp))
         value = 1 - 2 * chips.astype(np.int64)
         f = self.config.fields
-        if self.config.pilot_wipe and f.get("ovl_en", 0) and f.get("ovl_len", 0):
-            period = np.mod(self.config.start_period + np.floor_divide(positions, cpp), f["ovl_len"])
-            overlay = (f["overlay"] >> period) & 1
-            value = value * (1 - 2 * overlay)
+        if self.config.pilot_wipe and f.get("ovl_en", 0) and self.generator.overlay_length:
+            overlay = self.generator.overlay_of_period(self.overlay_period(positions))
+            value = value * (1 - 2 * overlay.astype(np.int64))
         if self.both and self.config.slot_sel in (SLOT_CM, SLOT_CL):
             slot = np.mod(positions, 2)
             drop = slot == (1 if self.config.slot_sel == SLOT_CM else 0)
             value = np.where(drop, 0, value)
         return value
 
+    def tap_replica(self, prompt, top, offset):
+        """Replica of one tap: the chip of its position times the subcarrier at its own phase."""
+        value = self.replica(prompt + np.floor_divide(top + offset, 256))
+        if self.generator.boc_k:
+            value = value * self.generator.subcarrier((top + offset) & 0xFF)
+        return value
+
     def overlay_period(self, positions):
-        f = self.config.fields
-        if not f.get("ovl_len", 0):
+        length = self.generator.overlay_length
+        if not length:
             return np.zeros_like(positions)
-        return np.mod(self.config.start_period + np.floor_divide(positions, self.period_steps), f["ovl_len"])
+        return np.mod(self.config.start_period + np.floor_divide(positions, self.period_steps), length)
 
     def index_slot(self, positions):
         wrapped = np.mod(positions, self.period_steps)
@@ -278,7 +285,7 @@ class Channel:
         top = frac >> 24
         prefix = []
         for offset in self.offsets:
-            r = self.replica(prompt + np.floor_divide(top + offset, 256))
+            r = self.tap_replica(prompt, top, offset)
             prefix.append(np.concatenate([[0], np.cumsum(r * w_i)]))
             prefix.append(np.concatenate([[0], np.cumsum(r * w_q)]))
         gap_prefix = np.concatenate([[0], np.cumsum(gap)])
@@ -337,6 +344,15 @@ class Channel:
                 self.feed(ticks[first:last], x_i[first:last], x_q[first:last], gap[first:last], carr, code,
                           epoch_ticks)
         return RunResult(dumps=list(self.dumps), latches=dict(self.latches), sample_ticks=ticks)
+
+
+def boc_ctrl_bits(fields):
+    return fields.get("ovl_mem", 0) << 22 | fields.get("boc_k", 0) << 24 | fields.get("boc_cos", 0) << 28
+
+
+def refusal(config, code_freq):
+    """REFUSE reason of a start or hand-off of an IDLE channel, or 0 when it starts."""
+    return boc.channel_refusal(config.fields, code_freq)
 
 
 def _chips_at(gen, positions):

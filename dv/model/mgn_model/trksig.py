@@ -3,7 +3,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import codes, fe, gen
+from . import boc, codes, fe, gen
 
 TICK_HZ = gen.FS_FE
 RATE_20M, RATE_4M, RATE_2M = fe.RATE_20M, fe.RATE_4M, fe.RATE_2M
@@ -29,6 +29,10 @@ class Component:
     data: np.ndarray = None
     data_chips: int = 0
     data_mask: np.ndarray = None
+    boc_k: int = 0
+    boc_cos: bool = False
+    mboc: str = None
+    mboc_pilot: bool = True
 
 
 @dataclass
@@ -68,6 +72,9 @@ def _symbols(component, chips):
     length = len(component.code)
     position = np.mod(whole, length)
     symbol = 1.0 - 2.0 * component.code[position].astype(np.float64)
+    if component.boc_k or component.mboc:
+        symbol = symbol * boc.spreading(whole, chips - whole, component.boc_k, component.boc_cos, component.mboc,
+                                        component.mboc_pilot)
     if component.overlay is not None:
         overlay = np.asarray(component.overlay, dtype=np.int64)
         period = np.floor_divide(whole, component.overlay_chips)
@@ -130,6 +137,28 @@ def short_code(code, chip_rate=codes.CA_CHIP_RATE, carrier_hz=L1_HZ, data=None, 
     component = Component(code=np.asarray(code, dtype=np.uint8), overlay=overlay, overlay_chips=length,
                           data=data, data_chips=data_periods * length)
     return Signal(components=[component], chip_rate=chip_rate, carrier_hz=carrier_hz, **kwargs)
+
+
+def memory_code(code, boc_k=2, boc_cos=False, overlay=None, chip_rate=codes.CA_CHIP_RATE, carrier_hz=L1_HZ,
+                mboc=None, **kwargs):
+    """A memory code (pilot) with its overlay, one overlay bit per code period."""
+    code = np.asarray(code, dtype=np.uint8)
+    component = Component(code=code, overlay=None if overlay is None else tuple(int(b) for b in overlay),
+                          overlay_chips=len(code), boc_k=boc_k, boc_cos=boc_cos, mboc=mboc)
+    return Signal(components=[component], chip_rate=chip_rate, carrier_hz=carrier_hz, **kwargs)
+
+
+def mboc_signal(kind, seed, length=None, **kwargs):
+    """MBOC pilot and BOC(1,1) data of one satellite, with the pilot's share of the power.
+
+    E1 (CBOC) splits the power evenly, L1C (TMBOC) and B1C (QMBOC) give the pilot three quarters.
+    """
+    length = length or (boc.E1_LENGTH if kind == "cboc" else boc.L1C_LENGTH)
+    pilot_share = 0.5 if kind == "cboc" else 0.75
+    pilot = Component(code=boc.random_chips(length, seed), share=pilot_share, mboc=kind)
+    data = Component(code=boc.random_chips(length, seed + 1), share=1.0 - pilot_share, quadrature=kind != "cboc",
+                     mboc="cboc" if kind == "cboc" else None, mboc_pilot=False, boc_k=0 if kind == "cboc" else 2)
+    return Signal(components=[pilot, data], chip_rate=codes.CA_CHIP_RATE, carrier_hz=L1_HZ, **kwargs)
 
 
 # Streams at the tracking input

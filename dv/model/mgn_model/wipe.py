@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from . import boc
 from .firmware import unpack
 
 MASK48 = (1 << 48) - 1
@@ -51,7 +52,13 @@ def code_block(desc, generator):
     position = (start + steps) % generator.chips_per_period
     re = np.where(chips[position] == 0, CODE_LEVEL, -CODE_LEVEL).astype(np.int64)
     re = np.where(generator.kept(position), re, 0)
+    re = re * boc_signs(generator, k, chip_rate)
     return Block(kind=0, re=re, im=np.zeros(n, dtype=np.int64), exp=CODE_BLOCK_EXP)
+
+
+def boc_signs(generator, g, chip_rate):
+    """Subcarrier sign of code block points g (all +1 without a subcarrier)."""
+    return generator.subcarrier(boc.code_block_phase(g, chip_rate))
 
 
 def nco_phase(n, carr_phase, freq, rate48):
