@@ -245,4 +245,13 @@ bit-sync search. Firmware sets ``EPOCH_STEPS`` to 0 (one epoch per code
 period), ``DUMP_MS`` to the number of code periods per dump and
 ``CTRL.EPOCH_MS`` to the code period in ms. The C/N0 term, the loops and
 the bit-sync logic then use the true dump length ``DUMP_MS`` ×
-``EPOCH_MS`` in ms.
+``EPOCH_MS`` in ms, which must not exceed 20.
+
+For example, an E1-B channel is set up with ``EPOCH_STEPS`` 0,
+``CTRL.EPOCH_MS`` 4 and ``DUMP_MS`` 1, so it dumps every 4 ms on each
+symbol, and an L1C data channel with ``EPOCH_STEPS`` 0, ``CTRL.EPOCH_MS`` 10
+and ``DUMP_MS`` 1 dumps every 10 ms. A pilot with its overlay wiped
+(``PILOT_WIPE``) may take several code periods per dump, such as
+``EPOCH_MS`` 4 and ``DUMP_MS`` 5 for 20 ms on E1-C. Firmware scales the loop
+coefficients for the dump length as for any other, and sets no bit sync:
+:doc:`lpa` sets the channel's ``BITSYNC`` from its first aligned dump.

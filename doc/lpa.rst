@@ -19,10 +19,10 @@ a field of w bits keeps its low w bits unless the text says it saturates.
 Dump queue
 ----------
 
-``trk_dump_valid`` writes the dump (channel, generation, length, flags,
-epoch number, the six early, prompt and late sums and the two NCO words)
-into the queue in the same cycle. The queue holds 32 dumps in a two-port
-RAM. A dump that finds the queue full is dropped and counted in
+``trk_dump_valid`` writes the dump (channel, generation, length, the five
+flags, the BOC bit, epoch number, the ten very early, early, prompt, late
+and very late sums and the two NCO words) into the queue in the same cycle.
+The queue holds 32 dumps of 410 bits in a two-port RAM. A dump that finds the queue full is dropped and counted in
 ``DROP_COUNT``, and the ``DROP`` interrupt status is set. The engine needs
 at most 400 cycles per dump (see Throughput), so 24 channels with 1 ms
 dumps (24 dumps in 61,380 cycles) use less than a sixth of its time and the
@@ -73,6 +73,9 @@ read when the dump leaves the queue.
 10. **History.** The normalized prompt (In, Qn), the dump length and the
     sign of the prompt I sum are kept for the next dump, and the FLL then
     has a previous prompt.
+
+The side-peak monitor sees the same dumps as they leave the queue and runs
+beside these steps (see Side-peak monitor).
 
 Because a generation change always reseeds the filters from the NCO words
 of the new generation's first dump, firmware can take a channel over, move
@@ -339,6 +342,148 @@ A start that
 is not seen as a start, which firmware avoids by not changing ``OVERRIDE``
 and restarting a channel at the same time.
 
+Symbol-length dumps
+-------------------
+
+The dump length that the engine uses everywhere is ``trk_dump_ms``, the
+true length in ms (epochs in the dump times the channel's ``EPOCH_MS``). A
+4 ms E1-B dump therefore reads 4 and a 10 ms L1C data dump reads 10, never
+1. The length enters the engine in three places:
+
+* The C/N0 term CN_T[T] takes T from the dump that closes the window, so a
+  window of 4 ms dumps adds 6,139 (24.0 dB) and one of 10 ms dumps adds
+  5,120 (20.0 dB).
+* The FLL needs a previous prompt of the same length, so it runs between
+  two 4 ms dumps as between two 1 ms ones. Its eF is then the phase advance
+  over 4 ms, and the fold limits its range to ±62.5 Hz at 4 ms and ±25 Hz
+  at 10 ms. The loop filters themselves do not change, because firmware
+  folds the dump length into the coefficients.
+* Bit-sync counting needs 1 ms dumps, so symbol-length dumps never count.
+
+A channel whose epochs are symbols needs no bit-sync search, because
+``mgn_trk`` already dumps on its code periods, which are its symbol edges,
+and sets the aligned flag on every dump. The bit-sync step therefore takes
+a dump with the aligned flag, from a channel without a decision, as the
+decision itself. It sets ``BITSYNC`` with ``BS_MS`` 0, the channel's
+``BITSYNC_EVT`` bit and the ``BITSYNC`` status, and it sends no
+``lpa_bitsync_valid``, because the bit edge of ``mgn_trk`` must stay as it
+is for such a channel. The histogram is left alone. A reseed that clears
+the decision is followed at once by a new one from the same dump, so the
+event comes again with every start or hand-off of the channel. With 1 ms
+epochs the aligned flag only appears after ``mgn_trk`` has taken this
+unit's own decision, which is then already set, so the rule changes
+nothing for those channels. A gap dump takes no part in bit sync, so it
+does not set the decision either.
+
+:doc:`boc` (Symbol-length dumps) gives the tracking settings for these
+codes.
+
+Side-peak monitor
+-----------------
+
+Each BOC channel with ``ON`` set in its ``SPM_CFG`` register has a monitor
+that compares the power of its very early and very late taps with the
+prompt, summed over a window of dumps. Tracking a side peak of BOC(1,1)
+leaves the prompt at half the main peak's amplitude and puts one of the
+side taps on the main peak, so that side sum reads about four times the
+prompt sum. On the main peak both side sums read about a quarter of it.
+
+Window
+~~~~~~
+
+The monitor looks at every dump as it leaves the queue, with c its channel.
+Its window is either empty or open with a generation, a shift sW, a dump
+count N and three sums S_VE, S_VL and S_P. Core reset empties every
+window. A dump is handled in this order:
+
+1. A stale dump (the same test as the engine's) empties the window of c.
+2. A dump with ``ON`` clear, with ``trk_dump_boc`` clear, or with flag [0]
+   (gap) or flag [4] (``JUMP``) set empties the window and is not counted.
+3. Every other dump is counted. If the window is empty, or its generation
+   differs from the dump's, or the dump carries the lost mark, a new window
+   opens with this dump first: N = 0, all three sums 0, the generation of
+   the dump, and sW from this dump.
+4. The dump's powers are added to the sums and N goes up by one.
+5. If N >= ``WINDOW`` (``WINDOW`` as the register holds it at this dump, 0
+   read as 1), the window closes: the comparison below runs and the window
+   is empty again.
+
+A start or hand-off of the channel and every ``OVERRIDE`` change bring a
+new generation, so they restart the window through step 3, and a dump that
+the queue dropped restarts it through the lost mark on the next one. A
+jump restarts it through the ``JUMP`` flag of the dumps that hold slewed
+samples. Dumps that were queued before the jump began still count, in the
+window that the first flagged dump then empties.
+
+Powers
+~~~~~~
+
+The window shift sW is the smallest s in 0 to 19 for which all six sums of
+the window's first dump (``ve_i``, ``ve_q``, ``vl_i``, ``vl_q``, ``p_i``,
+``p_q``) lie in [-4,096, 4,095] after >> s. This leaves two bits of
+headroom, so later dumps of the window can grow by a factor of four before
+they saturate. For every counted dump and every sum x::
+
+  v(x) = min(max(x >> sW, -16,384), 16,383)
+  PVE  = v(ve_i)² + v(ve_q)²
+  PVL  = v(vl_i)² + v(vl_q)²
+  PP   = v(p_i)² + v(p_q)²
+  S_VE = S_VE + PVE,   S_VL = S_VL + PVL,   S_P = S_P + PP
+
+Each power is at most 2^29. A window holds at most 255 dumps (N reaches
+``WINDOW`` first), so each sum stays below 255 × 2^29 + 1 and is held
+exactly as a 37-bit unsigned value. The sums cannot wrap and need no
+saturation. N is 8 bits.
+
+Comparison and jump
+~~~~~~~~~~~~~~~~~~~
+
+When the window closes, with M = ``MARGIN`` (0 to 255), a side wins when::
+
+  256 × S_VE > (256 + M) × S_P       (VE wins)
+  256 × S_VL > (256 + M) × S_P       (VL wins)
+
+Both sides of each test are exact integers below 2^46. If both sides win,
+the one with the larger sum is taken, and VE when the sums are equal. A
+margin of 128, for example, asks for a side sum above 1.5 times the prompt
+sum. With S_P = 1,000,000 and M = 128 a side sum of 1,500,000 gives
+384,000,000 on both sides and does not win, while 1,500,001 wins.
+
+When a side wins, the monitor raises an event for c:
+
+* ``EVENTS`` in ``SPM_STATUS`` goes up by one and stops at 255, ``DIR``
+  takes the side (0 VE, 1 VL), and ``OVERRIDE`` takes the channel's
+  ``OVERRIDE`` bit at that moment.
+* The ``SIDE_PEAK`` interrupt status is set.
+* If the channel's ``OVERRIDE`` bit is clear, the monitor pulses
+  ``lpa_jump_valid`` with ``lpa_jump_ch`` = c, ``lpa_jump_gen`` = the
+  window's generation (that of the dump that closed it) and
+  ``lpa_jump_dir`` = the side. Under override it sends nothing.
+
+A window that closes with no winner changes nothing but the window.
+``mgn_trk`` drops a request whose generation is stale and refuses one that
+finds the channel out of ``RUN`` or in a jump, and the monitor neither
+waits for nor checks the outcome.
+
+The margin and the window are firmware's choice. On the main peak the side
+sums carry the same noise as the prompt sum and only the signal separates
+them, so a longer window lets a smaller margin hold against false jumps.
+
+Timing and state
+~~~~~~~~~~~~~~~~
+
+The monitor is ``mgn_lpa_spm``, beside the engine. It takes the dump in the
+cycle it leaves the queue, reads the channel's window from a single-port
+24x128 RAM, squares the six values on its own 16x16 multiplier, forms
+(256 + M) × S_P by eight shift-and-add steps and writes the window back.
+A request leaves 31 cycles after the dump left the queue. The engine needs
+more than that for every dump the monitor counts, so the monitor is always
+free for the next one. The sums sit in a RAM because they are touched once
+per dump and 24 × 128 bits of flops with a 24-way read mux would cost far
+more area than the macro. The window-open flags (24 bits) sit in flops, so
+a stale dump empties a window in one cycle without a RAM write, and so does
+``SPM_STATUS``, which the registers read directly.
+
 Time base
 ---------
 
@@ -435,8 +580,10 @@ increments the channel's generation in ``mgn_trk``, so the loops start from
 the hand-off words with the channel's first dump, and the unit sends no
 bump of its own for a hand-off. Error 1 ends
 it with ``BUSY_CH`` (the channel was running), error 2 with ``LATE``
-(the seek did not finish before ``T_start``) and error 3 with ``MODE`` (the
-channel is set to mode 2 with both codes, which a hand-off does not start).
+(the seek did not finish before ``T_start``), error 3 with ``MODE`` (the
+channel is set to mode 2 with both codes, which a hand-off does not start)
+and error 4 with ``CH_CONFIG`` (the channel's memory or BOC settings refuse
+a start, and its ``REFUSE`` register gives the reason).
 In every case ``BUSY`` clears, ``RESULT`` holds the outcome, and
 ``HO_DONE`` (for ``TAKEN``) or ``HO_ERR`` (for any other result) status is
 set.
@@ -562,7 +709,8 @@ registers read directly. The queue's lost flags sit beside the queue.
 Structure
 ---------
 
-The engine is split by purpose into three modules. The sequence state of
+The engine is split by purpose into three modules, and the side-peak
+monitor has its own. The sequence state of
 ``mgn_lpa_engine`` steps the other two, so a dump takes the same cycles as
 in one module.
 
@@ -583,6 +731,9 @@ in one module.
    * - ``mgn_lpa_chan``
      - The channels seen and their generations, the generations that
        ``OVERRIDE`` changes began, and the reseed and carry decisions.
+   * - ``mgn_lpa_spm``
+     - The side-peak monitor beside the engine, with its window RAM, its
+       multiplier, ``SPM_STATUS`` and the jump requests.
 
 Synthesis
 ---------
