@@ -26,3 +26,14 @@ stats-gain:
 .PHONY: stats-cn0
 stats-cn0:
 	python3 $(MODEL_DIR)/cn0_study.py --jobs $(MODEL_JOBS) $(STATS_ARGS)
+
+# Side-peak monitor false jumps on a main-peak BOC(1,1) channel at 20 and 25 dB-Hz, open loop on the
+# bit-accurate channel (by hand, about 25 minutes on two processes)
+SPM_ARGS ?= --seeds 4 --seconds 150
+.PHONY: stats-spm stats-mboc
+stats-spm:
+	python3 $(MODEL_DIR)/boc_stats.py spm --jobs $(MODEL_JOBS) $(SPM_ARGS)
+
+# CBOC, TMBOC and QMBOC pilots through a BOC(1,1) replica, each loss within 0.3 dB of the expected figure
+stats-mboc:
+	python3 $(MODEL_DIR)/boc_stats.py mboc $(STATS_ARGS)
