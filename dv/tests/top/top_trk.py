@@ -51,6 +51,7 @@ class RtlDump:
     tick: int
     epoch: int
     sums: tuple
+    jump: bool = False
 
 
 @dataclass
@@ -327,8 +328,8 @@ class TrackingTop:
                 problems.append(f"channel {watched.channel}: dump {dump.seq} outside the model's {len(expected)}")
                 continue
             e = expected[k]
-            seen = (dump.sums, dump.tick, dump.ms, dump.flags, dump.epoch, dump.gen)
-            want = (e.sums, e.tick, e.ms, e.flags, e.epoch, e.gen)
+            seen = (dump.sums, dump.tick, dump.ms, dump.flags, dump.epoch, dump.gen, dump.jump)
+            want = (e.sums, e.tick, e.ms, e.flags, e.epoch, e.gen, e.jump)
             if seen != want:
                 problems.append(f"channel {watched.channel} dump {dump.seq}: design {seen}, model {want}")
         return problems
@@ -364,7 +365,7 @@ def dump_from_page(seq, low, high, sums):
     """A dump from its DUMP_SEQ, DUMP_TICK_LO, DUMP_TICK_HI and the ten sums."""
     return RtlDump(seq=seq & 0xFFFF, gen=seq >> 16 & 0xF, flags=seq >> 20 & 0xF, ms=seq >> 24 & 0x1F,
                    tick=low | (high & 0xFFFF) << 32, epoch=high >> 16 & 0x1F,
-                   sums=tuple(trk.signed32(v) for v in sums))
+                   sums=tuple(trk.signed32(v) for v in sums), jump=bool(seq >> 29 & 1))
 
 
 def short_signal_and_start(rng, rate, start_tick, steps, cn0=62.0, length=127, overlay=None, data=None,

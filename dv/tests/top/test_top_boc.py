@@ -1,0 +1,408 @@
+"""BOC tracking through mgn_top: the side-peak monitor and code jump, and symbol-length dumps, against the model."""
+import os
+
+import cocotb
+import numpy as np
+
+from mgn_watchdog import watchdog
+from mgn_model import boc, jump, lpa, trk, trkloop, trksig
+from test_top_trk import loop_coefficients
+from top_trk import PAGE, RATE_HZ, TRK_CMD, TRK_REG, TrackingTop, Watched, first_sample_tick
+
+SPM_CFG, SPM_STATUS, CH_STATUS = 0x380, 0x400, 0x280
+REFUSE, JUMP_TICK = 0x74, 0x78
+LPA_IRQ_SIDE_PEAK = 1 << 9
+OP_START, OP_STOP, OP_JUMP = 1, 2, 3
+MEM_BASE = 0x0400
+# request to first slewed sample: the dump reaches the queue within 24 cycles of its close, is taken 3
+# cycles later, the monitor's request leaves 31 cycles after that and the jump waits 4 cycles for a sample
+JUMP_LATENCY_CYCLES = 24 + 3 + 31 + 4
+
+
+def seed():
+    return int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+
+
+class BocChannel:
+    """A BOC(1,1) memory-code channel and its signal, with the model chain beside it."""
+
+    def __init__(self, top, rng, channel, stream=0, length=255, steps=0.2, cn0=62.0, epoch_ms=1, boc_k=2,
+                 spacing_el=32):
+        self.top = top
+        self.code = boc.random_chips(length, seed() * 31 + channel)
+        self.memory = boc.Memory()
+        self.words = self.memory.load(MEM_BASE + 16 * channel, self.code)
+        fields = boc.memory_fields(length, MEM_BASE + 16 * channel, boc_k=boc_k)
+        config = trk.ChannelConfig(fields=fields, memory=self.memory, dump_ms=1, epoch_ms=epoch_ms,
+                                   spacing_el=spacing_el, spacing_v=256 // max(boc_k, 1) if boc_k else 128)
+        self.watched = Watched(channel=channel, stream=stream, config=config, start=None)
+        self.watched.jumps = []
+        rate_hz = RATE_HZ[top.rates[stream]]
+        self.signal = trksig.memory_code(self.code, boc_k=boc_k, chip_rate=steps * rate_hz, cn0_dbhz=cn0,
+                                         doppler=float(rng.uniform(-2000, 2000)),
+                                         code_phase=float(rng.uniform(0, length)), carrier_phase=float(rng.random()))
+        self.boc = bool(boc_k)
+
+    async def load(self):
+        await self.top.env.write("cgen", "MEM_ADDR", min(self.words))
+        for address in sorted(self.words):
+            await self.top.env.write("cgen", "MEM_DATA", self.words[address])
+
+    async def start(self, local_tick, chip_offset=0.0):
+        """Start at the first sample at or after a tick counted from the play, chip_offset chips early."""
+        top, w = self.top, self.watched
+        rate = top.rates[w.stream]
+        absolute = first_sample_tick(top.t0 + local_tick, rate)
+        rate_hz = RATE_HZ[rate]
+        start = trk.start_for(self.signal, absolute - top.t0, rate_hz)
+        position = (start.chip << 32 | start.code_phase) + int(round(chip_offset * 2**32))
+        position %= len(self.code) << 32
+        start.chip, start.code_phase = position >> 32, position & 0xFFFFFFFF
+        start.tick = absolute
+        w.start = start
+        await top.start_channel(w)
+
+    async def jump_tick(self, near):
+        low = await self.top.trk_read(PAGE * self.watched.channel + JUMP_TICK)
+        return self.top.full_tick(self.watched.stream, low, near)
+
+    def model_dumps(self):
+        w = self.watched
+        channel = trk.Channel(w.config, w.start, freq_changes=list(w.words[1:]), gens=[(0, w.gen)],
+                              jumps=list(w.jumps))
+        result = channel.run(self.top.outputs[w.stream])
+        return result.dumps, channel
+
+    def bus(self, dump, model_dump):
+        return trkloop.BusDump.from_sums(self.watched.channel, dump, model_dump.carr_freq, model_dump.code_freq,
+                                         epoch_ms=self.watched.config.epoch_ms, boc=self.boc)
+
+
+async def tracking_top(tb, rate_a=trksig.RATE_20M):
+    top = TrackingTop(tb)
+    await top.start(rate_a=rate_a, rate_b=trksig.RATE_20M if rate_a != trksig.RATE_20M else trksig.RATE_4M)
+    return top
+
+
+async def set_monitor(top, channel, assist, window, margin, on=True):
+    assist.monitor.configure(channel, on=on, window=window, margin=margin)
+    await top.lpa_write(SPM_CFG + 4 * channel, assist.monitor.cfg_word(channel))
+
+
+def replay(bench, assist, expected, gen):
+    """The design's dumps through the model's loop assist: loop words and monitor events, in order."""
+    updates, events = [], []
+    for k, dump in enumerate(bench.watched.dumps):
+        out = assist.handle(bench.bus(dump, expected[k]), gen)
+        if out.update is not None:
+            updates.append(out.update)
+        if out.side_peak is not None:
+            events.append((dump.tick, out.side_peak))
+    return updates, events
+
+
+def check_chain(top, bench, assist, gen=1):
+    """Dumps against the model channel with the design's words and jump ticks, then loop words and events."""
+    expected, _ = bench.model_dumps()
+    problems = top.compare_dumps(bench.watched, expected)
+    updates, events = replay(bench, assist, expected, gen)
+    seen = [(c, k) for _, c, k in bench.watched.words[1:]]
+    if seen != updates[:len(seen)]:
+        problems.append(f"loop words {seen[:4]}..., model {updates[:4]}...")
+    top.check_problems(problems)
+    return expected, events
+
+
+async def follow_jumps(top, bench, until_tick, stop_on_event=False, step=400):
+    """Follow the channel, noting every new JUMP_TICK and the direction SPM_STATUS shows for the model."""
+    w = bench.watched
+    await top.lpa_write("IRQ_STATUS", LPA_IRQ_SIDE_PEAK)
+    last = await top.trk_read(PAGE * w.channel + JUMP_TICK)
+    while top.now_tick() < until_tick:
+        await top.follow([w.channel], min(until_tick, top.now_tick() + step))
+        low = await top.trk_read(PAGE * w.channel + JUMP_TICK)
+        if low != last:
+            tick = top.full_tick(w.stream, low, top.now_tick())
+            status = await top.lpa_read(SPM_STATUS + 4 * w.channel)
+            w.jumps.append((tick, status >> 8 & 1))
+            last = low
+        if stop_on_event and await top.lpa_read("IRQ_STATUS") & LPA_IRQ_SIDE_PEAK:
+            return True
+    return False
+
+
+def check_events(top, bench, events, status):
+    """Design jumps and SPM_STATUS against the monitor's events on the same dumps."""
+    w = bench.watched
+    requested = [(tick, e.jump[2]) for tick, e in events if e.jump is not None]
+    assert [d for _, d in w.jumps] == [d for _, d in requested][:len(w.jumps)], \
+        f"jumps {w.jumps}, monitor asked for {requested}"
+    for (tick, _), (close, _) in zip(w.jumps, requested):
+        bound = close + 1 + JUMP_LATENCY_CYCLES // 3 + 1
+        assert close < tick <= bound, f"jump at tick {tick}, window closed by the dump ending {close}, bound {bound}"
+    model_status = lpa.SpmStatus(events=min(len(events), 255), direction=events[-1][1].direction if events else 0,
+                                 override=events[-1][1].override if events else False)
+    assert status == model_status.word(), f"SPM_STATUS {status:#x}, model {model_status.word():#x}"
+
+
+def on_main_peak(dump):
+    s = dump.sums
+    prompt = s[4] ** 2 + s[5] ** 2
+    return prompt > s[0] ** 2 + s[1] ** 2 and prompt > s[8] ** 2 + s[9] ** 2
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def side_peak_start_corrected(tb):
+    """A BOC(1,1) channel started half a chip off sits on a side peak. The monitor's first window asks for
+    one jump toward the main peak, the channel ends there, and every dump, loop word, the jump's first sample
+    and SPM_STATUS equal the model chain."""
+    top = await tracking_top(tb)
+    rng = np.random.default_rng(seed() * 11 + 1)
+    bench = BocChannel(top, rng, channel=4)
+    assist = lpa.LoopAssist()
+    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
+    assist.coefficients[4] = coefficients
+    await top.set_coefficients(4, coefficients)
+    await set_monitor(top, 4, assist, window=4, margin=64)
+    await bench.load()
+    samples = 40_000
+    await top.play([bench.signal], [], samples, rng)
+    offset = 0.5 if seed() % 2 else -0.5
+    await bench.start(2_000, chip_offset=offset)
+    await follow_jumps(top, bench, top.t0 + samples - 2_000)
+
+    _, events = check_chain(top, bench, assist)
+    status = await top.lpa_read(SPM_STATUS + 4 * 4)
+    check_events(top, bench, events, status)
+    # half a chip early puts VL on the main peak
+    want = jump.TOWARD_VL if offset > 0 else jump.TOWARD_VE
+    assert bench.watched.jumps and bench.watched.jumps[0][1] == want, f"jumps {bench.watched.jumps}, want {want}"
+    assert len(bench.watched.jumps) == 1, f"{len(bench.watched.jumps)} jumps"
+    assert all(on_main_peak(d) for d in bench.watched.dumps[-5:]), "the channel did not end on the main peak"
+    assert any(d.jump for d in bench.watched.dumps), "no dump carries the JUMP flag"
+
+
+@cocotb.test()
+@watchdog(900_000)
+async def main_peak_no_jump(tb):
+    """A channel on the main peak through 20 windows of 16 dumps at 48 dB-Hz, which gives a window the
+    signal energy of 25 dB-Hz over 100 ms: no event, no jump, and the monitor model agrees on every window."""
+    top = await tracking_top(tb)
+    rng = np.random.default_rng(seed() * 11 + 2)
+    bench = BocChannel(top, rng, channel=7, cn0=48.0)
+    assist = lpa.LoopAssist()
+    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
+    assist.coefficients[7] = coefficients
+    await top.set_coefficients(7, coefficients)
+    await set_monitor(top, 7, assist, window=16, margin=64)
+    await bench.load()
+    samples = 20 * 16 * 1275 + 6_000
+    await top.play([bench.signal], [], samples, rng)
+    await bench.start(2_000)
+    await follow_jumps(top, bench, top.t0 + samples - 2_000)
+
+    _, events = check_chain(top, bench, assist)
+    status = await top.lpa_read(SPM_STATUS + 4 * 7)
+    check_events(top, bench, events, status)
+    assert len(bench.watched.dumps) >= 20 * 16, f"only {len(bench.watched.dumps)} dumps"
+    assert not events, f"the monitor model raised {len(events)} events"
+    assert status == 0 and not bench.watched.jumps, f"SPM_STATUS {status:#x}, jumps {bench.watched.jumps}"
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def jump_then_override(tb):
+    """Firmware sets OVERRIDE as soon as it sees the SIDE_PEAK status. The jump still slews exactly one
+    half-period, CODE_FREQ is left as the loops last wrote it, and the dumps equal the model's."""
+    top = await tracking_top(tb)
+    rng = np.random.default_rng(seed() * 11 + 3)
+    bench = BocChannel(top, rng, channel=10)
+    assist = lpa.LoopAssist()
+    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
+    assist.coefficients[10] = coefficients
+    await top.set_coefficients(10, coefficients)
+    await set_monitor(top, 10, assist, window=4, margin=64)
+    await bench.load()
+    samples = 30_000
+    await top.play([bench.signal], [], samples, rng)
+    await bench.start(2_000, chip_offset=0.5)
+    w = bench.watched
+    seen = await follow_jumps(top, bench, top.t0 + samples - 10_000, stop_on_event=True, step=30)
+    assert seen, "no SIDE_PEAK event"
+    await top.lpa_write("OVERRIDE", 1 << 10)
+    assist.override = 1 << 10
+    await top.env.cycles(300)
+    code_before = await top.trk_read(PAGE * 10 + TRK_REG["CODE_FREQ"])
+    if not w.jumps:
+        direction = (await top.lpa_read(SPM_STATUS + 4 * 10)) >> 8 & 1
+        w.jumps.append((await bench.jump_tick(top.now_tick()), direction))
+    await top.follow([10], top.t0 + samples - 2_000, loops=False)
+    code_after = await top.trk_read(PAGE * 10 + TRK_REG["CODE_FREQ"])
+    assert code_after == code_before, f"CODE_FREQ moved from {code_before:#x} to {code_after:#x} under override"
+
+    # the bump of the OVERRIDE write makes the later dumps a new generation, so only sums, ticks and flags count
+    expected, channel = bench.model_dumps()
+    problems = []
+    for dump in w.dumps:
+        e = expected[dump.seq - 1]
+        if (dump.sums, dump.tick, dump.flags, dump.jump) != (e.sums, e.tick, e.flags, e.jump):
+            problems.append(f"dump {dump.seq}: design {dump.tick} {dump.jump}, model {e.tick} {e.jump}")
+    top.check_problems(problems)
+    assert len(w.jumps) == 1 and channel.jump.begun[0].end_tick is not None, f"jumps {w.jumps}"
+    assert any(d.jump for d in w.dumps), "no dump carries the JUMP flag"
+    assert all(on_main_peak(d) for d in w.dumps[-5:]), "the channel did not end on the main peak"
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def jump_with_full_queue(tb):
+    """HOLD keeps 40 dumps of a side-peak start in the loop assist. On release the monitor asks for its jump
+    late, mgn_trk slews one half-period from JUMP_TICK, and the dumps, jumps and SPM_STATUS equal the model
+    chain fed the same dumps in queue order."""
+    top = await tracking_top(tb)
+    rng = np.random.default_rng(seed() * 11 + 4)
+    bench = BocChannel(top, rng, channel=13)
+    assist = lpa.LoopAssist()
+    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
+    assist.coefficients[13] = coefficients
+    await top.set_coefficients(13, coefficients)
+    await set_monitor(top, 13, assist, window=4, margin=64)
+    await bench.load()
+    samples = 80_000
+    await top.play([bench.signal], [], samples, rng)
+    await top.lpa_write("CTRL", 1)
+    await bench.start(2_000, chip_offset=0.5)
+    await top.follow([13], top.t0 + 2_000 + 40 * 1275, loops=False)
+    queued = await top.lpa_read("QUEUE") & 0x3F
+    assert queued == 32, f"QUEUE {queued} under HOLD"
+    await top.lpa_write("CTRL", 0)
+    held = len(bench.watched.dumps)
+    await follow_jumps(top, bench, top.t0 + samples - 2_000)
+
+    expected, _ = bench.model_dumps()
+    problems = top.compare_dumps(bench.watched, expected)
+    top.check_problems(problems)
+    queue = lpa.DumpQueue()
+    events = []
+    for k, dump in enumerate(bench.watched.dumps):
+        if k < held:
+            queue.push(bench.bus(dump, expected[k]))
+            continue
+        while (entry := queue.take()) is not None:
+            out = assist.handle(entry, 1)
+            if out.side_peak is not None:
+                events.append((entry.tick, out.side_peak))
+        queue.push(bench.bus(dump, expected[k]))
+    status = await top.lpa_read(SPM_STATUS + 4 * 13)
+    assert [d for _, d in bench.watched.jumps] == [e.jump[2] for _, e in events if e.jump][:len(bench.watched.jumps)]
+    assert status & 0xFF == min(len(events), 255), f"SPM_STATUS {status:#x}, model events {len(events)}"
+    assert all(on_main_peak(d) for d in bench.watched.dumps[-5:]), \
+        f"the channel did not end on the main peak after jumps {bench.watched.jumps}"
+
+
+@cocotb.test()
+@watchdog(400_000)
+async def stop_cancels_pending_jump(tb):
+    """A firmware jump followed at once by a stop on a 2.046 Msps channel: the jump never begins, JUMP_TICK
+    keeps its value, and a restart runs as the model without a jump. A jump asked for before the start and a
+    second one during a jump are refused with reason JUMP."""
+    top = TrackingTop(tb)
+    await top.start(rate_a=trksig.RATE_2M, rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 11 + 5)
+    bench = BocChannel(top, rng, channel=19, boc_k=0, steps=0.3, length=255)
+    await top.lpa_write("OVERRIDE", 1 << 19)
+    await bench.load()
+    samples = 60_000
+    await top.play([bench.signal], [], samples, rng)
+    w = bench.watched
+    base = PAGE * 19
+
+    await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8)
+    refuse = await top.trk_read(base + REFUSE)
+    assert refuse & 0xF == jump.REFUSE_JUMP and refuse >> 8 & 0xFF == 1, f"REFUSE {refuse:#x} after a jump to IDLE"
+
+    await bench.start(1_000)
+    await top.wait_tick(top.t0 + 8_000)
+    before = await top.trk_read(base + JUMP_TICK)
+    await top.trk_write(0xC0C, 0)
+    await top.trk_write(0xC10, 0)
+    await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8 | 1 << 12)
+    await top.trk_write(TRK_CMD, 19 | OP_STOP << 8)
+    await top.env.cycles(200)
+    assert await top.trk_read(base + JUMP_TICK) == before, "a jump cancelled by the stop began"
+    state = await top.trk_read(base + TRK_REG["STATUS"]) & 3
+    assert state == 0, f"channel state {state} after the stop"
+
+    # OVERRIDE, the first start, the stop and the restart each bump the generation
+    w.gen = 4
+    w.dumps = []
+    await bench.start(12_000)
+    await top.follow([19], top.t0 + 40_000, loops=False)
+    await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8)
+    # 60 cycles is two samples, so the first jump has begun and runs 32 samples
+    await top.env.cycles(60)
+    await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8)
+    await top.env.cycles(40)
+    tick = await bench.jump_tick(top.now_tick())
+    refuse = await top.trk_read(base + REFUSE)
+    assert refuse & 0xF == jump.REFUSE_JUMP and refuse >> 8 & 0xFF == 2, f"REFUSE {refuse:#x} after a jump in a jump"
+    w.jumps = [(tick, jump.TOWARD_VE)]
+    await top.follow([19], top.t0 + samples - 2_000, loops=False)
+    expected, channel = bench.model_dumps()
+    assert w.dumps, "no dump after the restart"
+    top.check_problems(top.compare_dumps(w, expected, first_seq=w.dumps[0].seq))
+    assert channel.jump.begun and channel.jump.begun[0].tick == tick
+
+
+@cocotb.test()
+@watchdog(900_000)
+async def symbol_dumps_4_and_10_ms(tb):
+    """Channels whose code period is one symbol: 4 ms (EPOCH_MS 4) and 10 ms (EPOCH_MS 10) dumps, one code
+    period each, every dump aligned and equal to the model, BITSYNC set from the first dump with BS_MS 0,
+    and the C/N0 of a 4-dump window equal to the model and within 2 dB of the signal's 45 dB-Hz."""
+    top = TrackingTop(tb)
+    await top.start(rate_a=trksig.RATE_2M, rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 11 + 6)
+    rate_hz = RATE_HZ[trksig.RATE_2M]
+    await top.lpa_write("LOCK_CFG", 0x00080203)
+    settings = lpa.Settings(cn_log2w=2)
+    assist = lpa.LoopAssist(settings)
+    benches = []
+    for channel, ms in ((2, 4), (3, 10)):
+        bench = BocChannel(top, rng, channel=channel, boc_k=0, length=255,
+                           steps=255 / (ms * 1e-3 * rate_hz), cn0=45.0, epoch_ms=ms)
+        bench.signal.doppler = float(rng.uniform(-500, 500))
+        await bench.load()
+        benches.append(bench)
+    await top.lpa_write("OVERRIDE", (1 << 2) | (1 << 3))
+    assist.override = (1 << 2) | (1 << 3)
+    for bench in benches:
+        # the OVERRIDE write and the start each bump the generation
+        bench.watched.gen = 2
+    samples = int(0.1 * 20.46e6)
+    await top.play([b.signal for b in benches], [], samples, rng)
+    for bench in benches:
+        await bench.start(1_000)
+    await top.follow([2, 3], top.t0 + samples - 2_000, loops=False)
+
+    for bench, ms in zip(benches, (4, 10)):
+        w = bench.watched
+        expected, _ = bench.model_dumps()
+        top.check_problems(top.compare_dumps(w, expected))
+        assert len(w.dumps) >= 8, f"channel {w.channel}: {len(w.dumps)} dumps"
+        assert all(d.ms == 1 and d.flags & 2 for d in w.dumps), "a symbol dump without one epoch and the aligned flag"
+        windows = []
+        for k, dump in enumerate(w.dumps):
+            before = assist.state[w.channel].cn_count
+            assist.handle(bench.bus(dump, expected[k]), w.gen)
+            if before == settings.window - 1:
+                windows.append(assist.state[w.channel].cn0 / 256)
+        st = assist.state[w.channel]
+        status = await top.lpa_read(CH_STATUS + 4 * w.channel)
+        assert status & 4 and (status >> 4 & 0x1F) == 0, f"channel {w.channel}: CH_STATUS {status:#x}"
+        assert status >> 16 == st.cn0, f"channel {w.channel}: CN0 {status >> 16:#x}, model {st.cn0:#x}"
+        assert windows and abs(np.mean(windows) - 45.0) < 2.0, \
+            f"channel {w.channel}: C/N0 windows {windows} dB-Hz for 45"
+    events = await top.lpa_read("BITSYNC_EVT")
+    assert events & 0xC == 0xC, f"BITSYNC_EVT {events:#x}"
