@@ -31,6 +31,7 @@ include dv/model/model.mk
 include dv/model/acceptance.mk
 include dv/model/accept_l5.mk
 include dv/model/accept_l2c.mk
+include dv/model/accept_boc.mk
 include dv/tests/top/coverage.mk
 include dv/formal/formal.mk
 
