@@ -71,7 +71,14 @@ module mgn_trk_lane (
     output wire         ev_gap,
     output wire         ev_start,
     output wire         ev_abandon,
-    output wire [  1:0] ev_slot
+    output wire [  1:0] ev_slot,
+    output wire         mem_req,
+    output wire [ 12:0] mem_addr,
+    output wire         mem_seek,
+    output wire [  7:0] mem_age,
+    input  wire         mem_gnt,
+    input  wire         mem_rvalid,
+    input  wire [ 31:0] mem_rdata
 );
 
   `include "mgn_defs.vh"
@@ -157,10 +164,6 @@ module mgn_trk_lane (
   wire [ 2:0] slot_mem_ovl;
 
 
-  assign run_period[10:5] = 6'd0;
-  assign slot_mem_range = 3'b000;
-  assign slot_mem_ovl = 3'b000;
-
   mgn_cgen_lane u_cgen (
       .clk(clk),
       .rst_n(rst_n),
@@ -175,7 +178,7 @@ module mgn_trk_lane (
       .seek_req(start_valid),
       .seek_req_slot(start_slot),
       .seek_req_chip(start_chip),
-      .seek_req_period(start_ctrl[TRK_CTRL_PERIOD_LSB+:5]),
+      .seek_req_period(start_ctrl[TRK_CTRL_PERIOD_LSB+:MGN_OVL_PERIOD_W]),
       .seek_req_pilot(start_ctrl[TRK_CTRL_PILOT]),
       .seek_req_slot_sel(start_ctrl[TRK_CTRL_SLOT_LSB+:2] == 2'd3 ?
                          2'd0 : start_ctrl[TRK_CTRL_SLOT_LSB+:2]),
@@ -189,8 +192,19 @@ module mgn_trk_lane (
       .run_hist(run_hist),
       .run_index(run_index),
       .run_prompt_slot(run_prompt_slot),
-      .run_period(run_period[4:0]),
-      .run_epoch_begin(run_epoch_begin)
+      .run_period(run_period),
+      .run_epoch_begin(run_epoch_begin),
+      .slot_boc_k(slot_boc_k),
+      .slot_boc_cos(slot_boc_cos),
+      .slot_mem_range(slot_mem_range),
+      .slot_mem_ovl(slot_mem_ovl),
+      .mem_req(mem_req),
+      .mem_addr(mem_addr),
+      .mem_seek(mem_seek),
+      .mem_age(mem_age),
+      .mem_gnt(mem_gnt),
+      .mem_rvalid(mem_rvalid),
+      .mem_rdata(mem_rdata)
   );
 
   // stream sample of the slot
@@ -350,8 +364,6 @@ module mgn_trk_lane (
       .epoch_steps    (page_epoch_steps),
       .spacing        (page_spacing),
       .data_bits      (page_data_bits),
-      .boc_k          (slot_boc_k),
-      .boc_cos        (slot_boc_cos),
       .rd_slot        (rd_slot),
       .rd_word        (rd_sel[4:0]),
       .rd_data        (page_rd_data)

@@ -40,8 +40,6 @@ module mgn_trk_page (
     output wire [59:0] epoch_steps,
     output wire [95:0] spacing,
     output wire [59:0] data_bits,
-    output wire [11:0] boc_k,
-    output wire [ 2:0] boc_cos,
     input  wire [ 1:0] rd_slot,
     input  wire [ 4:0] rd_word,
     output reg  [31:0] rd_data
@@ -64,7 +62,6 @@ module mgn_trk_page (
   reg [31:0] jump_tick_q   [0:LANE_CH-1];
   reg [ 3:0] refuse_q      [0:LANE_CH-1];
   reg [ 7:0] refuse_count_q[0:LANE_CH-1];
-  reg [ 4:0] boc_q         [0:LANE_CH-1];
 
   function [7:0] refuse_count_next(input [7:0] count, input [1:0] more);
     reg [8:0] total;
@@ -127,7 +124,6 @@ module mgn_trk_page (
         jump_tick_q[ch]    <= 32'd0;
         refuse_q[ch]       <= TRK_REFUSE_NONE;
         refuse_count_q[ch] <= 8'd0;
-        boc_q[ch]          <= 5'd0;
       end
     end else begin
       // first sample stepped with a new frequency word, and the first of a jump
@@ -179,11 +175,6 @@ module mgn_trk_page (
           TRK_W_EPOCH_STEPS: epoch_steps_q[wr_slot] <= wr_data[19:0];
           TRK_W_SPACING:     spacing_q[wr_slot] <= wr_data & SPACING_MASK;
           TRK_W_DATA_BITS:   data_bits_q[wr_slot] <= wr_data[19:0];
-          TRK_W_GEN_CTRL: begin
-            boc_q[wr_slot] <= {
-              wr_data[MGN_GEN_BOC_COS], wr_data[MGN_GEN_BOC_K_LSB+:MGN_GEN_BOC_K_W]
-            };
-          end
           default:           ;
         endcase
       end
@@ -196,7 +187,5 @@ module mgn_trk_page (
   assign epoch_steps = {epoch_steps_q[2], epoch_steps_q[1], epoch_steps_q[0]};
   assign spacing     = {spacing_q[2], spacing_q[1], spacing_q[0]};
   assign data_bits   = {data_bits_q[2], data_bits_q[1], data_bits_q[0]};
-  assign boc_k       = {boc_q[2][3:0], boc_q[1][3:0], boc_q[0][3:0]};
-  assign boc_cos     = {boc_q[2][4], boc_q[1][4], boc_q[0][4]};
 
 endmodule
