@@ -96,6 +96,16 @@ module mgn_trk_tb (
       .fe_tick       (fe_tick)
   );
 
+  logic [  7:0] trk_mem_req;
+  logic [103:0] trk_mem_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  7:0] trk_mem_seek;
+  logic [ 63:0] trk_mem_age;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  7:0] cgen_mem_gnt;
+  logic [  7:0] cgen_mem_rvalid;
+  logic [ 31:0] cgen_mem_rdata;
+
   mgn_trk dut (
       .clk_core          (clk_core),
       .core_rst_n        (core_rst_n),
@@ -164,7 +174,24 @@ module mgn_trk_tb (
       .lpa_epoch_tick    (lpa_epoch_tick),
       .lpa_epoch_arm     (lpa_epoch_arm),
       .trk_epoch_done    (trk_epoch_done),
-      .trk_irq           (trk_irq)
+      .trk_irq           (trk_irq),
+      .trk_mem_req       (trk_mem_req),
+      .trk_mem_addr      (trk_mem_addr),
+      .trk_mem_seek      (trk_mem_seek),
+      .trk_mem_age       (trk_mem_age),
+      .cgen_mem_gnt      (cgen_mem_gnt),
+      .cgen_mem_rvalid   (cgen_mem_rvalid),
+      .cgen_mem_rdata    (cgen_mem_rdata)
+  );
+
+  mgn_trk_mem memory (
+      .clk_core       (clk_core),
+      .core_rst_n     (core_rst_n),
+      .trk_mem_req    (trk_mem_req),
+      .trk_mem_addr   (trk_mem_addr),
+      .cgen_mem_gnt   (cgen_mem_gnt),
+      .cgen_mem_rvalid(cgen_mem_rvalid),
+      .cgen_mem_rdata (cgen_mem_rdata)
   );
 
   mgn_trk_log logger (

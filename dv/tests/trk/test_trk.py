@@ -4,14 +4,13 @@ import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 
-from mgn_model import cgen, codes, trk, trksig
+from mgn_model import boc, cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
 from trk_env import CLOCK_PS, TrkEnv
-from trk_plan import (CMD, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS, LATCH_CARR,
-                      LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID, OP_JUMP, OP_START, OP_STOP,
-                      RATE_HZ, RUNNING,
-                      Plan, code_rate_word, command, compare_dumps, nh_bits, program, read_dump, reg,
-                      short_fields, short_signal, standard_fields, start)
+from trk_plan import (CMD, CMD_DIR, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS,
+                      LATCH_CARR, LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID, OP_JUMP,
+                      OP_START, OP_STOP, RATE_HZ, RUNNING, Plan, code_rate_word, command, compare_dumps, nh_bits,
+                      program, read_dump, reg, short_fields, short_signal, standard_fields, start)
 
 RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
 DRAIN = 200
@@ -128,7 +127,7 @@ class Scenario:
         for plan in plans or self.plans:
             expected = plan.model().run(self.streams[plan.stream]).dumps
             assert len(expected) >= minimum, f"channel {plan.channel}: model gives only {len(expected)} dumps"
-            problems += compare_dumps(dumps, expected, plan.channel)
+            problems += compare_dumps(dumps, expected, plan.channel, plan.config.fields.get("boc_k", 0))
         check_problems(self.env, problems, "dump mismatches")
         self.env.log.info(f"{len(dumps)} dumps of {len(plans or self.plans)} channels equal the model")
         return dumps
@@ -881,3 +880,252 @@ async def refusals(dut):
     assert await watch == 3
     await expect(REFUSE_BOTH, "hand-off to a both-codes channel")
     assert await refuse_of(env, 6) == (0, 0) and await refuse_of(env, 8) == (0, 0), "REFUSE of another channel"
+
+
+def boc_plan(channel, stream, rate, rng, start_tick, boc_k, cosine=False, steps=0.2, dump_ms=1, epoch_ms=1,
+             length=127):
+    """A test-code channel with a sine or cosine subcarrier, VE and VL one half-period out."""
+    rate_hz = RATE_HZ[rate]
+    fields = short_fields(length)
+    if boc_k:
+        fields.update(boc_k=boc_k, boc_cos=int(cosine))
+    gen = cgen.Generator(fields)
+    code = gen.chips(0, gen.chips_per_period)
+    component = trksig.Component(code=np.asarray(code, dtype=np.uint8), boc_k=boc_k, boc_cos=cosine)
+    signal = trksig.Signal(components=[component], chip_rate=steps * rate_hz, carrier_hz=trksig.L1_HZ,
+                           cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000), code_phase=rng.uniform(0, length),
+                           carrier_phase=rng.random())
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    config = trk.ChannelConfig(fields=fields, dump_ms=dump_ms, epoch_ms=epoch_ms, spacing_el=64,
+                               spacing_v=256 // boc_k if boc_k else 256)
+    return Plan(channel=channel, stream=stream, config=config, start=s, gens=[(0, 1)]), signal
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def boc_taps(dut):
+    """BOC(1,1) channels with sine and cosine phasing and a BOC(6,1)-like one on test codes: every tap
+    takes the subcarrier at its own phase, dumps bit-exact with the model, trk_dump_boc set."""
+    env, rng, scenario = await open_scenario(dut, "boc_taps", 13, 0, 20_000)
+    signals = {0: [], 1: []}
+    for channel, stream, boc_k, cosine, steps in ((0, 0, 2, False, 0.2), (1, 0, 2, True, 0.22),
+                                                   (14, 0, 12, True, 0.04), (22, 1, 0, False, 0.5)):
+        rate = trksig.RATE_20M if stream == 0 else trksig.RATE_4M
+        plan, signal = boc_plan(channel, stream, rate, rng, 1000 + int(rng.integers(0, 300)), boc_k, cosine,
+                                steps, length=(127, 255)[channel % 2])
+        scenario.plans.append(plan)
+        signals[stream].append(signal)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], trksig.RATE_4M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=3)
+    assert all(d.boc == (d.ch != 22) for d in dumps), "trk_dump_boc differs from the channels' BOC_K"
+
+
+async def jump_boundary(env, scenario, plan, request, what):
+    """Full tick of the first slewed sample, checked against the cycle the request was made in."""
+    await env.cycles(30)
+    low = await env.read(reg(plan.channel, "JUMP_TICK"))
+    tick = scenario.sample_near(plan.stream, low, request)
+    delivered = scenario.delivered_cycle(plan.stream, tick)
+    assert request + 4 <= delivered + 8 and delivered <= request + 40, \
+        f"{what}: jump from tick {tick}, delivered at cycle {delivered}, requested at cycle {request}"
+    return tick
+
+
+async def pulse_jump(env, channel, gen, direction):
+    dut = env.dut
+    await FallingEdge(env.clk)
+    dut.lpa_jump_ch.value = channel
+    dut.lpa_jump_gen.value = gen
+    dut.lpa_jump_dir.value = direction
+    dut.lpa_jump_valid.value = 1
+    request = env.now()
+    await FallingEdge(env.clk)
+    dut.lpa_jump_valid.value = 0
+    return request
+
+
+@cocotb.test()
+@watchdog(120_000)
+async def code_jump(dut):
+    """Firmware jumps toward VE and toward VL and a loop-assist jump on a BOC(1,1) channel: the code phase
+    latched after them, every dump and its JUMP flag equal the model's; CODE_FREQ is unchanged; a stale
+    request is dropped and a request during a jump is refused."""
+    env, rng, scenario = await open_scenario(dut, "code_jump", 14, 0, 30_000)
+    plan, signal = boc_plan(3, 0, trksig.RATE_20M, rng, 1000, 2, steps=0.2)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    scenario.plans.append(plan)
+    await scenario.program_and_start()
+    scenario.play()
+    channel = plan.channel
+    assert await refuse_of(env, channel) == (0, 0)
+
+    # firmware, toward VE then toward VL
+    for at, direction in ((6_000, 0), (11_000, 1)):
+        await scenario.wait_tick(at + int(rng.integers(0, 200)))
+        request = env.now()
+        await env.write(CMD, channel | OP_JUMP << 8 | direction << CMD_DIR)
+        tick = await jump_boundary(env, scenario, plan, request, f"firmware jump {direction}")
+        plan.jumps.append((tick, direction))
+
+    # loop assist: a stale generation is dropped, the current one jumps, a second request meanwhile is refused
+    gen = (await env.read(reg(channel, "STATUS"))) >> 12 & 0xF
+    before = await env.read(reg(channel, "JUMP_TICK"))
+    await scenario.wait_tick(16_000)
+    await pulse_jump(env, channel, (gen - 1) & 0xF, 0)
+    await env.cycles(60)
+    assert await env.read(reg(channel, "JUMP_TICK")) == before, "a stale loop-assist jump was taken"
+    assert await refuse_of(env, channel) == (0, 0), "a stale loop-assist jump was counted as a refusal"
+    await scenario.wait_tick(20_000)
+    request = await pulse_jump(env, channel, gen, 0)
+    await env.write(CMD, channel | OP_JUMP << 8 | 1 << CMD_DIR)
+    assert await refuse_of(env, channel) == (REFUSE_JUMP, 1), "a jump during a jump was not refused"
+    plan.jumps.append((await jump_boundary(env, scenario, plan, request, "loop-assist jump"), 0))
+
+    await scenario.epoch(24_009, [channel])
+    assert await env.read(reg(channel, "CODE_FREQ")) == plan.start.code_freq, "a jump changed CODE_FREQ"
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=20)
+    scenario.check_latches()
+    flagged = [d for d in dumps if d.ch == channel and d.flags >> 4 & 1]
+    assert len(flagged) >= 3, f"only {len(flagged)} dumps carry the JUMP flag"
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def symbol_dumps(dut):
+    """Symbol-length dumps of 4 and 10 ms (one test-code period per epoch), 12 ms dumps of three 4 ms
+    epochs, and DUMP_MS above the 20 ms limit, which closes after floor(20 / EPOCH_MS) epochs."""
+    env, rng, scenario = await open_scenario(dut, "symbol_dumps", 15, 0, 16_000)
+    signals = []
+    setups = ((4, 2, 1, 4, 1), (5, 2, 1, 10, 1), (6, 0, 3, 4, 3), (7, 0, 5, 10, 2))
+    for channel, boc_k, dump_ms, epoch_ms, _ in setups:
+        plan, signal = boc_plan(channel, 0, trksig.RATE_20M, rng, 800 + int(rng.integers(0, 300)), boc_k,
+                                steps=0.2 if boc_k else 0.5, dump_ms=dump_ms, epoch_ms=epoch_ms)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.wait_tick(9_000)
+    page = await read_dump(env, 4)
+    assert page is not None and page["ms"] == 1 and page["flags"] & 2, f"channel 4 dump page {page}"
+    await scenario.finish()
+
+    # the model runs channel 7 with the epochs that the limit leaves
+    for plan, (_, _, _, _, epochs) in zip(scenario.plans, setups):
+        plan.config.dump_ms = epochs
+    dumps = scenario.check_dumps(minimum=3)
+    for channel, _, _, epoch_ms, epochs in setups:
+        lengths = {d.ms for d in dumps if d.ch == channel}
+        assert lengths <= {epochs * epoch_ms}, f"channel {channel}: dump lengths {lengths}"
+        assert all(d.flags & 2 for d in dumps if d.ch == channel), f"channel {channel}: dump not aligned"
+
+
+async def load_memory(env, words):
+    """Words into the bench's code memory, one a cycle pair."""
+    memory = env.dut.memory
+    for address, word in words.items():
+        await FallingEdge(env.clk)
+        memory.write_addr.value = address
+        memory.write_data.value = word
+        memory.write.value = 1
+        await FallingEdge(env.clk)
+        memory.write.value = 0
+
+
+def memory_plan(channel, rng, start_tick, cosine, length=300, overlay_len=7, base=0x100, overlay_base=0x40,
+                steps=0.2):
+    """A BOC(1,1) memory code with a memory overlay, and the words it needs."""
+    rate_hz = RATE_HZ[trksig.RATE_20M]
+    code = boc.random_chips(length, int(rng.integers(1 << 30)))
+    overlay = boc.random_chips(overlay_len, int(rng.integers(1 << 30)))
+    image = boc.Memory()
+    words = image.load(base, code)
+    words.update(image.load(overlay_base, overlay))
+    signal = trksig.memory_code(code, boc_k=2, boc_cos=cosine, overlay=overlay, chip_rate=steps * rate_hz,
+                                cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000), code_phase=rng.uniform(0, length),
+                                carrier_phase=rng.random())
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    fields = boc.memory_fields(length, base, overlay_base, overlay_len, boc_k=2, boc_cos=cosine)
+    period = int(np.floor(signal.code_chips([start_tick])[0] / length)) % overlay_len
+    config = trk.ChannelConfig(fields=fields, pilot_wipe=True, spacing_el=64, spacing_v=128, start_period=period,
+                               memory=image)
+    return Plan(channel=channel, stream=0, config=config, start=s, gens=[(0, 1)]), signal, words
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def boc_memory_code(dut):
+    """BOC(1,1) memory codes with memory overlays, sine and cosine, dumps bit-exact with the model."""
+    env, rng, scenario = await open_scenario(dut, "boc_memory", 16, 0, 16_000)
+    signals = []
+    for channel, cosine, base, overlay_base in ((9, False, 0x100, 0x40), (17, True, 0x1F00, 0x1FF0)):
+        plan, signal, words = memory_plan(channel, rng, 900 + int(rng.integers(0, 200)), cosine, base=base,
+                                          overlay_base=overlay_base)
+        await load_memory(env, words)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.finish()
+    scenario.check_dumps(minimum=5)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def memory_refusals(dut):
+    """MEM_RANGE and MEM_OVL at each limit and one past it, by firmware start, against the model's rule."""
+    env = TrkEnv(dut)
+    await env.start("memory_refusals")
+    channel = 11
+    far = 1 << 40
+    count = 0
+    cases = [
+        dict(length=10_230, base=8191 - 10_229 // 32),
+        dict(length=10_230, base=8192 - 10_229 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2048, overlay_base=8191 - 2047 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2048, overlay_base=8192 - 2047 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2049, overlay_base=0),
+        dict(length=4_092, base=0x100, overlay_len=1, overlay_base=8191),
+    ]
+    for case in cases:
+        fields = boc.memory_fields(case["length"], case["base"], case.get("overlay_base"),
+                                   case.get("overlay_len", 0))
+        if case.get("overlay_len") == 2049:
+            fields.update(ovl_en=1, ovl_mem=1)
+        config = trk.ChannelConfig(fields=fields, memory=boc.Memory())
+        code_freq = code_rate_word(0.2)
+        expected = trk.refusal(config, code_freq)
+        for name, value in config.register_writes(0):
+            await env.write(reg(channel, name), value)
+        await env.write(reg(channel, "CODE_FREQ"), code_freq)
+        await command(env, channel, OP_START, far)
+        await env.cycles(4)
+        state = await env.read(reg(channel, "STATUS")) & 3
+        if expected:
+            count += 1
+            assert state == 0, f"{case}: started, the model refuses with {expected}"
+        else:
+            assert state != 0, f"{case}: refused, the model starts it"
+            await command(env, channel, OP_STOP, 0)
+            await env.cycles(10)
+        seen = await refuse_of(env, channel)
+        assert seen[1] == count and (not expected or seen[0] == expected), \
+            f"{case}: REFUSE {seen}, expected reason {expected} and count {count}"
+    # the overlay from memory in another mode
+    fields = dict(cgen.test127_fields(), ovl_en=1, ovl_mem=1, ovl_len=0)
+    config = trk.ChannelConfig(fields=fields)
+    assert trk.refusal(config, 0) == REFUSE_MEM_OVL
+    for name, value in config.register_writes(0):
+        await env.write(reg(channel, name), value)
+    await command(env, channel, OP_START, far)
+    await env.cycles(4)
+    assert await refuse_of(env, channel) == (REFUSE_MEM_OVL, count + 1), "OVL_MEM in mode 0 not refused"

@@ -38,10 +38,11 @@ class Plan:
     bitsync: list = field(default_factory=list)
     gens: list = field(default_factory=list)
     data_bits: list = None
+    jumps: list = field(default_factory=list)
 
     def model(self):
         return trk.Channel(self.config, self.start, self.freq_changes, self.stop_tick, self.bitsync,
-                           self.gens or [(0, 1)], self.data_bits)
+                           self.gens or [(0, 1)], self.data_bits, self.jumps)
 
 
 async def program(env, plan):
@@ -99,15 +100,17 @@ def short_signal(fields, chip_rate, rng, cn0=55.0, doppler=None, overlay=None, d
                              data=data, data_periods=data_periods)
 
 
-def compare_dumps(log, expected, channel):
+def compare_dumps(log, expected, channel, boc_k=0):
     """RTL dumps of one channel (bench log) against the model's, field by field."""
     got = [d for d in log if d.ch == channel]
     problems = []
     if len(got) != len(expected):
         problems.append(f"channel {channel}: {len(got)} dumps, model {len(expected)}")
     for k, (g, e) in enumerate(zip(got, expected)):
-        pairs = [("sums", g.all_sums(), tuple(e.sums)), ("tick", g.tick, e.tick), ("ms", g.ms, e.ms),
-                 ("flags", g.flags, e.flags), ("gen", g.gen, e.gen), ("carr_freq", g.carr_freq, e.carr_freq),
+        boc = int(bool(boc_k))
+        pairs = [("sums", g.all_sums(), tuple(e.sums)), ("tick", g.tick, e.tick), ("ms", g.ms, e.bus_ms),
+                 ("flags", g.flags, e.bus_flags), ("boc", g.boc, boc), ("gen", g.gen, e.gen),
+                 ("carr_freq", g.carr_freq, e.carr_freq),
                  ("code_freq", g.code_freq, e.code_freq), ("first epoch", g.epoch, (e.epoch - e.ms) % 20)]
         for name, seen, model in pairs:
             if seen != model:
