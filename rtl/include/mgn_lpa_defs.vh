@@ -7,23 +7,29 @@ localparam integer LPA_DUMP_CH_LSB = 0;
 localparam integer LPA_DUMP_GEN_LSB = 5;
 localparam integer LPA_DUMP_MS_LSB = 9;
 localparam integer LPA_DUMP_FLAGS_LSB = 14;
-localparam integer LPA_DUMP_EI_LSB = 18;
-localparam integer LPA_DUMP_EQ_LSB = 50;
-localparam integer LPA_DUMP_PI_LSB = 82;
-localparam integer LPA_DUMP_PQ_LSB = 114;
-localparam integer LPA_DUMP_LI_LSB = 146;
-localparam integer LPA_DUMP_LQ_LSB = 178;
-localparam integer LPA_DUMP_CARR_LSB = 210;
-localparam integer LPA_DUMP_CODE_LSB = 242;
-localparam integer LPA_DUMP_EPOCH_LSB = 274;
-localparam integer LPA_DUMP_LOST = 279;
-localparam integer LPA_DUMP_W = 280;
+localparam integer LPA_DUMP_EI_LSB = 19;
+localparam integer LPA_DUMP_EQ_LSB = 51;
+localparam integer LPA_DUMP_PI_LSB = 83;
+localparam integer LPA_DUMP_PQ_LSB = 115;
+localparam integer LPA_DUMP_LI_LSB = 147;
+localparam integer LPA_DUMP_LQ_LSB = 179;
+localparam integer LPA_DUMP_CARR_LSB = 211;
+localparam integer LPA_DUMP_CODE_LSB = 243;
+localparam integer LPA_DUMP_EPOCH_LSB = 275;
+localparam integer LPA_DUMP_BOC = 280;
+localparam integer LPA_DUMP_VEI_LSB = 281;
+localparam integer LPA_DUMP_VEQ_LSB = 313;
+localparam integer LPA_DUMP_VLI_LSB = 345;
+localparam integer LPA_DUMP_VLQ_LSB = 377;
+localparam integer LPA_DUMP_LOST = 409;
+localparam integer LPA_DUMP_W = 410;
 localparam integer LPA_MS_W = 5;
-localparam integer LPA_FLAGS_W = 4;
+localparam integer LPA_FLAGS_W = 5;
 
 // dump flags
 localparam integer LPA_FLAG_GAP = 0;
 localparam integer LPA_FLAG_ALIGNED = 1;
+localparam integer LPA_FLAG_JUMP = 4;
 
 // discriminator widths
 localparam integer LPA_NORM_W = 15;
@@ -100,24 +106,49 @@ localparam integer LPA_ST_CN_S2_LSB = 186;
 localparam integer LPA_ST_CN_S3_LSB = 224;
 localparam integer LPA_ST_W = 248;
 
+// side-peak monitor: SPM_CFG fields, window word in the monitor RAM
+localparam integer LPA_SPM_ON = 0;
+localparam integer LPA_SPM_WINDOW_LSB = 8;
+localparam integer LPA_SPM_MARGIN_LSB = 16;
+localparam integer LPA_SPM_BYTE_W = 8;
+localparam integer LPA_SPM_SHIFT_MAX = 19;
+localparam integer LPA_SPM_FIRST_W = 13;
+localparam integer LPA_SPM_POWER_W = 30;
+localparam integer LPA_SPM_SUM_W = 37;
+localparam integer LPA_SPM_CMP_W = 46;
+localparam integer LPA_SPM_WD_VE_LSB = 0;
+localparam integer LPA_SPM_WD_VL_LSB = 37;
+localparam integer LPA_SPM_WD_P_LSB = 74;
+localparam integer LPA_SPM_WD_N_LSB = 111;
+localparam integer LPA_SPM_WD_SHIFT_LSB = 119;
+localparam integer LPA_SPM_WD_GEN_LSB = 124;
+localparam integer LPA_SPM_WD_W = 128;
+localparam integer LPA_SPM_STATUS_W = 10;
+localparam integer LPA_SPM_ST_DIR = 8;
+localparam integer LPA_SPM_ST_OVERRIDE = 9;
+
 // hand-off
 localparam integer LPA_KEPT_REPORTS = 4;
 localparam integer LPA_KEPT_JOBS = 2;
 localparam integer LPA_PEAK_W = 3;
 localparam integer LPA_MARGIN_W = 24;
 localparam integer LPA_EPOCH_MOD = 10;
-localparam [2:0] LPA_HO_NONE = 3'd0;
-localparam [2:0] LPA_HO_TAKEN = 3'd1;
-localparam [2:0] LPA_HO_BUSY_CH = 3'd2;
-localparam [2:0] LPA_HO_LATE = 3'd3;
-localparam [2:0] LPA_HO_NO_REPORT = 3'd4;
-localparam [2:0] LPA_HO_NO_PEAK = 3'd5;
-localparam [2:0] LPA_HO_RANGE = 3'd6;
-localparam [2:0] LPA_HO_MODE = 3'd7;
-localparam [1:0] LPA_HO_ERR_OK = 2'd0;
-localparam [1:0] LPA_HO_ERR_BUSY = 2'd1;
-localparam [1:0] LPA_HO_ERR_LATE = 2'd2;
-localparam [1:0] LPA_HO_ERR_MODE = 2'd3;
+localparam integer LPA_HO_RESULT_W = 4;
+localparam [3:0] LPA_HO_NONE = 4'd0;
+localparam [3:0] LPA_HO_TAKEN = 4'd1;
+localparam [3:0] LPA_HO_BUSY_CH = 4'd2;
+localparam [3:0] LPA_HO_LATE = 4'd3;
+localparam [3:0] LPA_HO_NO_REPORT = 4'd4;
+localparam [3:0] LPA_HO_NO_PEAK = 4'd5;
+localparam [3:0] LPA_HO_RANGE = 4'd6;
+localparam [3:0] LPA_HO_MODE = 4'd7;
+localparam [3:0] LPA_HO_CH_CONFIG = 4'd8;
+localparam integer LPA_HO_ERR_W = 3;
+localparam [2:0] LPA_HO_ERR_OK = 3'd0;
+localparam [2:0] LPA_HO_ERR_BUSY = 3'd1;
+localparam [2:0] LPA_HO_ERR_LATE = 3'd2;
+localparam [2:0] LPA_HO_ERR_MODE = 3'd3;
+localparam [2:0] LPA_HO_ERR_CONFIG = 3'd4;
 
 // register offsets
 localparam [11:0] LPA_REG_IRQ_STATUS = 12'h000;
@@ -164,6 +195,8 @@ localparam [11:0] LPA_REG_CARR_F = 12'h180;
 localparam [11:0] LPA_REG_CODE_K = 12'h200;
 localparam [11:0] LPA_REG_CH_STATUS = 12'h280;
 localparam [11:0] LPA_REG_CH_LOCK = 12'h300;
+localparam [11:0] LPA_REG_SPM_CFG = 12'h380;
+localparam [11:0] LPA_REG_SPM_STATUS = 12'h400;
 
 // register reset values
 localparam [31:0] LPA_PL_CFG_RESET = 32'h1000_0800;
@@ -183,4 +216,5 @@ localparam integer LPA_IRQ_HO_ERR = 5;
 localparam integer LPA_IRQ_EPOCH = 6;
 localparam integer LPA_IRQ_BROKEN = 7;
 localparam integer LPA_IRQ_DROP = 8;
-localparam integer LPA_IRQ_BITS = 9;
+localparam integer LPA_IRQ_SIDE_PEAK = 9;
+localparam integer LPA_IRQ_BITS = 10;

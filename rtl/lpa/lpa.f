@@ -8,6 +8,7 @@ rtl/lpa/mgn_lpa_lock.v
 rtl/lpa/mgn_lpa_chan.v
 rtl/lpa/mgn_lpa_disc.v
 rtl/lpa/mgn_lpa_engine.v
+rtl/lpa/mgn_lpa_spm.v
 rtl/lpa/mgn_lpa_time.v
 rtl/lpa/mgn_lpa_handoff.v
 rtl/lpa/mgn_lpa_regs.v

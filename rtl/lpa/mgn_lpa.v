@@ -1,8 +1,8 @@
 // Loop assist for all tracking channels. Dumps from mgn_trk queue up and one
 // engine handles them in turn: discriminators, loop filters and NCO writes,
-// lock detectors and bit sync. Beside it sit the measurement-epoch time base,
-// the hand-off unit that starts a channel from a report peak, and the
-// register window.
+// lock detectors and bit sync. Beside it sit the side-peak monitor of the BOC
+// channels, the measurement-epoch time base, the hand-off unit that starts a
+// channel from a report peak, and the register window.
 module mgn_lpa (
     input  wire          clk_core,
     input  wire          core_rst_n,
@@ -28,7 +28,8 @@ module mgn_lpa (
     input  wire [   3:0] trk_dump_gen,
     input  wire [  47:0] trk_dump_tick,
     input  wire [   4:0] trk_dump_ms,
-    input  wire [   3:0] trk_dump_flags,
+    input  wire [   4:0] trk_dump_flags,
+    input  wire          trk_dump_boc,
     input  wire [   4:0] trk_dump_epoch,
     input  wire [  31:0] trk_dump_e_i,
     input  wire [  31:0] trk_dump_e_q,
@@ -36,6 +37,10 @@ module mgn_lpa (
     input  wire [  31:0] trk_dump_p_q,
     input  wire [  31:0] trk_dump_l_i,
     input  wire [  31:0] trk_dump_l_q,
+    input  wire [  31:0] trk_dump_ve_i,
+    input  wire [  31:0] trk_dump_ve_q,
+    input  wire [  31:0] trk_dump_vl_i,
+    input  wire [  31:0] trk_dump_vl_q,
     input  wire [  31:0] trk_dump_carr_freq,
     input  wire [  31:0] trk_dump_code_freq,
     output wire          lpa_nco_valid,
@@ -58,7 +63,11 @@ module mgn_lpa (
     output wire [  31:0] lpa_ho_carr_freq,
     output wire [  31:0] lpa_ho_carr_phase,
     input  wire          trk_ho_ack,
-    input  wire [   1:0] trk_ho_err,
+    input  wire [   2:0] trk_ho_err,
+    output wire          lpa_jump_valid,
+    output wire [   4:0] lpa_jump_ch,
+    output wire [   3:0] lpa_jump_gen,
+    output wire          lpa_jump_dir,
     output wire [  47:0] lpa_epoch_tick,
     output wire          lpa_epoch_arm,
     input  wire          trk_epoch_done
@@ -80,6 +89,7 @@ module mgn_lpa (
   wire [         MGN_CHANNELS*32-1:0] cfg_carr_k;
   wire [         MGN_CHANNELS*32-1:0] cfg_carr_f;
   wire [         MGN_CHANNELS*32-1:0] cfg_code_k;
+  wire [         MGN_CHANNELS*32-1:0] cfg_spm;
   wire [              LPA_LOCK_W-1:0] cfg_pl_on;
   wire [              LPA_LOCK_W-1:0] cfg_pl_off;
   wire [                         2:0] cfg_pl_shift;
@@ -102,6 +112,10 @@ module mgn_lpa (
   wire                                event_pop;
   wire                                event_stale;
   wire                                event_gap;
+  wire                                event_aligned;
+  wire                                event_side_peak;
+  wire                                event_bitsync;
+  wire [                MGN_CH_W-1:0] event_bitsync_ch;
   wire                                event_lock;
   wire                                event_loss;
   wire                                event_cn_loss;
@@ -117,7 +131,7 @@ module mgn_lpa (
   wire [                        31:0] epoch_count;
   wire                                epoch_broken;
   wire                                ho_busy;
-  wire [                         2:0] ho_result;
+  wire [         LPA_HO_RESULT_W-1:0] ho_result;
   wire [        LPA_KEPT_REPORTS-1:0] kept_complete;
   wire [        LPA_KEPT_REPORTS-1:0] kept_job;
   wire [     LPA_KEPT_REPORTS*32-1:0] kept_seq;
@@ -129,10 +143,16 @@ module mgn_lpa (
   wire [MGN_CHANNELS*LPA_EPOCH_W-1:0] status_bs_ms;
   wire [   MGN_CHANNELS*LPA_CN_W-1:0] status_cn0;
   wire [ MGN_CHANNELS*LPA_LOCK_W-1:0] status_lock_avg;
+  wire [MGN_CHANNELS*LPA_SPM_STATUS_W-1:0] status_spm;
 
   // dump record
   assign queue_in = {
     1'b0,
+    trk_dump_vl_q,
+    trk_dump_vl_i,
+    trk_dump_ve_q,
+    trk_dump_ve_i,
+    trk_dump_boc,
     trk_dump_epoch,
     trk_dump_code_freq,
     trk_dump_carr_freq,
@@ -195,6 +215,7 @@ module mgn_lpa (
       .event_pop        (event_pop),
       .event_stale      (event_stale),
       .event_gap        (event_gap),
+      .event_aligned    (event_aligned),
       .event_lock       (event_lock),
       .event_loss       (event_loss),
       .event_cn_loss    (event_cn_loss),
@@ -208,6 +229,26 @@ module mgn_lpa (
       .status_cn0       (status_cn0),
       .status_lock_avg  (status_lock_avg)
   );
+
+  mgn_lpa_spm u_spm (
+      .clk            (clk_core),
+      .rst_n          (core_rst_n),
+      .head_pop       (head_pop),
+      .head_data      (head_data),
+      .trk_gen        (trk_gen),
+      .cfg_spm        (cfg_spm),
+      .cfg_override   (cfg_override),
+      .lpa_jump_valid (lpa_jump_valid),
+      .lpa_jump_ch    (lpa_jump_ch),
+      .lpa_jump_gen   (lpa_jump_gen),
+      .lpa_jump_dir   (lpa_jump_dir),
+      .event_side_peak(event_side_peak),
+      .status_spm     (status_spm)
+  );
+
+  // searched decisions and symbol channels both raise the bit-sync event
+  assign event_bitsync = lpa_bitsync_valid | event_aligned;
+  assign event_bitsync_ch = lpa_bitsync_valid ? lpa_bitsync_ch : event_ch;
 
   mgn_lpa_time u_time (
       .clk           (clk_core),
@@ -282,6 +323,7 @@ module mgn_lpa (
       .cfg_carr_k      (cfg_carr_k),
       .cfg_carr_f      (cfg_carr_f),
       .cfg_code_k      (cfg_code_k),
+      .cfg_spm         (cfg_spm),
       .cfg_pl_on       (cfg_pl_on),
       .cfg_pl_off      (cfg_pl_off),
       .cfg_pl_shift    (cfg_pl_shift),
@@ -309,8 +351,9 @@ module mgn_lpa (
       .event_loss      (event_loss),
       .event_cn_loss   (event_cn_loss),
       .event_ch        (event_ch),
-      .event_bitsync   (lpa_bitsync_valid),
-      .event_bitsync_ch(lpa_bitsync_ch),
+      .event_bitsync   (event_bitsync),
+      .event_bitsync_ch(event_bitsync_ch),
+      .event_side_peak (event_side_peak),
       .event_drop      (queue_drop),
       .event_epoch     (event_epoch),
       .event_broken    (event_broken),
@@ -340,7 +383,8 @@ module mgn_lpa (
       .status_bitsync  (status_bitsync),
       .status_bs_ms    (status_bs_ms),
       .status_cn0      (status_cn0),
-      .status_lock_avg (status_lock_avg)
+      .status_lock_avg (status_lock_avg),
+      .status_spm      (status_spm)
   );
 
 endmodule

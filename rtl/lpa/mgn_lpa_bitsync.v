@@ -1,17 +1,21 @@
 // Bit-sync histograms of all channels in flops: 20 bins and a total per
 // channel. An update counts one sign change at the given epoch and decides
 // in the same cycle, so the decision pulse follows the update by one cycle.
+// An aligned dump of a channel without a decision sets it at edge 0 with no
+// decision pulse, because its dumps already end on symbol edges.
 module mgn_lpa_bitsync (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         clear,
     input  wire         update,
+    input  wire         align,
     input  wire [  4:0] channel,
     input  wire [  4:0] epoch,
     input  wire [  7:0] count_min,
     output reg          decide,
     output reg  [  4:0] decide_ch,
     output reg  [  4:0] decide_ms,
+    output reg          aligned,
     output wire [ 23:0] found,
     output wire [119:0] found_ms
 );
@@ -82,8 +86,10 @@ module mgn_lpa_bitsync (
       decide     <= 1'b0;
       decide_ch  <= {MGN_CH_W{1'b0}};
       decide_ms  <= {LPA_EPOCH_W{1'b0}};
+      aligned    <= 1'b0;
     end else begin
-      decide <= 1'b0;
+      decide  <= 1'b0;
+      aligned <= 1'b0;
       if (clear) begin
         bs_found_q[channel] <= 1'b0;
         bs_ms_q[channel*LPA_EPOCH_W+:LPA_EPOCH_W] <= {LPA_EPOCH_W{1'b0}};
@@ -93,6 +99,10 @@ module mgn_lpa_bitsync (
         decide <= 1'b1;
         decide_ch <= channel;
         decide_ms <= epoch;
+      end else if (align && !bs_found_q[channel]) begin
+        bs_found_q[channel] <= 1'b1;
+        bs_ms_q[channel*LPA_EPOCH_W+:LPA_EPOCH_W] <= {LPA_EPOCH_W{1'b0}};
+        aligned <= 1'b1;
       end
     end
   end

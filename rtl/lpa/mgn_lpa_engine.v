@@ -9,7 +9,7 @@ module mgn_lpa_engine (
     input  wire         rst_n,
     // queue head
     input  wire         head_valid,
-    input  wire [279:0] head_data,
+    input  wire [409:0] head_data,
     output wire         head_pop,
     input  wire [ 95:0] trk_gen,
     input  wire         bump_valid,
@@ -43,6 +43,7 @@ module mgn_lpa_engine (
     output reg          event_pop,
     output reg          event_stale,
     output reg          event_gap,
+    output wire         event_aligned,
     output wire         event_lock,
     output wire         event_loss,
     output wire         event_cn_loss,
@@ -124,6 +125,7 @@ module mgn_lpa_engine (
   wire       [   LPA_CN_S2_W-1:0] lock_window_s2;
   wire       [   LPA_CN_S3_W-1:0] lock_window_s3;
   reg                             eng_bs_update_q;
+  reg                             eng_bs_align_q;
 
   wire                            chan_reseed;
   wire                            chan_carry;
@@ -314,12 +316,14 @@ module mgn_lpa_engine (
       .rst_n    (rst_n),
       .clear    (eng_bs_clear_q),
       .update   (eng_bs_update_q),
+      .align    (eng_bs_align_q),
       .channel  (eng_ch_q),
       .epoch    (eng_epoch_q),
       .count_min(cfg_bs_min),
       .decide   (lpa_bitsync_valid),
       .decide_ch(lpa_bitsync_ch),
       .decide_ms(lpa_bitsync_ms),
+      .aligned  (event_aligned),
       .found    (status_bitsync),
       .found_ms (status_bs_ms)
   );
@@ -371,6 +375,7 @@ module mgn_lpa_engine (
       eng_bs_clear_q    <= 1'b0;
       eng_lock_clear_q  <= 1'b0;
       eng_bs_update_q   <= 1'b0;
+      eng_bs_align_q    <= 1'b0;
       lpa_nco_valid     <= 1'b0;
       lpa_nco_ch        <= {MGN_CH_W{1'b0}};
       lpa_nco_gen       <= {MGN_GEN_W{1'b0}};
@@ -387,6 +392,7 @@ module mgn_lpa_engine (
       eng_bs_clear_q   <= 1'b0;
       eng_lock_clear_q <= 1'b0;
       eng_bs_update_q  <= 1'b0;
+      eng_bs_align_q   <= 1'b0;
 
       case (eng_state_q)
         LPA_SEQ_IDLE: begin
@@ -579,6 +585,7 @@ module mgn_lpa_engine (
 
         LPA_SEQ_BITSYNC: begin
           eng_bs_update_q  <= bs_counts;
+          eng_bs_align_q   <= eng_flags_q[LPA_FLAG_ALIGNED];
           eng_prev_i_q     <= disc_prompt_i_norm;
           eng_prev_q_q     <= disc_prompt_q_norm;
           eng_prev_valid_q <= 1'b1;

@@ -31,10 +31,10 @@ module mgn_lpa_handoff (
     output reg  [  31:0] lpa_ho_carr_freq,
     output wire [  31:0] lpa_ho_carr_phase,
     input  wire          trk_ho_ack,
-    input  wire [   1:0] trk_ho_err,
+    input  wire [   2:0] trk_ho_err,
     // status
     output wire          busy,
-    output reg  [   2:0] result,
+    output reg  [   3:0] result,
     output reg           event_done,
     output reg           event_err,
     output reg           taken,
@@ -585,7 +585,8 @@ module mgn_lpa_handoff (
               LPA_HO_ERR_OK:   result <= LPA_HO_TAKEN;
               LPA_HO_ERR_BUSY: result <= LPA_HO_BUSY_CH;
               LPA_HO_ERR_LATE: result <= LPA_HO_LATE;
-              default:         result <= LPA_HO_MODE;
+              LPA_HO_ERR_MODE: result <= LPA_HO_MODE;
+              default:         result <= LPA_HO_CH_CONFIG;
             endcase
           end
         end

@@ -20,6 +20,7 @@ module mgn_lpa_regs (
     output wire [767:0] cfg_carr_k,
     output wire [767:0] cfg_carr_f,
     output wire [767:0] cfg_code_k,
+    output wire [767:0] cfg_spm,
     output wire [ 14:0] cfg_pl_on,
     output wire [ 14:0] cfg_pl_off,
     output wire [  2:0] cfg_pl_shift,
@@ -51,6 +52,7 @@ module mgn_lpa_regs (
     input  wire [  4:0] event_ch,
     input  wire         event_bitsync,
     input  wire [  4:0] event_bitsync_ch,
+    input  wire         event_side_peak,
     input  wire         event_drop,
     input  wire         event_epoch,
     input  wire         event_broken,
@@ -65,7 +67,7 @@ module mgn_lpa_regs (
     input  wire         epoch_armed,
     input  wire         epoch_broken,
     input  wire         ho_busy,
-    input  wire [  2:0] ho_result,
+    input  wire [  3:0] ho_result,
     input  wire [ 47:0] ho_tick,
     input  wire [ 19:0] ho_chip,
     input  wire [ 31:0] ho_code_phase,
@@ -81,7 +83,8 @@ module mgn_lpa_regs (
     input  wire [ 23:0] status_bitsync,
     input  wire [119:0] status_bs_ms,
     input  wire [383:0] status_cn0,
-    input  wire [359:0] status_lock_avg
+    input  wire [359:0] status_lock_avg,
+    input  wire [239:0] status_spm
 );
 
   `include "mgn_defs.vh"
@@ -120,6 +123,7 @@ module mgn_lpa_regs (
   reg     [            31:0] reg_carr_k_q       [0:MGN_CHANNELS-1];
   reg     [            31:0] reg_carr_f_q       [0:MGN_CHANNELS-1];
   reg     [            31:0] reg_code_k_q       [0:MGN_CHANNELS-1];
+  reg     [            31:0] reg_spm_cfg_q      [0:MGN_CHANNELS-1];
 
   reg     [            31:0] reg_rdata;
   reg                        reg_err;
@@ -194,11 +198,13 @@ module mgn_lpa_regs (
       assign cfg_carr_k[channel*32+:32] = reg_carr_k_q[channel];
       assign cfg_carr_f[channel*32+:32] = reg_carr_f_q[channel];
       assign cfg_code_k[channel*32+:32] = reg_code_k_q[channel];
+      assign cfg_spm[channel*32+:32] = reg_spm_cfg_q[channel];
     end
   endgenerate
 
   // interrupt
   assign reg_irq_set = {
+    event_side_peak,
     event_drop,
     event_broken,
     event_epoch,
@@ -262,6 +268,10 @@ module mgn_lpa_regs (
           5'd6: begin
             reg_rdata = {17'd0, status_lock_avg[reg_ch*LPA_LOCK_W+:LPA_LOCK_W]};
           end
+          5'd7: reg_rdata = reg_spm_cfg_q[reg_ch];
+          5'd8: begin
+            reg_rdata = {22'd0, status_spm[reg_ch*LPA_SPM_STATUS_W+:LPA_SPM_STATUS_W]};
+          end
           default: reg_err = 1'b1;
         endcase
       end
@@ -298,7 +308,7 @@ module mgn_lpa_regs (
         LPA_REG_HO_SEQ: reg_rdata = reg_ho_seq_q;
         LPA_REG_HO_MARGIN: reg_rdata = {8'd0, reg_ho_margin_q};
         LPA_REG_HO_RATIO: reg_rdata = reg_ho_ratio_q;
-        LPA_REG_HO_STATUS: reg_rdata = {19'd0, reg_ho_last_ch_q, 1'b0, ho_result, 3'd0, ho_busy};
+        LPA_REG_HO_STATUS: reg_rdata = {19'd0, reg_ho_last_ch_q, ho_result, 3'd0, ho_busy};
         LPA_REG_HO_TICK_LO: reg_rdata = ho_tick[31:0];
         LPA_REG_HO_TICK_HI: reg_rdata = {16'd0, ho_tick[47:32]};
         LPA_REG_HO_CHIP: reg_rdata = {12'd0, ho_chip};
@@ -323,7 +333,8 @@ module mgn_lpa_regs (
       LPA_REG_RPT_SEQ, LPA_REG_RPT_SEQ + 12'h4, LPA_REG_RPT_SEQ + 12'h8, LPA_REG_RPT_SEQ + 12'hC:
       reg_writable = 1'b0;
       default:
-      reg_writable = (ctl_rb_addr < LPA_REG_CARR_K) || (reg_array != 5'd5 && reg_array != 5'd6);
+      reg_writable = (ctl_rb_addr < LPA_REG_CARR_K)
+          || (reg_array != 5'd5 && reg_array != 5'd6 && reg_array != 5'd8);
     endcase
   end
 
@@ -375,6 +386,7 @@ module mgn_lpa_regs (
         reg_carr_k_q[index] <= 32'd0;
         reg_carr_f_q[index] <= 32'd0;
         reg_code_k_q[index] <= 32'd0;
+        reg_spm_cfg_q[index] <= 32'd0;
       end
       epoch_arm       <= 1'b0;
       broken_clear    <= 1'b0;
@@ -429,6 +441,7 @@ module mgn_lpa_regs (
             5'd2: reg_carr_k_q[reg_ch] <= ctl_rb_wdata;
             5'd3: reg_carr_f_q[reg_ch] <= ctl_rb_wdata & 32'h0F0F_FFFF;
             5'd4: reg_code_k_q[reg_ch] <= ctl_rb_wdata;
+            5'd7: reg_spm_cfg_q[reg_ch] <= ctl_rb_wdata & 32'h00FF_FF01;
             default: begin
             end
           endcase
