@@ -294,7 +294,8 @@ module mgn_top (
   wire [             MGN_GEN_W-1:0] trk_dump_gen;
   wire [            MGN_TICK_W-1:0] trk_dump_tick;
   wire [                       4:0] trk_dump_ms;
-  wire [                       3:0] trk_dump_flags;
+  wire [                       4:0] trk_dump_flags;
+  wire                              trk_dump_boc;
   wire [                       4:0] trk_dump_epoch;
   wire [            MGN_CORR_W-1:0] trk_dump_e_i;
   wire [            MGN_CORR_W-1:0] trk_dump_e_q;
@@ -302,6 +303,10 @@ module mgn_top (
   wire [            MGN_CORR_W-1:0] trk_dump_p_q;
   wire [            MGN_CORR_W-1:0] trk_dump_l_i;
   wire [            MGN_CORR_W-1:0] trk_dump_l_q;
+  wire [            MGN_CORR_W-1:0] trk_dump_ve_i;
+  wire [            MGN_CORR_W-1:0] trk_dump_ve_q;
+  wire [            MGN_CORR_W-1:0] trk_dump_vl_i;
+  wire [            MGN_CORR_W-1:0] trk_dump_vl_q;
   wire [             MGN_NCO_W-1:0] trk_dump_carr_freq;
   wire [             MGN_NCO_W-1:0] trk_dump_code_freq;
   wire                              lpa_nco_valid;
@@ -324,7 +329,11 @@ module mgn_top (
   wire [             MGN_NCO_W-1:0] lpa_ho_carr_freq;
   wire [             MGN_NCO_W-1:0] lpa_ho_carr_phase;
   wire                              trk_ho_ack;
-  wire [                       1:0] trk_ho_err;
+  wire [                       2:0] trk_ho_err;
+  wire                              lpa_jump_valid;
+  wire [              MGN_CH_W-1:0] lpa_jump_ch;
+  wire [             MGN_GEN_W-1:0] lpa_jump_gen;
+  wire                              lpa_jump_dir;
   wire [            MGN_TICK_W-1:0] lpa_epoch_tick;
   wire                              lpa_epoch_arm;
   wire                              trk_epoch_done;
@@ -861,6 +870,7 @@ module mgn_top (
       .trk_dump_tick     (trk_dump_tick),
       .trk_dump_ms       (trk_dump_ms),
       .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_boc      (trk_dump_boc),
       .trk_dump_epoch    (trk_dump_epoch),
       .trk_dump_e_i      (trk_dump_e_i),
       .trk_dump_e_q      (trk_dump_e_q),
@@ -868,6 +878,10 @@ module mgn_top (
       .trk_dump_p_q      (trk_dump_p_q),
       .trk_dump_l_i      (trk_dump_l_i),
       .trk_dump_l_q      (trk_dump_l_q),
+      .trk_dump_ve_i     (trk_dump_ve_i),
+      .trk_dump_ve_q     (trk_dump_ve_q),
+      .trk_dump_vl_i     (trk_dump_vl_i),
+      .trk_dump_vl_q     (trk_dump_vl_q),
       .trk_dump_carr_freq(trk_dump_carr_freq),
       .trk_dump_code_freq(trk_dump_code_freq),
       .lpa_nco_valid     (lpa_nco_valid),
@@ -891,6 +905,10 @@ module mgn_top (
       .lpa_ho_carr_phase (lpa_ho_carr_phase),
       .trk_ho_ack        (trk_ho_ack),
       .trk_ho_err        (trk_ho_err),
+      .lpa_jump_valid    (lpa_jump_valid),
+      .lpa_jump_ch       (lpa_jump_ch),
+      .lpa_jump_gen      (lpa_jump_gen),
+      .lpa_jump_dir      (lpa_jump_dir),
       .lpa_epoch_tick    (lpa_epoch_tick),
       .lpa_epoch_arm     (lpa_epoch_arm),
       .trk_epoch_done    (trk_epoch_done)
