@@ -4,7 +4,7 @@ module mgn_lpa_engine_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         head_valid,
-    input logic [279:0] head_data,
+    input logic [409:0] head_data,
     input logic         head_pop,
     input logic [ 95:0] trk_gen,
     input logic         cfg_hold,

@@ -4,22 +4,22 @@ module mgn_lpa_queue_chk (
     input logic         clk,
     input logic         rst_n,
     input logic         in_valid,
-    input logic [279:0] in_data,
+    input logic [409:0] in_data,
     input logic         head_valid,
-    input logic [279:0] head_data,
+    input logic [409:0] head_data,
     input logic         head_pop,
     input logic         drop,
     input logic [  5:0] level
 );
 
   localparam int ChLsb = 0;
-  localparam int LostBit = 279;
+  localparam int LostBit = 409;
 
   // every accepted dump, as it must leave the queue
-  logic [279:0] expected_q[$];
+  logic [409:0] expected_q[$];
   logic [ 23:0] dropped_q;
   logic [  4:0] channel;
-  logic [279:0] marked;
+  logic [409:0] marked;
 
   assign channel = in_data[ChLsb+:5];
   assign marked  = {in_data[LostBit] || dropped_q[channel], in_data[LostBit-1:0]};

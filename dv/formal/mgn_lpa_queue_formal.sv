@@ -3,7 +3,7 @@ module mgn_lpa_queue_formal (
     input wire         clk_core,
     input wire         core_rst_n,
     input wire         in_valid,
-    input wire [279:0] in_data,
+    input wire [409:0] in_data,
     input wire         head_pop
 );
 

@@ -14,6 +14,7 @@ dv/checkers/mgn_trk_chk.sv
 dv/checkers/mgn_gpc_chk.sv
 dv/checkers/mgn_ctl_chk.sv
 dv/checkers/mgn_lpa_chk.sv
+dv/checkers/mgn_lpa_spm_chk.sv
 dv/checkers/mgn_lpa_queue_chk.sv
 dv/checkers/mgn_lpa_engine_chk.sv
 dv/checkers/mgn_top_chk.sv

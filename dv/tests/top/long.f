@@ -14,6 +14,7 @@ dv/checkers/mgn_trk_chk.sv
 dv/checkers/mgn_gpc_chk.sv
 dv/checkers/mgn_ctl_chk.sv
 dv/checkers/mgn_lpa_chk.sv
+dv/checkers/mgn_lpa_spm_chk.sv
 dv/checkers/mgn_top_chk.sv
 dv/tb/mgn_tb_player.sv
 dv/tb/mgn_tb.sv
