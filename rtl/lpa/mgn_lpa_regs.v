@@ -383,9 +383,9 @@ module mgn_lpa_regs (
       reg_ho_ratio_q     <= LPA_HO_RATIO_RESET;
       reg_ho_last_ch_q   <= {MGN_CH_W{1'b0}};
       for (index = 0; index < MGN_CHANNELS; index = index + 1) begin
-        reg_carr_k_q[index] <= 32'd0;
-        reg_carr_f_q[index] <= 32'd0;
-        reg_code_k_q[index] <= 32'd0;
+        reg_carr_k_q[index]  <= 32'd0;
+        reg_carr_f_q[index]  <= 32'd0;
+        reg_code_k_q[index]  <= 32'd0;
         reg_spm_cfg_q[index] <= 32'd0;
       end
       epoch_arm       <= 1'b0;

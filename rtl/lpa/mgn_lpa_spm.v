@@ -37,65 +37,66 @@ module mgn_lpa_spm (
   localparam integer STEP_W = 3;
   localparam integer SAT_W = LPA_NORM_W;
 
-  reg        [                 2:0] spm_state_q;
-  reg        [          STEP_W-1:0] spm_step_q;
+  reg        [                2:0] spm_state_q;
+  reg        [         STEP_W-1:0] spm_step_q;
 
   // dump in hand
-  reg        [        MGN_CH_W-1:0] spm_ch_q;
-  reg        [       MGN_GEN_W-1:0] spm_gen_q;
-  reg                               spm_lost_q;
-  reg                               spm_was_open_q;
-  reg        [  LPA_SPM_BYTE_W-1:0] spm_window_q;
-  reg        [  LPA_SPM_BYTE_W-1:0] spm_margin_q;
-  reg        [      MGN_CORR_W-1:0] spm_value_q          [0:5];
+  reg        [       MGN_CH_W-1:0] spm_ch_q;
+  reg        [      MGN_GEN_W-1:0] spm_gen_q;
+  reg                              spm_lost_q;
+  reg                              spm_was_open_q;
+  reg        [ LPA_SPM_BYTE_W-1:0] spm_window_q;
+  reg        [ LPA_SPM_BYTE_W-1:0] spm_margin_q;
+  reg        [     MGN_CORR_W-1:0] spm_value_q       [             0:5];
 
   // window
-  reg        [     LPA_SHIFT_W-1:0] spm_shift_q;
-  reg        [  LPA_SPM_BYTE_W-1:0] spm_count_q;
-  reg        [   LPA_SPM_SUM_W-1:0] spm_sum_ve_q;
-  reg        [   LPA_SPM_SUM_W-1:0] spm_sum_vl_q;
-  reg        [   LPA_SPM_SUM_W-1:0] spm_sum_p_q;
-  reg        [   LPA_SPM_CMP_W-1:0] spm_scaled_q;
-  reg        [    MGN_CHANNELS-1:0] spm_open_q;
+  reg        [    LPA_SHIFT_W-1:0] spm_shift_q;
+  reg        [ LPA_SPM_BYTE_W-1:0] spm_count_q;
+  reg        [  LPA_SPM_SUM_W-1:0] spm_sum_ve_q;
+  reg        [  LPA_SPM_SUM_W-1:0] spm_sum_vl_q;
+  reg        [  LPA_SPM_SUM_W-1:0] spm_sum_p_q;
+  reg        [  LPA_SPM_CMP_W-1:0] spm_scaled_q;
+  reg        [   MGN_CHANNELS-1:0] spm_open_q;
 
   // squares
-  reg signed [           SAT_W-1:0] spm_mul_a_q;
-  reg signed [ LPA_SPM_POWER_W-1:0] spm_mul_p_q;
+  reg signed [          SAT_W-1:0] spm_mul_a_q;
+  reg signed [LPA_SPM_POWER_W-1:0] spm_mul_p_q;
 
   // status per channel
-  reg        [  LPA_SPM_BYTE_W-1:0] spm_events_q         [0:MGN_CHANNELS-1];
-  reg        [    MGN_CHANNELS-1:0] spm_dir_q;
-  reg        [    MGN_CHANNELS-1:0] spm_override_q;
+  reg        [ LPA_SPM_BYTE_W-1:0] spm_events_q      [0:MGN_CHANNELS-1];
+  reg        [   MGN_CHANNELS-1:0] spm_dir_q;
+  reg        [   MGN_CHANNELS-1:0] spm_override_q;
 
-  wire       [        MGN_CH_W-1:0] head_ch;
-  wire       [       MGN_GEN_W-1:0] head_gen;
-  wire                              head_stale;
-  wire       [                31:0] head_cfg;
-  wire                              head_counts;
-  wire                              spm_start;
+  wire       [       MGN_CH_W-1:0] head_ch;
+  wire       [      MGN_GEN_W-1:0] head_gen;
+  wire                             head_stale;
+  wire       [               31:0] head_cfg;
+  wire                             head_counts;
+  wire                             spm_start;
 
   wire       [   LPA_SPM_WD_W-1:0] spm_ram_rdata;
   wire       [   LPA_SPM_WD_W-1:0] spm_ram_wdata;
-  wire                              spm_ram_en;
-  wire                              spm_ram_we;
-  wire       [        MGN_CH_W-1:0] spm_ram_addr;
+  wire                             spm_ram_en;
+  wire                             spm_ram_we;
+  wire       [       MGN_CH_W-1:0] spm_ram_addr;
 
-  wire                              spm_restart;
-  wire       [     LPA_SHIFT_W-1:0] spm_first_shift;
-  wire       [      MGN_CORR_W-1:0] spm_operand;
-  wire       [   LPA_SPM_SUM_W-1:0] spm_power;
-  wire       [   LPA_SPM_SUM_W-1:0] spm_sum_p_next;
-  wire       [  LPA_SPM_BYTE_W-1:0] spm_count_next;
-  wire       [  LPA_SPM_BYTE_W-1:0] spm_window_min;
-  wire       [   LPA_SPM_CMP_W-1:0] spm_side_ve;
-  wire       [   LPA_SPM_CMP_W-1:0] spm_side_vl;
-  wire                              spm_win_ve;
-  wire                              spm_win_vl;
-  wire                              spm_win;
-  wire                              spm_pick_vl;
-  wire                              spm_ch_override;
+  wire                             spm_restart;
+  wire       [    LPA_SHIFT_W-1:0] spm_first_shift;
+  wire       [         STEP_W-1:0] spm_operand_index;
+  wire       [     MGN_CORR_W-1:0] spm_operand;
+  wire       [  LPA_SPM_SUM_W-1:0] spm_power;
+  wire       [  LPA_SPM_SUM_W-1:0] spm_sum_p_next;
+  wire       [ LPA_SPM_BYTE_W-1:0] spm_count_next;
+  wire       [ LPA_SPM_BYTE_W-1:0] spm_window_min;
+  wire       [  LPA_SPM_CMP_W-1:0] spm_side_ve;
+  wire       [  LPA_SPM_CMP_W-1:0] spm_side_vl;
+  wire                             spm_win_ve;
+  wire                             spm_win_vl;
+  wire                             spm_win;
+  wire                             spm_pick_vl;
+  wire                             spm_ch_override;
 
-  integer                           index;
+  integer                          index;
 
   // sign-folded magnitude, so one compare tests the range of a signed value
   function [MGN_CORR_W-1:0] fold;
@@ -171,12 +172,23 @@ module mgn_lpa_spm (
   assign spm_restart = ~spm_was_open_q | spm_lost_q
       | (spm_ram_rdata[LPA_SPM_WD_GEN_LSB+:MGN_GEN_W] != spm_gen_q);
   assign spm_first_shift = first_shift(
-      fold(spm_value_q[0]) | fold(spm_value_q[1]) | fold(spm_value_q[2])
-      | fold(spm_value_q[3]) | fold(spm_value_q[4]) | fold(spm_value_q[5])
+      fold(
+          spm_value_q[0]
+      ) | fold(
+          spm_value_q[1]
+      ) | fold(
+          spm_value_q[2]
+      ) | fold(
+          spm_value_q[3]
+      ) | fold(
+          spm_value_q[4]
+      ) | fold(
+          spm_value_q[5])
   );
 
   // squares and sums
-  assign spm_operand = spm_value_q[spm_step_q[2:0] > 3'd5 ? 3'd5 : spm_step_q[2:0]];
+  assign spm_operand_index = (spm_step_q > 3'd5) ? 3'd5 : spm_step_q;
+  assign spm_operand = spm_value_q[spm_operand_index];
   assign spm_power = {{(LPA_SPM_SUM_W - LPA_SPM_POWER_W) {1'b0}}, spm_mul_p_q};
   assign spm_sum_p_next = spm_sum_p_q + spm_power;
   assign spm_count_next = spm_count_q + 1'b1;
@@ -321,7 +333,7 @@ module mgn_lpa_spm (
 
         // (256 + MARGIN) x S_P, most significant margin bit first
         SPM_SCALE: begin
-          spm_step_q   <= spm_step_q + 1'b1;
+          spm_step_q <= spm_step_q + 1'b1;
           spm_scaled_q <= (spm_scaled_q << 1)
               + (spm_margin_q[3'd7-spm_step_q]
                  ? {{(LPA_SPM_CMP_W - LPA_SPM_SUM_W) {1'b0}}, spm_sum_p_q}
