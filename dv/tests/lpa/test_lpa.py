@@ -13,6 +13,7 @@ from mgn_watchdog import start_watchdog
 MASK32 = 0xFFFFFFFF
 DUMP_CYCLES = 128
 CLOSE_CYCLES = 158
+JUMP_CYCLES = 20
 CHANNELS = 24
 QUEUE_DEPTH = 32
 
@@ -57,6 +58,8 @@ CARR_F = 0x180
 CODE_K = 0x200
 CH_STATUS = 0x280
 CH_LOCK = 0x300
+SPM_CFG = 0x380
+SPM_STATUS = 0x400
 
 IRQ_BITSYNC = 3
 IRQ_HO_DONE = 4
@@ -64,14 +67,16 @@ IRQ_HO_ERR = 5
 IRQ_EPOCH = 6
 IRQ_BROKEN = 7
 IRQ_DROP = 8
+IRQ_SIDE_PEAK = 9
 MODE = 7
+CH_CONFIG = 8
 
 INPUTS = ("ctl_rb_req", "ctl_rb_write", "ctl_rb_addr", "ctl_rb_wdata", "fe_tick", "fe_evt_gap_a", "fe_evt_gap_b",
           "ctl_job_start", "ctl_job_desc", "ctl_job_seq", "ctl_rpt_tap_valid", "ctl_rpt_tap_idx",
           "ctl_rpt_tap_word", "trk_dump_valid", "trk_dump_ch", "trk_dump_gen", "trk_dump_tick", "trk_dump_ms",
           "trk_dump_flags", "trk_dump_epoch", "trk_dump_e_i", "trk_dump_e_q", "trk_dump_p_i", "trk_dump_p_q", "trk_dump_l_i",
           "trk_dump_l_q", "trk_dump_carr_freq", "trk_dump_code_freq", "trk_gen", "trk_ho_ack", "trk_ho_err",
-          "trk_epoch_done")
+          "trk_epoch_done", "trk_dump_boc", "trk_dump_ve_i", "trk_dump_ve_q", "trk_dump_vl_i", "trk_dump_vl_q")
 
 
 class Env:
@@ -84,6 +89,10 @@ class Env:
         self.bitsyncs = []
         self.bumps = []
         self.loads = []
+        self.jumps = []
+        self.jump_cycles = []
+        self.cycle = 0
+        self.pop_cycle = 0
 
     async def start(self, cycles=400000):
         dut = self.dut
@@ -103,20 +112,25 @@ class Env:
         while True:
             await RisingEdge(dut.clk_core)
             await ReadOnly()
+            self.cycle += 1
             if not int(dut.core_rst_n.value):
                 continue
+            if int(dut.head_pop.value):
+                self.pop_cycle = self.cycle
             if int(dut.lpa_nco_valid.value):
                 self.updates.append((int(dut.lpa_nco_ch.value), int(dut.lpa_nco_gen.value),
                                      int(dut.lpa_nco_carr_freq.value), int(dut.lpa_nco_code_freq.value)))
             if int(dut.lpa_bitsync_valid.value):
                 self.bitsyncs.append((int(dut.lpa_bitsync_ch.value), int(dut.lpa_bitsync_ms.value)))
+            if int(dut.lpa_jump_valid.value):
+                self.jump_cycles.append(self.cycle - self.pop_cycle)
+                self.jumps.append((int(dut.lpa_jump_ch.value), int(dut.lpa_jump_gen.value),
+                                   int(dut.lpa_jump_dir.value)))
             if int(dut.lpa_gen_bump.value):
                 ch = int(dut.lpa_gen_bump_ch.value)
                 self.bumps.append(ch)
                 self.gens[ch] = (self.gens[ch] + 1) % 16
-                await RisingEdge(dut.clk_core)
-                self.drive_gens()
-                continue
+                cocotb.start_soon(self.drive_gens_next())
             if int(dut.lpa_ho_valid.value):
                 self.loads.append(dict(ch=int(dut.lpa_ho_ch.value), tick=int(dut.lpa_ho_tick.value),
                                        chip=int(dut.lpa_ho_chip.value),
@@ -124,6 +138,10 @@ class Env:
                                        code_freq=int(dut.lpa_ho_code_freq.value),
                                        carr_freq=int(dut.lpa_ho_carr_freq.value),
                                        carr_phase=int(dut.lpa_ho_carr_phase.value)))
+
+    async def drive_gens_next(self):
+        await RisingEdge(self.dut.clk_core)
+        self.drive_gens()
 
     def drive_gens(self):
         self.dut.trk_gen.value = sum(g << (4 * c) for c, g in enumerate(self.gens))
@@ -159,8 +177,9 @@ class Env:
         dut.trk_dump_ms.value = d.ms
         dut.trk_dump_flags.value = d.flags
         dut.trk_dump_epoch.value = d.epoch
-        for name in ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q"):
-            getattr(dut, "trk_dump_" + name).value = getattr(d, name) & MASK32
+        for name in ("e_i", "e_q", "p_i", "p_q", "l_i", "l_q", "ve_i", "ve_q", "vl_i", "vl_q"):
+            getattr(dut, "trk_dump_" + name).value = getattr(d, name, 0) & MASK32
+        dut.trk_dump_boc.value = int(getattr(d, "boc", False))
         dut.trk_dump_carr_freq.value = d.carr_freq
         dut.trk_dump_code_freq.value = d.code_freq
         await RisingEdge(dut.clk_core)
@@ -721,12 +740,12 @@ async def handoff(dut):
         assert await env.read(HO_CARR_FREQ) == want.carr_freq
         assert (await env.read(HO_STATUS)) & 1 == 1
         bumps = len(env.bumps)
-        err = [3, 1, 2, 0][trial % 4]
+        err = [3, 1, 2, 0, 4, 3, 2, 0][trial]
         await env.write(IRQ_STATUS, (1 << IRQ_HO_DONE) | (1 << IRQ_HO_ERR))
         await answer(env, err)
         status = await env.read(HO_STATUS)
         assert status & 1 == 0
-        assert status >> 4 & 7 == [MODE, model.BUSY_CH, model.LATE, model.TAKEN][trial % 4]
+        assert status >> 4 & 0xF == [model.TAKEN, model.BUSY_CH, model.LATE, MODE, CH_CONFIG][err]
         irq = await env.read(IRQ_STATUS)
         assert irq >> (IRQ_HO_DONE if err == 0 else IRQ_HO_ERR) & 1
         assert not irq >> (IRQ_HO_ERR if err == 0 else IRQ_HO_DONE) & 1
@@ -785,10 +804,10 @@ async def time_base(dut):
     await env.idle(2)
     assert int(dut.lpa_epoch_arm.value) == 0
     # holes and read-only registers
-    for addr in (0x070, 0x0C0, 0x380, 0x160, 0xFFC):
+    for addr in (0x070, 0x0C0, 0x3E0, 0x460, 0x480, 0x160, 0xFFC):
         _, err = await env.access(addr)
         assert err, f"read of hole 0x{addr:03x} accepted"
-    for addr in (DROP_COUNT, DUMP_COUNT, HO_STATUS, CH_STATUS, CH_LOCK + 4):
+    for addr in (DROP_COUNT, DUMP_COUNT, HO_STATUS, CH_STATUS, CH_LOCK + 4, SPM_STATUS + 4):
         _, err = await env.access(addr, 1)
         assert err, f"write to read-only 0x{addr:03x} accepted"
     assert await env.read(PL_CFG) == 0x10000800
@@ -822,3 +841,280 @@ async def reset_in_traffic(dut):
     await env.dump(d)
     await env.idle(400)
     assert env.updates[updates_before:] == [(2, 0) + tuple(out.update)]
+
+
+def boc_dump(ch, gen, p, ve, vl, ms=1, flags=0, epoch=1, boc=True, rng=None):
+    """A BOC dump with given prompt, very early and very late pairs and small early and late sums."""
+    rng = rng or random.Random(ch)
+    return SimpleNamespace(ch=ch, gen=gen, ms=ms, flags=flags, epoch=epoch, boc=boc,
+                           p_i=p[0], p_q=p[1], ve_i=ve[0], ve_q=ve[1], vl_i=vl[0], vl_q=vl[1],
+                           e_i=p[0] // 2, e_q=p[1] // 2, l_i=p[0] // 2, l_q=p[1] // 2,
+                           carr_freq=rng.getrandbits(32), code_freq=rng.getrandbits(32))
+
+
+def noisy_boc_dump(rng, ch, gen, amplitude, side, epoch):
+    """Prompt of the given amplitude; side 0 puts the main peak on VE, 1 on VL, None on the prompt."""
+    a = amplitude
+    level = [0.5 * a, 0.5 * a, a]
+    if side is not None:
+        level = [a, 0.5 * a, 0.5 * a] if side == 0 else [0.5 * a, a, 0.5 * a]
+    ve, vl, p = [(clamp32(rng.gauss(x, a / 6)), clamp32(rng.gauss(0, a / 6))) for x in level]
+    return boc_dump(ch, gen, p, ve, vl, epoch=epoch, rng=rng)
+
+
+async def configure_monitor(env, la, ch, on=True, window=1, margin=0):
+    la.monitor.configure(ch, on, window, margin)
+    await env.write(SPM_CFG + 4 * ch, la.monitor.cfg_word(ch))
+    assert await env.read(SPM_CFG + 4 * ch) == la.monitor.cfg_word(ch)
+
+
+async def send_all(env, la, dumps, spacing=300):
+    """Sends every dump, spaced so that the queue stays empty, and returns the model's outcomes."""
+    outcomes = []
+    for d in dumps:
+        outcomes.append((d, la.handle(d, env.gens[d.ch])))
+        await env.dump(d)
+        await env.idle(spacing)
+    await env.idle(400)
+    return outcomes
+
+
+def expected_side_peaks(outcomes):
+    events = [(d.ch, out.side_peak) for d, out in outcomes if out.side_peak is not None]
+    jumps = [out.side_peak.jump for _, out in outcomes if out.side_peak is not None and out.side_peak.jump]
+    return events, jumps
+
+
+async def check_monitor_status(env, la, channels):
+    for ch in channels:
+        got = await env.read(SPM_STATUS + 4 * ch)
+        want = la.monitor.status[ch].word()
+        assert got == want, f"SPM_STATUS{ch} 0x{got:03x} against 0x{want:03x}"
+
+
+@cocotb.test()
+async def side_peak_wins(dut):
+    """Windows of eight noisy dumps where VE wins, where VL wins and where the prompt holds, on three channels."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(21)
+    la = model.LoopAssist()
+    epochs = Epochs()
+    await env.write(IRQ_ENABLE, 1 << IRQ_SIDE_PEAK)
+    for ch in (2, 3, 4):
+        await configure_monitor(env, la, ch, window=8, margin=64)
+    dumps = []
+    for n in range(48):
+        for ch, side in ((2, 0), (3, 1), (4, None)):
+            amplitude = (3000, 250000, 40)[n % 3] if ch == 4 else 3000 + 100 * n
+            dumps.append(noisy_boc_dump(rng, ch, 0, amplitude, side, epochs.take(ch, 1)))
+    outcomes = await send_all(env, la, dumps)
+    events, jumps = expected_side_peaks(outcomes)
+    assert [j for j in jumps if j[0] == 2] == [(2, 0, 0)] * 6, f"reference VE jumps {jumps}"
+    assert [j for j in jumps if j[0] == 3] == [(3, 0, 1)] * 6, f"reference VL jumps {jumps}"
+    assert env.jumps == jumps, f"jumps {env.jumps} against {jumps}"
+    await check_monitor_status(env, la, range(CHANNELS))
+    assert await env.read(IRQ_STATUS) >> IRQ_SIDE_PEAK & 1
+    assert int(dut.lpa_irq.value) == 1
+    await env.write(IRQ_STATUS, 1 << IRQ_SIDE_PEAK)
+    await env.idle(2)
+    assert int(dut.lpa_irq.value) == 0
+    dut._log.info("%d events, jumps %s", len(events), env.jumps)
+
+
+@cocotb.test()
+async def side_peak_under_override(dut):
+    """A winning window under override raises the event and records it, and asks for no jump."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(22)
+    la = model.LoopAssist()
+    epochs = Epochs()
+    ch = 6
+    await configure_monitor(env, la, ch, window=4, margin=32)
+    await env.write(OVERRIDE, 1 << ch)
+    la.bump(ch, env.gens[ch])
+    la.override = 1 << ch
+    await env.idle(10)
+    assert env.gens[ch] == 1
+    dumps = [noisy_boc_dump(rng, ch, env.gens[ch], 5000, 1, epochs.take(ch, 1)) for _ in range(12)]
+    outcomes = await send_all(env, la, dumps)
+    events, jumps = expected_side_peaks(outcomes)
+    assert len(events) == 3 and not jumps, f"reference events {events}, jumps {jumps}"
+    assert env.jumps == []
+    assert await env.read(SPM_STATUS + 4 * ch) == 3 | 1 << 8 | 1 << 9
+    await check_monitor_status(env, la, [ch])
+    assert await env.read(IRQ_STATUS) >> IRQ_SIDE_PEAK & 1
+    # released: the next winning window asks for the jump, with the new generation
+    await env.write(OVERRIDE, 0)
+    la.bump(ch, env.gens[ch])
+    la.override = 0
+    await env.idle(10)
+    dumps = [noisy_boc_dump(rng, ch, env.gens[ch], 5000, 0, epochs.take(ch, 1)) for _ in range(4)]
+    outcomes = await send_all(env, la, dumps)
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 2, 0)], f"reference jumps {jumps}"
+    assert env.jumps == jumps
+    assert await env.read(SPM_STATUS + 4 * ch) == 4
+
+
+@cocotb.test()
+async def side_peak_margin_limit(dut):
+    """Side sums exactly at the margin do not win, one unit more does; both sides winning takes the larger."""
+    env = Env(dut)
+    await env.start(1000000)
+    la = model.LoopAssist()
+    ch = 9
+    # 256 x (256^2 + 512^2) = (256 + 64) x 512^2, with shift 0 since every value is below 4,096
+    at_limit = ((512, 0), (256, 512), (0, 0))
+    past_limit = ((512, 0), (256, 513), (0, 0))
+    both = ((512, 0), (256, 520), (600, 0))
+    cases = [(1, 64, at_limit, None), (1, 64, past_limit, 0), (1, 64, both, 1),
+             (3, 64, at_limit, None), (3, 64, past_limit, 0), (1, 0, ((7, 0), (7, 0), (0, 7)), None)]
+    epoch = 1
+    for window, margin, (p, ve, vl), want in cases:
+        await configure_monitor(env, la, ch, window=window, margin=margin)
+        dumps = []
+        for _ in range(window):
+            dumps.append(boc_dump(ch, env.gens[ch], p, ve, vl, epoch=epoch))
+            epoch = (epoch + 1) % 20
+        jumps_before = len(env.jumps)
+        outcomes = await send_all(env, la, dumps)
+        _, jumps = expected_side_peaks(outcomes)
+        reference = [(ch, 0, want)] if want is not None else []
+        assert jumps == reference, f"window {window}, margin {margin}: reference {jumps}"
+        assert env.jumps[jumps_before:] == jumps, f"window {window}, margin {margin}: {env.jumps[jumps_before:]}"
+    await check_monitor_status(env, la, [ch])
+    assert await env.read(SPM_STATUS + 4 * ch) == 3
+    assert env.jump_cycles == [JUMP_CYCLES] * 3, f"request after {env.jump_cycles} cycles"
+
+
+@cocotb.test()
+async def side_peak_window_restarts(dut):
+    """A generation change, a JUMP flag, a gap, a stale dump, a non-BOC dump and ON cleared each restart the window."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(23)
+    la = model.LoopAssist()
+    epochs = Epochs()
+    ch = 12
+    await configure_monitor(env, la, ch, window=4, margin=16)
+
+    def strong(**kw):
+        d = noisy_boc_dump(rng, ch, env.gens[ch], 8000, 0, epochs.take(ch, 1))
+        for key, value in kw.items():
+            setattr(d, key, value)
+        return d
+
+    # three dumps, then a start in mgn_trk (a new generation), then four more: one window closes
+    outcomes = await send_all(env, la, [strong() for _ in range(3)])
+    env.gens[ch] = (env.gens[ch] + 1) % 16
+    env.drive_gens()
+    await env.idle(5)
+    outcomes += await send_all(env, la, [strong() for _ in range(3)])
+    assert env.jumps == [], "a window closed across a generation change"
+    outcomes += await send_all(env, la, [strong()])
+    assert env.jumps == [(ch, 1, 0)]
+    # each interruption after three dumps leaves the next three without a window close, and the fourth closes it
+    interruptions = [dict(flags=0x10), dict(flags=0x01), dict(gen=(env.gens[ch] + 15) % 16), dict(boc=False)]
+    for kw in interruptions:
+        before = len(env.jumps)
+        outcomes += await send_all(env, la, [strong() for _ in range(3)] + [strong(**kw)] + [strong() for _ in range(3)])
+        assert len(env.jumps) == before, f"window closed across {kw}"
+        outcomes += await send_all(env, la, [strong()])
+        assert len(env.jumps) == before + 1, f"no window close after {kw}"
+    before = len(env.jumps)
+    outcomes += await send_all(env, la, [strong() for _ in range(2)])
+    await configure_monitor(env, la, ch, on=False, window=4, margin=16)
+    outcomes += await send_all(env, la, [strong() for _ in range(2)])
+    await configure_monitor(env, la, ch, window=4, margin=16)
+    outcomes += await send_all(env, la, [strong() for _ in range(3)])
+    assert len(env.jumps) == before, "window closed across ON cleared"
+    outcomes += await send_all(env, la, [strong()])
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 1, 0)] * 6, f"reference jumps {jumps}"
+    assert env.jumps == jumps
+    await check_monitor_status(env, la, [ch])
+
+
+@cocotb.test()
+async def side_peak_random(dut):
+    """Random BOC dumps on eight channels with random windows, margins, flags, stale dumps and an override."""
+    env = Env(dut)
+    await env.start(2000000)
+    rng = random.Random(24)
+    la = model.LoopAssist()
+    epochs = Epochs()
+    channels = range(8)
+    for ch in channels:
+        await configure_monitor(env, la, ch, on=rng.random() < 0.9, window=rng.choice([0, 1, 2, 5, 16]),
+                                margin=rng.randrange(256))
+    await env.write(OVERRIDE, 1 << 5)
+    la.bump(5, env.gens[5])
+    la.override = 1 << 5
+    await env.idle(10)
+    amplitude = [rng.choice([30, 3000, 200000, 5e7]) for _ in channels]
+    outcomes = []
+    for n in range(600):
+        ch = rng.choice(channels)
+        side = rng.choice([0, 1, None, None])
+        gen = env.gens[ch] if rng.random() < 0.97 else (env.gens[ch] + 1) % 16
+        d = noisy_boc_dump(rng, ch, gen, amplitude[ch] * rng.uniform(0.3, 3), side, epochs.take(ch, 1))
+        d.flags = rng.choice([0] * 20 + [1, 2, 0x10])
+        d.boc = rng.random() < 0.95
+        outcomes.append((d, la.handle(d, env.gens[ch])))
+        await env.dump(d)
+        await env.idle(rng.choice([1, 5, 300, 400]))
+    await env.idle(3000)
+    events, jumps = expected_side_peaks(outcomes)
+    assert env.jumps == jumps, f"{len(env.jumps)} jumps against {len(jumps)}"
+    assert not any(j[0] == 5 for j in env.jumps), "jump under override"
+    await check_monitor_status(env, la, channels)
+    updates, _ = expected_updates(outcomes)
+    assert env.updates == updates
+    dut._log.info("%d events, %d jumps", len(events), len(jumps))
+
+
+@cocotb.test()
+async def symbol_length_dumps(dut):
+    """4 and 10 ms aligned dumps: bit sync set at edge 0 without a decision pulse, C/N0 with T = 4 and 10."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(25)
+    la = model.LoopAssist()
+    await program_coefficients(env, la, rng, [14, 15])
+    await env.write(LOCK_CFG, 0x00030202)
+    la.settings.cn_log2w, la.settings.bs_min, la.settings.pl_shift = 2, 3, 2
+    await env.write(IRQ_ENABLE, 1 << IRQ_BITSYNC)
+    outcomes = []
+    prompts = {14: [], 15: []}
+    epoch = {14: 1, 15: 1}
+    for n in range(12):
+        for ch, ms in ((14, 4), (15, 10)):
+            sign = rng.choice((-1, 1))
+            d = make_dump(rng, ch, 0, 20000, sign, ms=ms, flags=0b0110, epoch=epoch[ch])
+            epoch[ch] = (epoch[ch] + 1) % 20
+            prompts[ch].append((d.p_i, d.p_q))
+            outcomes.append((d, la.handle(d, 0)))
+            await env.dump(d)
+            await env.idle(300)
+        if n == 0:
+            for ch in (14, 15):
+                status = await env.read(CH_STATUS + 4 * ch)
+                assert status >> 2 & 1 and (status >> 4) & 0x1F == 0, f"channel {ch} status 0x{status:08x}"
+            assert await env.read(BITSYNC_EVT) == (1 << 14) | (1 << 15)
+            assert await env.read(IRQ_STATUS) >> IRQ_BITSYNC & 1
+    await env.idle(500)
+    updates, bitsyncs = expected_updates(outcomes)
+    assert env.bitsyncs == [] and bitsyncs == [], "a symbol channel sent a bit-sync decision"
+    assert env.updates == updates
+    assert sum(1 for _, out in outcomes if "bitsync" in out.events) == 2
+    await check_status(env, la, [14, 15])
+    for ch, ms in ((14, 4), (15, 10)):
+        s1, s2, s3 = reference_window(prompts[ch][8:12])
+        want = reference_cn0(s1 * s1, s2 * 4 - s1 * s1 - s3 * s3, ms)
+        status = await env.read(CH_STATUS + 4 * ch)
+        assert status >> 16 == want, f"channel {ch}: CN0 {status >> 16} against {want} from the definition"
+    # the C/N0 term of 4 and 10 ms against 1 ms: the same window reads 6.0 and 10.0 dB lower
+    assert reference_cn0(10**6, 10**4, 4) == reference_cn0(10**6, 10**4, 1) - (7680 - 6139)
+    assert reference_cn0(10**6, 10**4, 10) == reference_cn0(10**6, 10**4, 1) - (7680 - 5120)
