@@ -473,16 +473,24 @@ Timing and state
 ~~~~~~~~~~~~~~~~
 
 The monitor is ``mgn_lpa_spm``, beside the engine. It takes the dump in the
-cycle it leaves the queue, reads the channel's window from a single-port
-24x128 RAM, squares the six values on its own 16x16 multiplier, forms
-(256 + M) × S_P by eight shift-and-add steps and writes the window back.
-A request leaves 31 cycles after the dump left the queue. The engine needs
-more than that for every dump the monitor counts, so the monitor is always
-free for the next one. The sums sit in a RAM because they are touched once
-per dump and 24 × 128 bits of flops with a 24-way read mux would cost far
-more area than the macro. The window-open flags (24 bits) sit in flops, so
-a stale dump empties a window in one cycle without a RAM write, and so does
-``SPM_STATUS``, which the registers read directly.
+cycle it leaves the queue, reads the channel's window word (128 bits) from
+the single-port RAM wrapper, squares the six values on its own 16x16
+multiplier (one square a cycle, each added two cycles later), forms
+(256 + M) × S_P by eight shift-and-add steps and writes the window back. A
+request leaves 20 cycles after the dump left the queue, and a dump that
+closes no window is done after 12. The engine needs more than 20 cycles
+for every dump the monitor counts, so the monitor is always free for the
+next one, and only stale and uncounted dumps, which need no RAM access, can
+follow sooner.
+
+The window words go through the RAM wrapper rather than into hand-written
+flops because they are touched once per dump, through one read and one
+write port. At 24 × 128 bits the wrapper builds them from flops in every
+build, below its macro threshold, so the choice costs no area against plain
+flops and would take a macro unchanged if the words grew. The window-open
+flags (24 bits) are separate flops, so a stale or uncounted dump empties a
+window in one cycle without a RAM write. ``SPM_STATUS`` also sits in flops,
+which the registers read directly.
 
 Time base
 ---------
@@ -694,7 +702,8 @@ sequential multipliers (23 cycles, side by side). The leading-one
 detection, the table, the difference, the scaling and the sum with the clamp
 then take one cycle each. The checker asserts the bounds of 300 cycles for
 the NCO update and 400 cycles per dump, which leave room for the 24 dumps
-per millisecond many times over.
+per millisecond many times over. The side-peak monitor runs beside the
+engine and adds no cycles to a dump.
 
 Per-channel state
 -----------------
@@ -704,7 +713,8 @@ The integrators, the FLL history and the C/N0 sums of the 24 channels
 read when a dump leaves the queue and written back when it is done. The
 lock flags, lock average, CN0 value, bit-sync histogram, the generation last
 seen and the noted ``OVERRIDE`` generations sit in flops, which the
-registers read directly. The queue's lost flags sit beside the queue.
+registers read directly. The queue's lost flags sit beside the queue, and
+the side-peak windows have their own RAM (see Side-peak monitor).
 
 Structure
 ---------
@@ -747,10 +757,11 @@ the hand-off unit's start tick. The estimate puts the period of the unit at
 every step of the C/N0 pipeline is shorter than that. It came to 87,926
 cells, 15,429 of them registers, with four single-port 64x64 macros for the
 state words (248 bits a channel) and nine two-port 64x32 macros for the
-queue (280 bits a dump). Before the change the same run gave 86,927 cells
+queue (then 280 bits a dump, now 410, which takes 13). Before the change the same run gave 86,927 cells
 and 7.07 ns of slack. The run used the synthesis script of ``make synth`` on
 the unit bench's file list (``dv/tests/lpa/lpa.f``), by hand. No layout was
-run.
+run, and synthesis has not been run again since the side-peak monitor and
+the wider queue were added.
 
 Verification
 ------------
@@ -767,7 +778,7 @@ dumps of two channels arrive, checks ``QUEUE``, ``DUMP_COUNT``,
 ``DROP_COUNT`` and the ``DROP`` status, releases it and then runs on until
 bit sync decides. It checks every NCO update (the dumps after the loss have
 no FLL term) and that the decision lands on the edge the stimulus put at
-epoch 7. The hand-off test answers with every error code, 3 included, and
+epoch 7. The hand-off test answers with every error code, 3 and 4 included, and
 checks ``RESULT`` and both interrupt bits. The top-level tracking tests close the loops through
 ``mgn_trk`` and check the epochs on both streams, the override and release,
 the hand-off from an outer rotation bin against the review's half-sample
@@ -796,6 +807,28 @@ their shift and saturation, ten random windows and a 256-dump window with
 num near 2^44. It also reads ``CLOCK`` against the reset thresholds and
 measures the engine's time for every dump against the figures in
 Throughput and latency.
+
+Six tests cover the side-peak monitor and symbol-length dumps, with every
+jump request and ``SPM_STATUS`` word compared with the model's monitor.
+``side_peak_wins`` runs windows of eight noisy dumps where VE wins, where VL
+wins and where the prompt holds. ``side_peak_under_override`` checks that a
+win under override records the event with no request, and that the request
+after the release carries the new generation. ``side_peak_margin_limit``
+places side sums exactly on the margin and one unit past it, in windows of
+one and three dumps, takes both sides winning, and measures the 20 cycles
+from the queue to the request. ``side_peak_window_restarts`` checks that a
+generation change, the ``JUMP`` flag, a gap, a stale dump, a non-BOC dump
+and ``ON`` cleared each restart the window. ``side_peak_random`` runs 600
+random dumps on eight channels with one under override and also compares
+every NCO update. ``symbol_length_dumps`` sends aligned 4 and 10 ms dumps
+and checks ``BITSYNC`` with ``BS_MS`` 0 and no decision pulse, the NCO
+updates, and the C/N0 of the last window against the bench's own C/N0
+reference. A bound checker on ``mgn_lpa_spm`` holds that a jump request
+follows only a winning window end, never under override, with the window's
+generation and the channel's current one unless it moved after the dump
+left the queue, that the window sums never wrap and stay below
+255 × 2^29, that a counted dump finds the monitor idle and is done within
+25 cycles, and that a request always comes with its event.
 
 Results
 ~~~~~~~
