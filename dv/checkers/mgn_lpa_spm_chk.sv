@@ -82,11 +82,11 @@ module mgn_lpa_spm_chk (
 
   // jump requests
   jump_only_after_win :
-  assert property (lpa_jump_valid |-> $past(state == Compare && win && ch == lpa_jump_ch))
+  assert property (lpa_jump_valid |-> $past(state == Compare && win) && $past(ch) == lpa_jump_ch)
   else $error("mgn_lpa_spm: jump request for channel %0d without a winning window end", lpa_jump_ch);
 
   jump_never_under_override :
-  assert property (lpa_jump_valid |-> !$past(cfg_override[lpa_jump_ch]))
+  assert property (lpa_jump_valid |-> !(($past(cfg_override) >> lpa_jump_ch) & 24'd1))
   else $error("mgn_lpa_spm: jump request for channel %0d under override", lpa_jump_ch);
 
   jump_window_generation :
