@@ -845,7 +845,14 @@ machine shared with other simulations.
 
    * - Run
      - Outcome
-   * - ``make test-lpa``
+   * - ``make test-lpa`` (after the side-peak monitor and symbol-length
+       dumps, with the monitor's bound checker in)
+     - All 16 tests pass (about 80 s of run time) with no checker error.
+       ``side_peak_random`` compared 129 jump requests and 133 events with
+       the model. An earlier run of the same tests raised checker errors on
+       every request, from the checker reading the request's channel one
+       cycle late, which was corrected in the checker.
+   * - ``make test-lpa`` (before)
      - All ten tests pass (111 s of run time). ``cn0_in_db_hz``
        measured 128 cycles per dump and 158 for a window close, and it fails
        on the divider form of the estimate (CN0 37,632 for 11,436 on its
