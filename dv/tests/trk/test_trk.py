@@ -28,10 +28,15 @@ def latch_from(chip, code, cycles, carr):
 
 
 async def read_latch(env, channel):
-    """The four latch words of a channel, LATCH_CARR last."""
+    """The four latch words of a channel, LATCH_CARR last, with the whole overlay period from LATCH_PERIOD."""
     chip = await env.read(LATCH_CHIP + 4 * channel)
-    return latch_from(chip, await env.read(LATCH_CODE + 4 * channel), await env.read(LATCH_CYCLES + 4 * channel),
-                      await env.read(LATCH_CARR + 4 * channel))
+    latch = latch_from(chip, await env.read(LATCH_CODE + 4 * channel), await env.read(LATCH_CYCLES + 4 * channel),
+                       await env.read(LATCH_CARR + 4 * channel))
+    period = await env.read(LATCH_PERIOD + 4 * channel)
+    assert period & 0x1F == latch.period and period < 2048, \
+        f"channel {channel}: LATCH_PERIOD {period} against LATCH_CHIP period {latch.period}"
+    latch.period = period
+    return latch
 
 
 async def pulse_handoff(env, channel, s):
@@ -448,9 +453,13 @@ async def overrun_and_dump_page(dut):
 
     # let several dumps close unread
     await scenario.wait_tick(12_000)
-    status = await env.read(reg(11, "STATUS"))
-    page = await read_dump(env, 11)
-    assert page is not None, "a dump closed between the two DUMP_SEQ reads"
+    # firmware repeats the reads when a dump closed between the two DUMP_SEQ reads
+    for _ in range(3):
+        status = await env.read(reg(11, "STATUS"))
+        page = await read_dump(env, 11)
+        if page is not None:
+            break
+    assert page is not None, "a dump closed between the two DUMP_SEQ reads three times running"
     seq = page["seq"]
     assert seq >= 4, f"only {seq} dumps closed by tick 12000"
     overruns = status >> 16
@@ -1048,9 +1057,11 @@ def memory_plan(channel, rng, start_tick, cosine, length=300, overlay_len=7, bas
     image = boc.Memory()
     words = image.load(base, code)
     words.update(image.load(overlay_base, overlay))
+    # start well into the overlay, so that a long one has its period above 31
+    periods = int(rng.integers(overlay_len // 2, overlay_len)) if overlay_len > 32 else 0
     signal = trksig.memory_code(code, boc_k=2, boc_cos=cosine, overlay=overlay, chip_rate=steps * rate_hz,
-                                cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000), code_phase=rng.uniform(0, length),
-                                carrier_phase=rng.random())
+                                cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000),
+                                code_phase=rng.uniform(0, length) + periods * length, carrier_phase=rng.random())
     s = trk.start_for(signal, start_tick, rate_hz)
     s.code_freq = code_rate_word(steps)
     fields = boc.memory_fields(length, base, overlay_base, overlay_len, boc_k=2, boc_cos=cosine)
@@ -1063,20 +1074,26 @@ def memory_plan(channel, rng, start_tick, cosine, length=300, overlay_len=7, bas
 @cocotb.test()
 @watchdog(80_000)
 async def boc_memory_code(dut):
-    """BOC(1,1) memory codes with memory overlays, sine and cosine, dumps bit-exact with the model."""
+    """BOC(1,1) memory codes with memory overlays, sine and cosine, dumps bit-exact with the model, and an
+    overlay of 100 bits whose period, above 31, is latched whole."""
     env, rng, scenario = await open_scenario(dut, "boc_memory", 16, 0, 16_000)
     signals = []
-    for channel, cosine, base, overlay_base in ((9, False, 0x100, 0x40), (17, True, 0x1F00, 0x1FF0)):
+    for channel, cosine, base, overlay_base, overlay_len in ((9, False, 0x100, 0x40, 7),
+                                                             (17, True, 0x1F00, 0x1FF0, 100)):
         plan, signal, words = memory_plan(channel, rng, 900 + int(rng.integers(0, 200)), cosine, base=base,
-                                          overlay_base=overlay_base)
+                                          overlay_base=overlay_base, overlay_len=overlay_len)
         await load_memory(env, words)
         scenario.plans.append(plan)
         signals.append(signal)
     scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
     await scenario.program_and_start()
     scenario.play()
+    await scenario.epoch(12_009, [9, 17])
+    assert scenario.latches[12_009][1][17].period > 31, "the long overlay's latched period is not above 31"
     await scenario.finish()
     scenario.check_dumps(minimum=5)
+    scenario.check_latches()
 
 
 @cocotb.test()
