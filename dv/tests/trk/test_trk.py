@@ -7,10 +7,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeo
 from mgn_model import boc, cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
 from trk_env import CLOCK_PS, TrkEnv
-from trk_plan import (CMD, CMD_DIR, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS,
-                      LATCH_CARR, LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID, OP_JUMP,
-                      OP_START, OP_STOP, RATE_HZ, RUNNING, Plan, code_rate_word, command, compare_dumps, nh_bits,
-                      program, read_dump, reg, short_fields, short_signal, standard_fields, start)
+from trk_plan import (CMD, CMD_DIR, CMD_TICK_HI, CMD_TICK_LO, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE,
+                      IRQ_STATUS, LATCH_CARR, LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID,
+                      OP_JUMP, OP_START, OP_STOP, RATE_HZ, RUNNING, Plan, code_rate_word, command, compare_dumps,
+                      nh_bits, program, read_dump, reg, short_fields, short_signal, standard_fields, start)
 
 RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
 DRAIN = 200
@@ -1146,3 +1146,41 @@ async def memory_refusals(dut):
     await command(env, channel, OP_START, far)
     await env.cycles(4)
     assert await refuse_of(env, channel) == (REFUSE_MEM_OVL, count + 1), "OVL_MEM in mode 0 not refused"
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def jump_cancelled_by_stop(dut):
+    """A stop command taken in the cycle after a loop-assist jump request cancels the jump before it begins:
+    no slewed sample, no JUMP flag, JUMP_TICK and REFUSE untouched, dumps equal to the model without a jump
+    up to the stop tick."""
+    env, rng, scenario = await open_scenario(dut, "jump_stop", 17, 0, 16_000)
+    plan, signal = boc_plan(5, 0, trksig.RATE_20M, rng, 1000, 2, steps=0.2)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    scenario.plans.append(plan)
+    await scenario.program_and_start()
+    scenario.play()
+    channel = plan.channel
+    plan.stop_tick = 12_000
+    # The stop command moves the generation, so it comes less than a dump before the stop tick: a dump
+    # opened after it is discarded at the stop and never carries the new generation.
+    await scenario.wait_tick(plan.stop_tick - 300)
+    gen = (await env.read(reg(channel, "STATUS"))) >> 12 & 0xF
+    await env.write(CMD_TICK_LO, plan.stop_tick)
+    await env.write(CMD_TICK_HI, 0)
+
+    # the stop's request in one cycle, its decode with the jump request in the next, applied one later
+    await FallingEdge(env.clk)
+    dut.ctl_rb_addr.value = CMD
+    dut.ctl_rb_write.value = 1
+    dut.ctl_rb_wdata.value = channel | OP_STOP << 8
+    dut.ctl_rb_req.value = 1
+    await FallingEdge(env.clk)
+    dut.ctl_rb_req.value = 0
+    await pulse_jump(env, channel, gen, 0)
+    await env.cycles(60)
+    assert await env.read(reg(channel, "JUMP_TICK")) == 0, "a jump cancelled by a stop began"
+    assert await refuse_of(env, channel) == (0, 0), "the cancelled jump was counted as a refusal"
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=8)
+    assert not any(d.flags >> 4 & 1 for d in dumps), "a dump carries the JUMP flag"
