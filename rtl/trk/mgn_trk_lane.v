@@ -296,10 +296,11 @@ module mgn_trk_lane (
   wire s0_slewed;
   wire s0_jump_begin;
   wire jump_refused;
-  wire [2:0] jump_cancel = (start_valid ? (3'b001 << start_slot) : 3'b000) | ((stop_valid &&
-  `TRK_PICK3(state_q, stop_slot)
-  != TRK_IDLE) ? (3'b001 << stop_slot) : 3'b000);
-  wire [ 2:0] jump_clear = (s0_state != TRK_IDLE && s0_state_next == TRK_IDLE) ? (3'b001 << s0) : 3'b000;
+  wire [1:0] stop_state = `TRK_PICK3(state_q, stop_slot);
+  wire stop_taken = stop_valid && (stop_state != TRK_IDLE);
+  wire [2:0] jump_cancel = (start_valid ? (3'b001 << start_slot) : 3'b000) |
+      (stop_taken ? (3'b001 << stop_slot) : 3'b000);
+  wire [2:0] jump_clear = (s0_state != TRK_IDLE && s0_state_next == TRK_IDLE) ? (3'b001 << s0) : 3'b000;
 
   mgn_trk_jump u_jump (
       .clk           (clk),
