@@ -91,14 +91,15 @@ async def e1_like_segmented(tb, stream, seed_offset):
     log2n, segments = 10, 32
     half = 1 << (log2n - 1)
     period = segments * half
-    row = 5
+    row = 1
     code_phase = boc.E1_LENGTH * (1.0 - (row + 0.3) * half / period)
     sat = model_gen.Satellite(code=chips, cn0_dbhz=50.0, doppler=60.0, code_phase=code_phase, boc_k=2)
-    fe_samples = 5 * (4 * 4092 + 2 * 512) + 2000
-    t0, codes_i, codes_q, _, _ = await top_boc.capture_decimated(env, stream, model_fw.RATE_4M, [sat], fe_samples,
-                                                                 seed() + seed_offset + 1)
-    job = memory_job(boc.E1_LENGTH, base, model_fw.RATE_4M, log2n, stream=stream, chip_rate=1.023e6,
-                     win_start=row * half, win_len=half, start_tick=t0, tag=0xB8 + stream)
+    job = memory_job(boc.E1_LENGTH, base, model_fw.RATE_4M, log2n, stream=stream, win_start=row * half,
+                     win_len=half, tag=0xB8 + stream)
+    needed = model_segment.samples_needed(model_segment.descriptor(job, segments, BIN_HZ))
+    t0, codes_i, codes_q, _, _ = await top_boc.capture_decimated(env, stream, model_fw.RATE_4M, [sat],
+                                                                 5 * (needed + 100), seed() + seed_offset + 1)
+    job.start_tick = t0
     desc = model_segment.descriptor(job, segments, BIN_HZ)
     report, _ = await run_checked(env, fw, desc, codes_i, codes_q, codes.memory, segmented=True,
                                   timeout_cycles=3_000_000)
