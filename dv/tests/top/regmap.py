@@ -100,8 +100,9 @@ def parse_window(path):
         fields = cells[4] if len(cells) > 4 else ""
         if access not in ACCESS_TYPES:
             raise ValueError(f"{path}: unknown access type {access!r} for {name_text}")
-        reset = _parse_int(reset_text)
-        if reset is None:
+        # "undefined" (the code memory data) has no reset value to check, so it is kept as None
+        reset = None if reset_text == "undefined" else _parse_int(reset_text)
+        if reset is None and reset_text != "undefined":
             raise ValueError(f"{path}: reset value {reset_text!r} of {name_text} is not a number")
         array = re.fullmatch(r"(0x[0-9A-Fa-f]+) \+ (\d+)([a-z])", offset_text)
         if array:

@@ -13,6 +13,9 @@ UNMAPPED_WINDOWS = [window for window in range(16) if window << 12 not in regmap
 
 # write-only registers whose table refuses a write of zero with pslverr (CMD: OP 0)
 ZERO_WRITE_REFUSED = {("trk", "CMD")}
+# RW registers that do not hold what is written: MEM_DATA steps MEM_ADDR on every access, and a write
+# of MEM_WAIT clears it
+MEMORY_PORT = {("cgen", "MEM_DATA"), ("cgen", "MEM_WAIT")}
 
 
 def field_mask(fields):
@@ -69,7 +72,7 @@ async def reset_values(tb):
         expected = 0 if reg.access in ("WO", "W1P") else reg.reset
         if error:
             failures.append(f"{reg}: pslverr on read")
-        elif rdata != expected:
+        elif expected is not None and rdata != expected:
             failures.append(f"{reg}: read 0x{rdata:08x}, expected 0x{expected:08x}")
     for failure in failures:
         tb._log.error(failure)
@@ -84,6 +87,8 @@ async def access_types(tb):
     await quiet_start(env)
     failures = []
     for reg in all_registers(env):
+        if (reg.window, reg.name) in MEMORY_PORT:
+            continue
         before, _, _ = await env.apb.access(reg.address, False)
         if reg.access == "RW":
             mask = field_mask(reg.fields)
@@ -118,9 +123,31 @@ async def access_types(tb):
         elif reg.access == "W1P":
             if before != 0:
                 failures.append(f"{reg}: W1P register read 0x{before:08x}")
+    failures += await memory_port_access(env)
     for failure in failures:
         tb._log.error(failure)
     assert not failures, f"{len(failures)} access-type failures"
+
+
+
+async def memory_port_access(env):
+    failures = []
+    address, data, wait = (env.address("cgen", name) for name in ("MEM_ADDR", "MEM_DATA", "MEM_WAIT"))
+    for word, pattern in ((0x1FFF, 0xA5A5A5A5), (0x0123, 0xFFFFFFFF), (0x0124, 0x00000000)):
+        await env.apb.write(address, word)
+        await env.apb.write(data, pattern)
+        after_write = await env.apb.read(address)
+        await env.apb.write(address, word)
+        rdata, error, _ = await env.apb.access(data, False)
+        after_read = await env.apb.read(address)
+        step = (word + 1) % 8192
+        if error or rdata != pattern or after_write != step or after_read != step:
+            failures.append(f"MEM_DATA at word {word:#06x}: wrote 0x{pattern:08x}, read 0x{rdata:08x} "
+                            f"(pslverr {error}), MEM_ADDR {after_write:#x} and {after_read:#x} after, {step:#x} expected")
+    _, error, _ = await env.apb.access(wait, True, 0xFFFFFFFF)
+    if error or await env.apb.read(wait) != 0:
+        failures.append("MEM_WAIT does not read zero after a write")
+    return failures
 
 
 @cocotb.test()
@@ -247,7 +274,7 @@ async def c_header_matches(tb):
             continue
         rdata, error, _ = await env.apb.access(address, False)
         resets_checked += int(reset is not None)
-        if error or rdata != expected:
+        if error or (expected is not None and rdata != expected):
             failures.append(f"{reg}: design reads 0x{rdata:08x} (pslverr {error}) at the header's address")
     tb._log.info("header gives reset values for %d registers", resets_checked)
     missing = {}
