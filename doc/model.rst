@@ -84,6 +84,10 @@ Modules
        tables and excision ranges, in both layers
    * - ``scenario``
      - Ready-made signal and job pairs for tests and statistical runs
+   * - ``boc``
+     - Code memory image and chip packing, subcarrier signs in both layers,
+       MBOC waveforms, seeded stand-ins for memory codes and overlays, the
+       memory and subcarrier checks of a push and of a channel start
 
 Signal generator
 ----------------
@@ -134,6 +138,57 @@ convention (stage k in bit k − 1, first L chips as the initial state):
 ``ca_fields``, ``l5_fields``, ``l2c_fields``, ``test127_fields`` and
 ``test255_fields``. The L2C selection (``L2C_SEL``) is a unit register, so
 ``Generator`` takes it as a separate argument.
+
+Memory codes and subcarriers
+----------------------------
+
+No memory code ships with the block, so the model and the benches use
+seeded random chips of the standard lengths instead (``boc.e1_like`` for
+4,092 chips, ``boc.l1c_like`` for 10,230, ``boc.overlay_like`` for the
+25- and 1,800-bit overlays). ``boc.Memory`` holds the 8,192 words of the
+code memory, and ``Memory.load`` packs a chip sequence from a base word on
+with chip i in bit (i mod 32) of word base + i / 32, the last word padded
+with zeros. It returns the words it wrote as an ``{address: word}`` image,
+which the top bench writes through ``MEM_ADDR`` and ``MEM_DATA``.
+``pack_chips`` and ``unpack_words`` do the packing alone.
+
+``cgen.Generator`` takes the memory as a third argument (a ``Memory``, a
+dict of words or an array of 8,192 words). In mode 3 it reads the code from
+``MEM_BASE`` (``G1_TAPS`` [12:0]) and runs it as G1 alone. With ``OVL_EN``
+and ``OVL_MEM`` set, the overlay bit of period p is read from ``OVL_BASE``
+(``G2_TAPS`` [12:0]) modulo ``OVL_MLEN`` (``G1_RESET`` [11:0]), and
+``overlay_length`` gives the period count the overlay repeats after, so
+the tracking channel's overlay period runs over 11 bits. With ``OVL_MEM``
+clear the register overlay applies as in the other modes.
+``boc.memory_fields`` gives the generator fields of a memory code with an
+optional memory overlay and subcarrier.
+
+The subcarrier sign of a replica point is the bit rule of the BOC
+document: bit 8 of φ × ``BOC_K`` (plus 128 for cosine phasing) gives −1
+(``boc.subcarrier_sign``). The code block multiplies each point by the
+sign at φ = bits [27:20] of (g × ``CHIP_RATE``) mod 2^28, in plain and in
+segmented jobs. Each tracking tap multiplies its replica value by the sign
+at ((f >> 24) + δ_t) mod 256 (``Channel.tap_replica``). The
+floating-point layer uses the same square wave on the true chip fraction
+(``boc.subcarrier``).
+
+The signal generators take ``boc_k`` and ``boc_cos`` per satellite
+(``gen.Satellite``) or component (``trksig.Component``), or an MBOC kind
+in ``mboc``. ``cboc`` is the Galileo E1 waveform with the BOC(1,1) and
+BOC(6,1) parts weighted by √(10/11) and √(1/11), added on E1-B and
+subtracted on E1-C (*Galileo OS SIS ICD*, Section 2.3.3). ``tmboc`` puts
+BOC(6,1) on chips 0, 4, 6 and 29 of every 33 and BOC(1,1) on the others
+(*IS-GPS-800*, L1C pilot modulation). ``qmboc`` puts √(29/33) of BOC(1,1)
+in phase and √(4/33) of BOC(6,1) in quadrature (*BDS-SIS-ICD-B1C*, B1C
+pilot modulation). ``trksig.memory_code`` and ``trksig.mboc_signal`` build
+whole signals. ``floatmodel.mboc_loss_db`` gives the power a pilot loses
+in a BOC(1,1) replica. It returns 0.41 dB for CBOC, 1.12 dB for TMBOC and
+0.56 dB for QMBOC, the shares of 10/11, (29/33)² and 29/33.
+
+``firmware.refusal`` gives ``GEN_MODE`` 3 no ``GEN`` refusal and applies
+codes 21 to 24 after the others (``boc.push_refusal``).
+``trk.refusal`` gives the ``REFUSE`` reason of a channel start
+(``MEM_RANGE`` 3, ``MEM_OVL`` 4 and ``BOC_RATE`` 5, in that order).
 
 Firmware helpers
 ----------------
@@ -432,6 +487,15 @@ about 30 seconds on an idle machine.
    * - ``test_det_reference.py``
      - The vectorized grid against a cell-by-cell transcription of the
        detector table, in every mode, with saturating terms
+   * - ``test_boc.py``
+     - The BOC(1,1) sine and cosine signs on both sides of every sign
+       change, the bit rule against the half-period rule for K = 0 to 15,
+       code block phases, chip packing, memory chips and overlay bits across
+       the wrap of a code and an overlay of 32q + 1, the register overlay in
+       mode 3, an 1,800-bit channel overlay, the subcarrier in the code
+       block and in each tap, a BOC(1,1) channel whose VE and VL sit on the
+       side lobes, push and channel refusals at each limit and one past,
+       and the MBOC losses within 0.01 dB
    * - ``test_gen.py``
      - Signal and noise levels, code Doppler, data and overlay bits, tone
        power, AGC range, sample file round trip

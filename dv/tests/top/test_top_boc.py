@@ -28,12 +28,29 @@ async def run_checked(env, fw, desc, codes_i, codes_q, memory, segmented=False, 
     assert result.accepted, f"push refused with reason {result.reason}"
     (report,) = await fw.wait_reports(1, timeout_cycles=timeout_cycles)
     await fw.consume(1)
-    check_report(report, expected, desc, result.seq)
+    try:
+        check_report(report, expected, desc, result.seq)
+    except AssertionError as error:
+        raise AssertionError(f"{error} ({diagnose(report, desc, codes_i, codes_q, memory, segmented)})") from None
     words = env.mem.qwords(model_fw.unpack(desc, "dump_addr"), len(expected.dump))
     compare_dump(words, expected.dump, desc)
     env.log.info("report and %d dump words equal the model, peak point %d bin %d", len(words),
                  report.peaks[0].point, report.peaks[0].bin)
     return report, expected
+
+
+def diagnose(report, desc, codes_i, codes_q, memory, segmented):
+    """Which simpler replica the design's report matches, to help read a mismatch."""
+    variants = {"no subcarrier": top_boc.set_field(desc, "boc_k", 0),
+                "the other phasing": top_boc.set_field(desc, "boc_cos", 1 - model_fw.unpack(desc, "boc_cos"))}
+    for name, words in variants.items():
+        if segmented:
+            model = model_segment.run(words, codes_i, codes_q, model_job.generator(words, memory=memory))
+        else:
+            model = model_job.run(words, codes_i, codes_q, memory=memory)
+        if report.words[2:] == list(model.report)[2:]:
+            return f"the report equals the model with {name}"
+    return "no simpler replica explains the report"
 
 
 def memory_job(length, base, rate, log2n, boc_k=2, boc_cos=False, **values):
