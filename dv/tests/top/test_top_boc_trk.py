@@ -173,7 +173,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     desc = job.descriptor()
     codes_i, codes_q = top_fe.snapshot_codes(top.ports[0], top.setup.threshold)
     expected_job = model_job.run(desc, codes_i[offset:], codes_q[offset:], memory=codes.memory)
-    await top.env.apb.write(top_boc.MEM_WAIT, 0)
+    await top.env.apb.write(top_boc.MEM_WAIT, 0xFFFFFFFF)
     result = await top.fw.push(desc)
     assert result.accepted, f"memory-code job refused with reason {result.reason}"
 
