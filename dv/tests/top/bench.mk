@@ -14,7 +14,7 @@ top_TIMEOUT := 3000
 #
 # A group runs test_top_<group>, with dashes as underscores, unless top_GROUP_<group> names its module.
 # New modules go into TOP_GROUPS, longest first, so that the coverage run does not end on a long one.
-TOP_GROUPS := icm-gaps icm-sweeps icm-tones icm-restart gpcdd mcdd trk boc-trk trk-cn0 segmented boc review jobs corners perf \
+TOP_GROUPS := icm-gaps icm-sweeps icm-tones icm-restart gpcdd mcdd trk memcode-trk trk-cn0 segmented memcode review jobs corners perf \
               frontend errors scaling l2c queue
 top_GROUP_icm-sweeps := test_top_icm
 top_GROUP_gpcdd := test_top_gpc

@@ -5,7 +5,7 @@ import math
 import cocotb
 import numpy as np
 
-import top_boc
+import top_memcode
 import top_fe
 from mgn_model import boc, lpa, trk, trksig
 from mgn_model import firmware as model_fw
@@ -60,7 +60,7 @@ async def boc11_closed_loops(tb):
     top = TrackingTop(tb)
     await top.start(rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 7 + 31)
-    codes = top_boc.CodeSet(base=0x0200)
+    codes = top_memcode.CodeSet(base=0x0200)
     assist = lpa.LoopAssist()
     chosen = []
     signals = {0: [], 1: []}
@@ -71,7 +71,7 @@ async def boc11_closed_loops(tb):
         await top.set_coefficients(channel, coefficients)
         chosen.append((watched, signal, error))
         signals[stream].append(signal)
-    await top_boc.load_memory(top.env, codes.image)
+    await top_memcode.load_memory(top.env, codes.image)
     samples = 45_000
     await top.play(signals[0], signals[1], samples, rng)
     for watched, signal, error in chosen:
@@ -104,7 +104,7 @@ async def memory_overlays_across_the_wrap(tb):
     top = TrackingTop(tb)
     await top.start(rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 7 + 32)
-    codes = top_boc.CodeSet(base=0x1000)
+    codes = top_memcode.CodeSet(base=0x1000)
     short, short_signal = memory_channel(codes, 5, 0, 97, 0.2, top.rates[0], rng, overlay_len=boc.E1C_OVERLAY,
                                          dump_ms=5, epoch_ms=4)
     long, long_signal = memory_channel(codes, 18, 0, 33, 0.2, top.rates[0], rng, overlay_len=boc.L1C_OVERLAY,
@@ -114,7 +114,7 @@ async def memory_overlays_across_the_wrap(tb):
     at_start = long_signal.code_chips([local_start])[0] - long_signal.code_phase
     long_signal.code_phase = (1790 + 0.4) * 33 - at_start
     await top.lpa_write("OVERRIDE", 1 << short.channel | 1 << long.channel)
-    await top_boc.load_memory(top.env, codes.image)
+    await top_memcode.load_memory(top.env, codes.image)
     samples = 45_000
     await top.play([short_signal, long_signal], [], samples, rng)
     for watched, signal in ((short, short_signal), (long, long_signal)):
@@ -143,7 +143,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     top = TrackingTop(tb)
     await top.start(rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 7 + 33 + len(channels))
-    codes = top_boc.CodeSet(base=0x0040)
+    codes = top_memcode.CodeSet(base=0x0040)
     await top.lpa_write("OVERRIDE", sum(1 << c for c, _ in channels))
     chosen = []
     signals = {0: [], 1: []}
@@ -154,7 +154,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
         chosen.append((watched, signal))
         signals[stream].append(signal)
     job_chips, job_base = codes.code(1023, seed() + 340)
-    await top_boc.load_memory(top.env, codes.image)
+    await top_memcode.load_memory(top.env, codes.image)
     used = set(codes.image)
 
     samples = 40_000
@@ -173,7 +173,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     desc = job.descriptor()
     codes_i, codes_q = top_fe.snapshot_codes(top.ports[0], top.setup.threshold)
     expected_job = model_job.run(desc, codes_i[offset:], codes_q[offset:], memory=codes.memory)
-    await top.env.apb.write(top_boc.MEM_WAIT, 0xFFFFFFFF)
+    await top.env.apb.write(top_memcode.MEM_WAIT, 0xFFFFFFFF)
     result = await top.fw.push(desc)
     assert result.accepted, f"memory-code job refused with reason {result.reason}"
 
@@ -181,17 +181,17 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     free = [address for address in range(0x1800, 0x2000) if address not in used][:loads]
     written = {address: int(rng.integers(0, 2**32)) for address in free}
     apb_waits = []
-    for first, words in top_boc.runs(written):
-        await top.env.apb.write(top_boc.MEM_ADDR, first)
+    for first, words in top_memcode.runs(written):
+        await top.env.apb.write(top_memcode.MEM_ADDR, first)
         for word in words:
-            _, error, wait = await top.env.apb.access(top_boc.MEM_DATA, True, word)
+            _, error, wait = await top.env.apb.access(top_memcode.MEM_DATA, True, word)
             assert not error, "pslverr on a MEM_DATA write"
             apb_waits.append(wait)
-    back, waits = await top_boc.read_memory(top.env, free[0], len(free))
+    back, waits = await top_memcode.read_memory(top.env, free[0], len(free))
     apb_waits += waits
     bad = [f"{a:#06x}: {b:#010x} read, {written[a]:#010x} written" for a, b in zip(free, back) if b != written[a]]
     assert not bad, f"{len(bad)} words read back wrong, first {bad[0]}"
-    code_words, waits = await top_boc.read_memory(top.env, job_base, 32)
+    code_words, waits = await top_memcode.read_memory(top.env, job_base, 32)
     apb_waits += waits
     assert code_words == [codes.image[job_base + k] for k in range(32)], "code words read back wrong"
 
@@ -207,8 +207,8 @@ async def memory_traffic(tb, channels, loads, dump_ms):
             problems.append(f"channel {watched.channel}: only {len(watched.dumps)} dumps read")
         problems += top.compare_dumps(watched, top.model_run(watched).dumps)
     top.check_problems(problems)
-    waits = await top_boc.read_waits(top.env)
-    top.env.log.info("MEM_WAIT: %s; longest MEM_DATA answer %d wait states", dict(zip(top_boc.WAIT_FIELDS, waits)),
+    waits = await top_memcode.read_waits(top.env)
+    top.env.log.info("MEM_WAIT: %s; longest MEM_DATA answer %d wait states", dict(zip(top_memcode.WAIT_FIELDS, waits)),
                      max(apb_waits))
     # MEM_DATA is answered within 12 cycles (doc/regs), so at most 11 wait states after the setup cycle
     assert max(apb_waits) <= 11, f"MEM_DATA answered after {max(apb_waits)} wait states"
@@ -220,7 +220,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
 async def memory_access_while_generators_read(tb):
     """Two memory-mode channels and a memory-code job run while APB writes and reads 64 free words."""
     waits = await memory_traffic(tb, [(4, 0), (16, 1)], loads=64, dump_ms=1)
-    top_boc.check_waits(waits)
+    top_memcode.check_waits(waits)
 
 
 @cocotb.test()
@@ -229,7 +229,7 @@ async def all_channels_in_memory_mode(tb):
     """All 24 channels in memory mode started on one tick beside a memory-code job and 128 APB loads;
     MEM_WAIT at the end is within every bound of the code memory access table."""
     waits = await memory_traffic(tb, [(c, c % 2) for c in range(24)], loads=128, dump_ms=4)
-    top_boc.check_waits(waits)
+    top_memcode.check_waits(waits)
     assert waits[1] > 0, "MEM_WAIT shows no lane channel read with 24 channels running"
 
 

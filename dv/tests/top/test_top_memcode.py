@@ -2,7 +2,7 @@
 of memory codes and subcarriers at their limits."""
 import cocotb
 
-import top_boc
+import top_memcode
 from mgn_model import boc
 from mgn_model import firmware as model_fw
 from mgn_model import gen as model_gen
@@ -41,8 +41,8 @@ async def run_checked(env, fw, desc, codes_i, codes_q, memory, segmented=False, 
 
 def diagnose(report, desc, codes_i, codes_q, memory, segmented):
     """Which simpler replica the design's report matches, to help read a mismatch."""
-    variants = {"no subcarrier": top_boc.set_field(desc, "boc_k", 0),
-                "the other phasing": top_boc.set_field(desc, "boc_cos", 1 - model_fw.unpack(desc, "boc_cos"))}
+    variants = {"no subcarrier": top_memcode.set_field(desc, "boc_k", 0),
+                "the other phasing": top_memcode.set_field(desc, "boc_cos", 1 - model_fw.unpack(desc, "boc_cos"))}
     for name, words in variants.items():
         if segmented:
             model = model_segment.run(words, codes_i, codes_q, model_job.generator(words, memory=memory))
@@ -69,11 +69,11 @@ async def boc11_memory_code_4m(tb):
     fw = Firmware(env, ring_log2=4)
     await env.start()
     await fw.setup_ring()
-    codes = top_boc.CodeSet(base=0x0400)
+    codes = top_memcode.CodeSet(base=0x0400)
     chips, base = codes.code(1023, seed() + 300)
-    await top_boc.load_memory(env, codes.image)
+    await top_memcode.load_memory(env, codes.image)
     sat = model_gen.Satellite(code=chips, cn0_dbhz=52.0, doppler=300.0, code_phase=700.4, boc_k=2)
-    t0, codes_i, codes_q, _, _ = await top_boc.capture_decimated(env, 0, model_fw.RATE_4M, [sat], 5 * 4600,
+    t0, codes_i, codes_q, _, _ = await top_memcode.capture_decimated(env, 0, model_fw.RATE_4M, [sat], 5 * 4600,
                                                                  seed() + 301)
     job = memory_job(1023, base, model_fw.RATE_4M, 12, nrot=2, rot_first=0, carrier=0.0, start_tick=t0)
     report, _ = await run_checked(env, fw, job.descriptor(), codes_i, codes_q, codes.memory)
@@ -85,11 +85,11 @@ async def boc11_memory_code_4m(tb):
 async def cosine_boc_memory_code(tb):
     """Cosine-phased BOC(1,1) on a 255-chip memory code at 20.46 Msps, 1,024 points, two passes."""
     bench = JobBench(tb)
-    codes = top_boc.CodeSet(base=0x1F00)
+    codes = top_memcode.CodeSet(base=0x1F00)
     chips, base = codes.code(255, seed() + 310)
     sat = model_gen.Satellite(code=chips, cn0_dbhz=52.0, doppler=-400.0, code_phase=31.6, boc_k=2, boc_cos=True)
     await bench.capture([sat], samples=12_000, rng_seed=seed() + 311)
-    await top_boc.load_memory(bench.env, codes.image)
+    await top_memcode.load_memory(bench.env, codes.image)
     job = memory_job(255, base, model_fw.RATE_20M, 10, boc_cos=True, passes=2, nrot=3, rot_first=-1,
                      carrier=0.0, start_tick=bench.t0 + 50)
     await run_checked(bench.env, bench.fw, job.descriptor(), bench.codes_i[50:], bench.codes_q[50:], codes.memory)
@@ -102,9 +102,9 @@ async def e1_like_segmented(tb, stream, seed_offset):
     fw = Firmware(env, ring_log2=4)
     await env.start()
     await fw.setup_ring()
-    codes = top_boc.CodeSet(base=0x0100)
+    codes = top_memcode.CodeSet(base=0x0100)
     chips, base = codes.code(boc.E1_LENGTH, seed() + seed_offset)
-    await top_boc.load_memory(env, codes.image)
+    await top_memcode.load_memory(env, codes.image)
     log2n, segments = 10, 32
     half = 1 << (log2n - 1)
     period = segments * half
@@ -114,7 +114,7 @@ async def e1_like_segmented(tb, stream, seed_offset):
     job = memory_job(boc.E1_LENGTH, base, model_fw.RATE_4M, log2n, stream=stream, win_start=row * half,
                      win_len=half, tag=0xB8 + stream)
     needed = model_segment.samples_needed(model_segment.descriptor(job, segments, BIN_HZ))
-    t0, codes_i, codes_q, _, _ = await top_boc.capture_decimated(env, stream, model_fw.RATE_4M, [sat],
+    t0, codes_i, codes_q, _, _ = await top_memcode.capture_decimated(env, stream, model_fw.RATE_4M, [sat],
                                                                  5 * (needed + 100), seed() + seed_offset + 1)
     job.start_tick = t0
     desc = model_segment.descriptor(job, segments, BIN_HZ)
