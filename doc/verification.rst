@@ -1034,6 +1034,102 @@ lock detector then declares phase lock on the wrong frequency, the prompt
 loses 3.9 dB to the frequency error, and the data signs alternate every
 dump, so bit sync never decides. The refine job leaves at most 167 Hz.
 
+Memory codes and BOC (``test_top_memcode``, ``test_top_memcode_trk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests load seeded random memory codes (``CodeSet`` in
+``top_memcode``) through ``MEM_ADDR`` and ``MEM_DATA``, one ``MEM_ADDR`` write
+per run of words, and play signals with the matching BOC subcarrier from
+``gen`` or ``trksig``. Every job compares all report words and the whole
+grid dump with the model given the same memory image, and every tracking
+test compares each dump the bench reads. When a job's report differs, the
+test also runs the model without the subcarrier and with the other
+phasing and says which of them the report equals, which tells a missing
+subcarrier from a wrong one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``boc11_memory_code_4m``
+     - BOC(1,1) on a 1,023-chip memory code at 4.092 Msps, one
+       unsegmented 4,096-point PCND pass over two bins, captured after a
+       20.46 Msps capture of stream B gives the decimators' tick. Report
+       and 8,192 dump words bit-exact, a valid peak.
+     - Memory code, sine subcarrier, decimated stream
+   * - ``cosine_boc_memory_code``
+     - Cosine BOC(1,1) on a 255-chip memory code at 20.46 Msps, 1,024
+       points, two passes, three bins, bit-exact
+     - Cosine phasing
+   * - ``e1_like_segmented_stream_a``, ``e1_like_segmented_stream_b``
+     - A 4,092-chip BOC(1,1) memory code at 4.092 Msps in one segmented
+       pass (S = 32 segments of 512 points, four points per chip), one
+       bin and the row that holds the signal, on each stream. Report and
+       dump bit-exact, a valid peak in the row.
+     - Segmented memory codes, stream B
+   * - ``memory_push_refusals``
+     - Push codes 21 to 24 at each limit and one step past it (``CHIP_RATE``
+       2^28, the last memory word for a code and for a 2,048-bit overlay,
+       ``OVL_MLEN`` 0, 1 and 2,049, ``OVL_MEM`` outside mode 3,
+       ``BOC_K`` × ``CHIP_RATE`` 2^27 at K = 2 and 15), mode 3 with zero
+       register lengths, and the order of 21 before 24, against
+       ``firmware.refusal``
+     - Refusals 21 to 24
+   * - ``boc11_closed_loops``
+     - BOC(1,1) memory codes of 97 and 161 chips on both streams with the
+       loops closed (E and L 1/8 chip out, VE and VL half a chip). Every
+       dump and loop word equals the model chain, and the prompt stands
+       1.5 times above VE and VL.
+     - BOC taps, loops
+   * - ``memory_overlays_across_the_wrap``
+     - Pilots with the pilot wipe on and the loops out: a 25-bit memory
+       overlay on a 97-chip code with ``EPOCH_MS`` 4 and ``DUMP_MS`` 5, and
+       an 1,800-bit overlay on a 33-chip code started at period 1,790, so
+       it wraps ten periods in. Dumps bit-exact, the prompt keeps one sign
+       through both wraps.
+     - Memory overlays, 11-bit periods
+   * - ``memory_access_while_generators_read``
+     - Two memory-mode channels and a memory-code job run while APB
+       writes 64 free words and reads them back and reads 32 code words.
+       Read-back equal, job and dumps bit-exact (so the writes changed
+       nothing else), ``MEM_DATA`` answered within 12 cycles, ``MEM_WAIT``
+       within its bounds.
+     - APB port beside generators
+   * - ``all_channels_in_memory_mode``
+     - All 24 channels in memory mode started on one tick, with a
+       memory-code job and 128 APB loads. ``MEM_WAIT`` read at the end
+       must be at most 24, 72, 72 and 11 cycles (acquisition, lane channel
+       reads, seek fetches, APB) and show lane reads, and every dump and
+       the job are bit-exact.
+     - Arbiter bounds (B4)
+   * - ``channel_start_refusals``
+     - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
+       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 at
+       K = 2 and 15). A refused start sets ``REFUSED``, its reason and
+       count and stays ``IDLE``; an accepted one leaves ``IDLE`` and is
+       stopped.
+     - Channel refusals
+
+The memory-code tests ran in the simulator on this branch with ``wt-cgen``
+(d1be3cb), ``wt-acq`` (42e8615) and ``wt-lpa`` merged, each with
+``make test-top-memcode TESTCASES=<test>``. ``boc11_memory_code_4m``
+(36 s), ``cosine_boc_memory_code`` (17 s) and ``memory_push_refusals``
+passed. Before the wipe subcarrier arrived, both unsegmented jobs differed
+from the model, and their reports equalled the model without a subcarrier,
+which showed that the memory chips were already read in the right order.
+``e1_like_segmented_stream_a`` and ``e1_like_segmented_stream_b`` passed
+too (about 140 s each, most of it the 4 ms of capture): report and 512
+dump words bit-exact, peak at window index 146 of the kept row.
+
+The tracking tests (``test_top_memcode_trk``) have not run on RTL that
+implements them. ``wt-trk`` conflicts with the code generator branch in the
+top level, so it could not be merged here, and on the RTL without the
+tracking changes ``channel_start_refusals`` stops at a ``pslverr`` on
+``REFUSE0``.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
