@@ -1184,3 +1184,48 @@ async def jump_cancelled_by_stop(dut):
     await scenario.finish()
     dumps = scenario.check_dumps(minimum=8)
     assert not any(d.flags >> 4 & 1 for d in dumps), "a dump carries the JUMP flag"
+
+
+async def next_dump_of(env, channel, limit=5_000):
+    """Tick of the next dump of the channel on the port, within limit cycles."""
+    dut = env.dut
+    for _ in range(limit):
+        await RisingEdge(env.clk)
+        await ReadOnly()
+        if int(dut.trk_dump_valid.value) and int(dut.trk_dump_ch.value) == channel:
+            tick = int(dut.trk_dump_tick.value)
+            await FallingEdge(env.clk)
+            return tick
+    raise AssertionError(f"no dump of channel {channel} within {limit} cycles")
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def jump_across_generation_change(dut):
+    """A generation bump while a loop-assist jump slews lets the jump finish: the dumps after it, with the
+    new generation, equal the model's with the whole half-period slewed."""
+    env, rng, scenario = await open_scenario(dut, "jump_gen", 18, 0, 14_000)
+    plan, signal = boc_plan(19, 0, trksig.RATE_20M, rng, 1000, 2, steps=0.2)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    scenario.plans.append(plan)
+    await scenario.program_and_start()
+    scenario.play()
+    channel = plan.channel
+    await scenario.wait_tick(6_000)
+
+    # right after a dump closes, so the bump lands well inside the next dump
+    closed = await next_dump_of(env, channel)
+    request = await pulse_jump(env, channel, 1, 1)
+    # a BOC(1,1) jump takes 16 samples, about 48 cycles at this rate
+    await env.cycles(15)
+    dut.lpa_gen_bump_ch.value = channel
+    dut.lpa_gen_bump.value = 1
+    await FallingEdge(env.clk)
+    dut.lpa_gen_bump.value = 0
+    plan.gens = [(0, 1), (closed + 200, 2)]
+    plan.jumps.append((await jump_boundary(env, scenario, plan, request, "jump across a bump"), 1))
+    assert (await env.read(reg(channel, "STATUS"))) >> 12 & 0xF == 2, "generation not bumped"
+    assert await refuse_of(env, channel) == (0, 0), "the jump was refused"
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=15)
+    assert any(d.flags >> 4 & 1 for d in dumps), "no dump carries the JUMP flag"
