@@ -1752,16 +1752,13 @@ alone, fires it under Verilator.
        with the same figures, in 288 seconds of simulation, and after the
        C/N0 change (with the model not yet changed) in 273 seconds.
    * - ``make test-trk``
-     - After the subcarrier, start check, code jump and symbol-length
-       changes, nineteen of the twenty unit tests passed in one run of 285
-       seconds of simulation. ``jump_cancelled_by_stop`` failed there on its
-       own plan (its stop command moved the generation of two dumps that
-       the model did not expect), and passed alone once the command was
-       moved closer to the stop tick. With seed 2 (``make test-trk
-       trk_SEEDS=2``) the nineteen tests of that time passed.
+     - All twenty-one unit tests pass after the subcarrier, start check,
+       code jump and symbol-length changes, in 228 seconds of simulation,
+       and again with seed 2 (``make test-trk trk_SEEDS=2``).
    * - ``make test-trk-verilator``
-     - All twenty unit tests pass with every assertion on, in 63 seconds of
-       simulation after a 47-second build (run after the same changes).
+     - All twenty-one unit tests pass with every assertion on, in 53
+       seconds of simulation after a 52-second build (run after the same
+       changes).
    * - ``make test-lpa``
      - All nine unit tests pass, in 44 seconds of simulation (run after the
        epoch field, lost-dump, ``HOLD``, hand-off mode and C/N0 changes).
