@@ -223,7 +223,8 @@ channel takes four or more cycles after the request is taken, and
 of J not yet slewed, sample n of the jump adds
 
 * F_k(n) + s(n) to the code fraction for a jump toward VE, with s(n) =
-  min(R, 2^27),
+  min(R, 2^27, 2^32 − F_k(n)), which keeps the step below two chip
+  steps,
 * F_k(n) − s(n) for a jump toward VL, with s(n) = min(R, 2^27, F_k(n)),
 
 and R drops by s(n). The jump ends with the sample that brings R to 0. A
@@ -247,7 +248,9 @@ bit-sync search. Firmware sets ``EPOCH_STEPS`` to 0 (one epoch per code
 period), ``DUMP_MS`` to the number of code periods per dump and
 ``CTRL.EPOCH_MS`` to the code period in ms. The C/N0 term, the loops and
 the bit-sync logic then use the true dump length ``DUMP_MS`` ×
-``EPOCH_MS`` in ms, which must not exceed 20.
+``EPOCH_MS`` in ms. A dump stays within 20 ms, so ``EPOCH_MS`` above 20
+acts as 20, and a dump closes after at most floor(20 / ``EPOCH_MS``)
+epochs whatever ``DUMP_MS`` holds.
 
 For example, an E1-B channel is set up with ``EPOCH_STEPS`` 0,
 ``CTRL.EPOCH_MS`` 4 and ``DUMP_MS`` 1, so it dumps every 4 ms on each

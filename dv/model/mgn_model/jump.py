@@ -67,7 +67,9 @@ class JumpState:
                 n = max(n, k)
                 left, direction = self.half, wanted
                 begun.append(Jump(tick=int(ticks[n]), direction=wanted))
-            step = SLEW_MAX if direction == TOWARD_VE else min(SLEW_MAX, word & 0xFFFFFFFF)
+            # toward VE the slice also keeps F_k + s below two chip steps
+            step = (min(SLEW_MAX, (1 << 32) - (word & 0xFFFFFFFF)) if direction == TOWARD_VE
+                    else min(SLEW_MAX, word & 0xFFFFFFFF))
             sign = 1 if direction == TOWARD_VE else -1
             if step == 0:
                 # toward VL at a code rate of zero the jump never ends

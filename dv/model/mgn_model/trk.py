@@ -200,7 +200,8 @@ class Channel:
 
     @property
     def epoch_ms(self):
-        return self.config.epoch_ms or 1
+        """EPOCH_MS, 0 taken as 1 and above 20 as 20."""
+        return min(self.config.epoch_ms or 1, 20)
 
     # positions
     def replica(self, positions):
@@ -262,7 +263,8 @@ class Channel:
         closed = None
         if self.open:
             self.held += 1
-            dump_ms = min(max(self.config.dump_ms, 1), 20)
+            # a dump stays within 20 ms: at most floor(20 / EPOCH_MS) epochs
+            dump_ms = min(max(self.config.dump_ms, 1), 20, 20 // self.epoch_ms)
             if self.held >= dump_ms or on_edge:
                 # epochs of more than 1 ms are symbols, so every such dump is aligned
                 aligned = self.aligned or self.epoch_ms > 1
