@@ -120,6 +120,8 @@ async def memory_overlays_across_the_wrap(tb):
     for watched, signal in ((short, short_signal), (long, long_signal)):
         watched.config.start_period = start_period(watched, signal, top, local_start)
         await start_on(top, watched, signal, local_start)
+        # the OVERRIDE write and the start each bump the generation
+        watched.gen = 2
     assert long.config.start_period == 1790, f"1,800-bit overlay starts at period {long.config.start_period}"
     await top.follow([short.channel, long.channel], top.t0 + samples - 1000, loops=False)
 
@@ -162,6 +164,8 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     start_local = 2_500 + 250 * len(channels)
     for watched, signal in chosen:
         await start_on(top, watched, signal, start_local)
+        # the OVERRIDE write and the start each bump the generation
+        watched.gen = 2
     ticks = {w.start.tick for w, _ in chosen}
     assert len(ticks) == 1, f"channels start on ticks {sorted(ticks)}"
 
