@@ -4,7 +4,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import cgen
+from . import boc, cgen
+from .jump import JumpState, half_period
 from .tickorder import at_or_after, diff, order_key
 
 MASK32 = 0xFFFFFFFF
@@ -42,18 +43,20 @@ class ChannelConfig:
     spacing_el: int = 128
     spacing_v: int = 256
     data_bits: int = 0
+    epoch_ms: int = 1
+    memory: object = None
 
     def generator(self):
-        return cgen.Generator(self.fields, self.l2c_sel)
+        return cgen.Generator(self.fields, self.l2c_sel, self.memory)
 
     def ctrl_word(self, stream):
         return (stream | int(self.pilot_wipe) << 1 | int(self.data_wipe) << 2 | self.slot_sel << 4
-                | self.dump_ms << 8 | self.start_period << 16)
+                | self.dump_ms << 8 | self.start_period << 16 | (self.epoch_ms & 0x1F) << 27)
 
     def gen_ctrl_word(self):
         f = self.fields
         return (f.get("gen_mode", 0) | f["g1_len"] << 4 | f.get("g2_len", 1) << 9 | f.get("ovl_len", 0) << 14
-                | f.get("ovl_en", 0) << 19 | self.l2c_sel << 20)
+                | f.get("ovl_en", 0) << 19 | self.l2c_sel << 20 | boc_ctrl_bits(f))
 
     def register_writes(self, stream):
         """(name, value) pairs for the channel page, in the order firmware writes them."""
@@ -95,6 +98,18 @@ class DumpOut:
     carr_freq: int
     code_freq: int
     first_tick: int
+    jump: bool = False
+    epoch_ms: int = 1
+
+    @property
+    def bus_ms(self):
+        """trk_dump_ms: the dump's length in ms, its epochs times EPOCH_MS, in five bits."""
+        return (self.ms * self.epoch_ms) & 0x1F
+
+    @property
+    def bus_flags(self):
+        """trk_dump_flags: the page's four flags and the jump flag."""
+        return self.flags | int(self.jump) << 4
 
 
 @dataclass
@@ -131,7 +146,7 @@ class Channel:
     """
 
     def __init__(self, config, start, freq_changes=(), stop_tick=None, bitsync=(), gens=None,
-                 data_bits=None):
+                 data_bits=None, jumps=()):
         self.config = config
         self.start = start
         order = order_key(start.tick)
@@ -170,6 +185,22 @@ class Channel:
         self.epoch_in_dump = 0
         self.dumps = []
         self.latches = {}
+        self._setup_jumps(jumps)
+
+    # code jumps
+    def _setup_jumps(self, jumps):
+        """Requests as (tick, direction). One before the start or at the stop finds the channel out of RUN."""
+        self.jump = JumpState(half=half_period(self.config.fields.get("boc_k", 0)))
+        self.jump_in_dump = False
+        order = order_key(self.start.tick)
+        for tick, direction in sorted(jumps, key=lambda request: order(request[0])):
+            outside = (not at_or_after(tick, self.start.tick)
+                       or (self.stop_tick is not None and at_or_after(tick, self.stop_tick)))
+            (self.jump.refused if outside else self.jump.requests).append((tick, direction))
+
+    @property
+    def epoch_ms(self):
+        return self.config.epoch_ms or 1
 
     # positions
     def replica(self, positions):
@@ -178,21 +209,27 @@ class Channel:
         chips = _chips_at(self.generator, np.mod(positions, cpp))
         value = 1 - 2 * chips.astype(np.int64)
         f = self.config.fields
-        if self.config.pilot_wipe and f.get("ovl_en", 0) and f.get("ovl_len", 0):
-            period = np.mod(self.config.start_period + np.floor_divide(positions, cpp), f["ovl_len"])
-            overlay = (f["overlay"] >> period) & 1
-            value = value * (1 - 2 * overlay)
+        if self.config.pilot_wipe and f.get("ovl_en", 0) and self.generator.overlay_length:
+            overlay = self.generator.overlay_of_period(self.overlay_period(positions))
+            value = value * (1 - 2 * overlay.astype(np.int64))
         if self.both and self.config.slot_sel in (SLOT_CM, SLOT_CL):
             slot = np.mod(positions, 2)
             drop = slot == (1 if self.config.slot_sel == SLOT_CM else 0)
             value = np.where(drop, 0, value)
         return value
 
+    def tap_replica(self, prompt, top, offset):
+        """Replica of one tap: the chip of its position times the subcarrier at its own phase."""
+        value = self.replica(prompt + np.floor_divide(top + offset, 256))
+        if self.generator.boc_k:
+            value = value * self.generator.subcarrier((top + offset) & 0xFF)
+        return value
+
     def overlay_period(self, positions):
-        f = self.config.fields
-        if not f.get("ovl_len", 0):
+        length = self.generator.overlay_length
+        if not length:
             return np.zeros_like(positions)
-        return np.mod(self.config.start_period + np.floor_divide(positions, self.period_steps), f["ovl_len"])
+        return np.mod(self.config.start_period + np.floor_divide(positions, self.period_steps), length)
 
     def index_slot(self, positions):
         wrapped = np.mod(positions, self.period_steps)
@@ -227,11 +264,14 @@ class Channel:
             self.held += 1
             dump_ms = min(max(self.config.dump_ms, 1), 20)
             if self.held >= dump_ms or on_edge:
-                flags = (int(self.gap_since) | int(self.aligned) << 1 | int(self.wipe_copy) << 2
+                # epochs of more than 1 ms are symbols, so every such dump is aligned
+                aligned = self.aligned or self.epoch_ms > 1
+                flags = (int(self.gap_since) | int(aligned) << 1 | int(self.wipe_copy) << 2
                          | int(self.config.pilot_wipe) << 3)
                 closed = DumpOut(sums=tuple(self.sums), tick=self.previous_tick, ms=self.held, flags=flags,
                                  epoch=self.epoch_number, gen=self.dump_gen, carr_freq=carr_word & MASK32,
-                                 code_freq=code_word & MASK32, first_tick=self.first_tick)
+                                 code_freq=code_word & MASK32, first_tick=self.first_tick, jump=self.jump_in_dump,
+                                 epoch_ms=self.epoch_ms)
                 self.dumps.append(closed)
                 self.gap_since = False
                 self.open = False
@@ -247,6 +287,7 @@ class Channel:
             self.wipe_copy = self.config.data_wipe
             self.bits_copy = self._at(self.data_bits, tick, 0)
             self.epoch_in_dump = 0
+            self.jump_in_dump = False
         return closed
 
     def feed(self, ticks, x_i, x_q, gap, carr_word, code_word, latch_ticks=(), stop_at_dump=False):
@@ -266,7 +307,9 @@ class Channel:
         carrier = np.uint64(self.carrier) + step * index
         theta = (carrier & np.uint64(MASK32)).astype(np.int64)
         cycles = ((carrier >> np.uint64(32)) & np.uint64(MASK32)).astype(np.int64)
-        total = self.code_total + (code_word & MASK32) * np.arange(count, dtype=np.int64)
+        slew, slewed = self.jump.plan(ticks, code_word)
+        slew_before = np.concatenate([[0], np.cumsum(slew)[:-1]])
+        total = self.code_total + (code_word & MASK32) * np.arange(count, dtype=np.int64) + slew_before
         prompt = total >> 32
         frac = total & MASK32
 
@@ -284,7 +327,7 @@ class Channel:
         top = frac >> 24
         prefix = []
         for offset in self.offsets:
-            r = self.replica(prompt + np.floor_divide(top + offset, 256))
+            r = self.tap_replica(prompt, top, offset)
             prefix.append(np.concatenate([[0], np.cumsum(r * w_i)]))
             prefix.append(np.concatenate([[0], np.cumsum(r * w_q)]))
         gap_prefix = np.concatenate([[0], np.cumsum(gap)])
@@ -294,6 +337,8 @@ class Channel:
                 sign = -1 if self.wipe_copy and (self.bits_copy >> self.epoch_in_dump) & 1 else 1
                 for k in range(10):
                     self.sums[k] += sign * int(prefix[k][last] - prefix[k][first])
+                if slewed[first:last].any():
+                    self.jump_in_dump = True
             if gap_prefix[last] > gap_prefix[first]:
                 self.gap_since = True
 
@@ -322,7 +367,8 @@ class Channel:
                                            cycles=int(cycles[n]), carr=int(theta[n]))
 
         self.carrier = (self.carrier + (signed32(carr_word) & MASK64) * consumed) & MASK64
-        self.code_total += (code_word & MASK32) * consumed
+        self.code_total += (code_word & MASK32) * consumed + int(slew[:consumed].sum())
+        self.jump.plan(ticks[:consumed], code_word, commit=True)
         self.last_prompt = int(prompt[consumed - 1])
         self.taken_count += consumed
         return consumed
@@ -346,6 +392,15 @@ class Channel:
                 self.feed(ticks[first:last], x_i[first:last], x_q[first:last], gap[first:last], carr, code,
                           epoch_ticks)
         return RunResult(dumps=list(self.dumps), latches=dict(self.latches), sample_ticks=ticks)
+
+
+def boc_ctrl_bits(fields):
+    return fields.get("ovl_mem", 0) << 22 | fields.get("boc_k", 0) << 24 | fields.get("boc_cos", 0) << 28
+
+
+def refusal(config, code_freq):
+    """REFUSE reason of a start or hand-off of an IDLE channel, or 0 when it starts."""
+    return boc.channel_refusal(config.fields, code_freq)
 
 
 def _chips_at(gen, positions):

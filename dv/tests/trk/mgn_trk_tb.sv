@@ -17,7 +17,8 @@ module mgn_trk_tb (
     output logic [ 3:0] trk_dump_gen,
     output logic [47:0] trk_dump_tick,
     output logic [ 4:0] trk_dump_ms,
-    output logic [ 3:0] trk_dump_flags,
+    output logic [ 4:0] trk_dump_flags,
+    output logic        trk_dump_boc,
     output logic [ 4:0] trk_dump_epoch,
     output logic [31:0] trk_dump_e_i,
     output logic [31:0] trk_dump_e_q,
@@ -25,6 +26,10 @@ module mgn_trk_tb (
     output logic [31:0] trk_dump_p_q,
     output logic [31:0] trk_dump_l_i,
     output logic [31:0] trk_dump_l_q,
+    output logic [31:0] trk_dump_ve_i,
+    output logic [31:0] trk_dump_ve_q,
+    output logic [31:0] trk_dump_vl_i,
+    output logic [31:0] trk_dump_vl_q,
     output logic [31:0] trk_dump_carr_freq,
     output logic [31:0] trk_dump_code_freq,
 
@@ -49,7 +54,12 @@ module mgn_trk_tb (
     input  logic [31:0] lpa_ho_carr_freq,
     input  logic [31:0] lpa_ho_carr_phase,
     output logic        trk_ho_ack,
-    output logic [ 1:0] trk_ho_err,
+    output logic [ 2:0] trk_ho_err,
+
+    input  logic        lpa_jump_valid,
+    input  logic [ 4:0] lpa_jump_ch,
+    input  logic [ 3:0] lpa_jump_gen,
+    input  logic        lpa_jump_dir,
 
     input  logic [47:0] lpa_epoch_tick,
     input  logic        lpa_epoch_arm,
@@ -86,6 +96,16 @@ module mgn_trk_tb (
       .fe_tick       (fe_tick)
   );
 
+  logic [  7:0] trk_mem_req;
+  logic [103:0] trk_mem_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  7:0] trk_mem_seek;
+  logic [ 63:0] trk_mem_age;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  7:0] cgen_mem_gnt;
+  logic [  7:0] cgen_mem_rvalid;
+  logic [ 31:0] cgen_mem_rdata;
+
   mgn_trk dut (
       .clk_core          (clk_core),
       .core_rst_n        (core_rst_n),
@@ -112,6 +132,7 @@ module mgn_trk_tb (
       .trk_dump_tick     (trk_dump_tick),
       .trk_dump_ms       (trk_dump_ms),
       .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_boc      (trk_dump_boc),
       .trk_dump_epoch    (trk_dump_epoch),
       .trk_dump_e_i      (trk_dump_e_i),
       .trk_dump_e_q      (trk_dump_e_q),
@@ -119,6 +140,10 @@ module mgn_trk_tb (
       .trk_dump_p_q      (trk_dump_p_q),
       .trk_dump_l_i      (trk_dump_l_i),
       .trk_dump_l_q      (trk_dump_l_q),
+      .trk_dump_ve_i     (trk_dump_ve_i),
+      .trk_dump_ve_q     (trk_dump_ve_q),
+      .trk_dump_vl_i     (trk_dump_vl_i),
+      .trk_dump_vl_q     (trk_dump_vl_q),
       .trk_dump_carr_freq(trk_dump_carr_freq),
       .trk_dump_code_freq(trk_dump_code_freq),
       .lpa_nco_valid     (lpa_nco_valid),
@@ -142,10 +167,31 @@ module mgn_trk_tb (
       .lpa_ho_carr_phase (lpa_ho_carr_phase),
       .trk_ho_ack        (trk_ho_ack),
       .trk_ho_err        (trk_ho_err),
+      .lpa_jump_valid    (lpa_jump_valid),
+      .lpa_jump_ch       (lpa_jump_ch),
+      .lpa_jump_gen      (lpa_jump_gen),
+      .lpa_jump_dir      (lpa_jump_dir),
       .lpa_epoch_tick    (lpa_epoch_tick),
       .lpa_epoch_arm     (lpa_epoch_arm),
       .trk_epoch_done    (trk_epoch_done),
-      .trk_irq           (trk_irq)
+      .trk_irq           (trk_irq),
+      .trk_mem_req       (trk_mem_req),
+      .trk_mem_addr      (trk_mem_addr),
+      .trk_mem_seek      (trk_mem_seek),
+      .trk_mem_age       (trk_mem_age),
+      .cgen_mem_gnt      (cgen_mem_gnt),
+      .cgen_mem_rvalid   (cgen_mem_rvalid),
+      .cgen_mem_rdata    (cgen_mem_rdata)
+  );
+
+  mgn_trk_mem memory (
+      .clk_core       (clk_core),
+      .core_rst_n     (core_rst_n),
+      .trk_mem_req    (trk_mem_req),
+      .trk_mem_addr   (trk_mem_addr),
+      .cgen_mem_gnt   (cgen_mem_gnt),
+      .cgen_mem_rvalid(cgen_mem_rvalid),
+      .cgen_mem_rdata (cgen_mem_rdata)
   );
 
   mgn_trk_log logger (
@@ -157,6 +203,7 @@ module mgn_trk_tb (
       .trk_dump_tick     (trk_dump_tick),
       .trk_dump_ms       (trk_dump_ms),
       .trk_dump_flags    (trk_dump_flags),
+      .trk_dump_boc      (trk_dump_boc),
       .trk_dump_epoch    (trk_dump_epoch),
       .trk_dump_e_i      (trk_dump_e_i),
       .trk_dump_e_q      (trk_dump_e_q),
@@ -164,6 +211,10 @@ module mgn_trk_tb (
       .trk_dump_p_q      (trk_dump_p_q),
       .trk_dump_l_i      (trk_dump_l_i),
       .trk_dump_l_q      (trk_dump_l_q),
+      .trk_dump_ve_i     (trk_dump_ve_i),
+      .trk_dump_ve_q     (trk_dump_ve_q),
+      .trk_dump_vl_i     (trk_dump_vl_i),
+      .trk_dump_vl_q     (trk_dump_vl_q),
       .trk_dump_carr_freq(trk_dump_carr_freq),
       .trk_dump_code_freq(trk_dump_code_freq),
       .trk_ho_ack        (trk_ho_ack),

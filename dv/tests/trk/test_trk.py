@@ -4,13 +4,13 @@ import numpy as np
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 
-from mgn_model import cgen, codes, trk, trksig
+from mgn_model import boc, cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
 from trk_env import CLOCK_PS, TrkEnv
-from trk_plan import (CMD, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS, LATCH_CARR,
-                      LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_VALID, OP_START, OP_STOP, RATE_HZ, RUNNING,
-                      Plan, code_rate_word, command, compare_dumps, nh_bits, program, read_dump, reg,
-                      short_fields, short_signal, standard_fields, start)
+from trk_plan import (CMD, CMD_DIR, CMD_TICK_HI, CMD_TICK_LO, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE,
+                      IRQ_STATUS, LATCH_CARR, LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID,
+                      OP_JUMP, OP_START, OP_STOP, RATE_HZ, RUNNING, Plan, code_rate_word, command, compare_dumps,
+                      nh_bits, program, read_dump, reg, short_fields, short_signal, standard_fields, start)
 
 RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
 DRAIN = 200
@@ -28,10 +28,15 @@ def latch_from(chip, code, cycles, carr):
 
 
 async def read_latch(env, channel):
-    """The four latch words of a channel, LATCH_CARR last."""
+    """The four latch words of a channel, LATCH_CARR last, with the whole overlay period from LATCH_PERIOD."""
     chip = await env.read(LATCH_CHIP + 4 * channel)
-    return latch_from(chip, await env.read(LATCH_CODE + 4 * channel), await env.read(LATCH_CYCLES + 4 * channel),
-                      await env.read(LATCH_CARR + 4 * channel))
+    latch = latch_from(chip, await env.read(LATCH_CODE + 4 * channel), await env.read(LATCH_CYCLES + 4 * channel),
+                       await env.read(LATCH_CARR + 4 * channel))
+    period = await env.read(LATCH_PERIOD + 4 * channel)
+    assert period & 0x1F == latch.period and period < 2048, \
+        f"channel {channel}: LATCH_PERIOD {period} against LATCH_CHIP period {latch.period}"
+    latch.period = period
+    return latch
 
 
 async def pulse_handoff(env, channel, s):
@@ -127,7 +132,7 @@ class Scenario:
         for plan in plans or self.plans:
             expected = plan.model().run(self.streams[plan.stream]).dumps
             assert len(expected) >= minimum, f"channel {plan.channel}: model gives only {len(expected)} dumps"
-            problems += compare_dumps(dumps, expected, plan.channel)
+            problems += compare_dumps(dumps, expected, plan.channel, plan.config.fields.get("boc_k", 0))
         check_problems(self.env, problems, "dump mismatches")
         self.env.log.info(f"{len(dumps)} dumps of {len(plans or self.plans)} channels equal the model")
         return dumps
@@ -220,14 +225,16 @@ async def registers(dut):
         assert err == 1, f"offset {offset:#x} ({'write' if write else 'read'}) was not refused"
     # every read-only register of the common block refuses a write and keeps its value
     for offset in (RUNNING, DUMP_READY, EPOCH_TICK_LO, EPOCH_TICK_HI, LATCH_VALID, LATCH_CHIP, LATCH_CHIP + 4 * 23,
-                   LATCH_CODE + 4 * 5, LATCH_CYCLES + 4 * 17, LATCH_CARR + 4 * 10):
+                   LATCH_CODE + 4 * 5, LATCH_CYCLES + 4 * 17, LATCH_CARR + 4 * 10, LATCH_PERIOD + 4 * 7,
+                   reg(4, "REFUSE"), reg(9, "JUMP_TICK")):
         _, err = await env.access(offset, True, 0xFFFFFFFF)
         assert err == 1, f"write to read-only offset {offset:#x} was not refused"
         assert await env.read(offset) == 0, f"read-only offset {offset:#x} changed by a refused write"
-    for value in (24 | OP_START << 8, 3, 3 | 3 << 8):
+    for value in (24 | OP_START << 8, 3, 24 | OP_JUMP << 8):
         _, err = await env.access(CMD, True, value)
         assert err == 1, f"CMD {value:#x} was not refused"
     assert await env.read(RUNNING) == 0
+    assert await env.read(reg(3, "REFUSE")) == 0, "REFUSE set by commands the bus refused"
 
 
 @cocotb.test()
@@ -446,9 +453,13 @@ async def overrun_and_dump_page(dut):
 
     # let several dumps close unread
     await scenario.wait_tick(12_000)
-    status = await env.read(reg(11, "STATUS"))
-    page = await read_dump(env, 11)
-    assert page is not None, "a dump closed between the two DUMP_SEQ reads"
+    # firmware repeats the reads when a dump closed between the two DUMP_SEQ reads
+    for _ in range(3):
+        status = await env.read(reg(11, "STATUS"))
+        page = await read_dump(env, 11)
+        if page is not None:
+            break
+    assert page is not None, "a dump closed between the two DUMP_SEQ reads three times running"
     seq = page["seq"]
     assert seq >= 4, f"only {seq} dumps closed by tick 12000"
     overruns = status >> 16
@@ -764,3 +775,412 @@ async def handoff_meets_gen_ctrl_write(dut):
     assert await env.read(reg(20, "GEN_CTRL")) & (3 | 3 << 20) == 2, "GEN_CTRL write lost"
     assert await env.read(reg(20, "STATUS")) & 3 == 0, "channel started by a refused hand-off"
     await scenario.finish()
+
+
+# REFUSE reasons and the BOC rate limit (the specification's refusal table)
+REFUSE_BUSY, REFUSE_BOTH, REFUSE_MEM_RANGE, REFUSE_MEM_OVL, REFUSE_BOC_RATE, REFUSE_JUMP = range(1, 7)
+HO_CONFIG = 4
+
+
+def boc_rate_refused(boc_k, code_freq):
+    return boc_k * code_freq > 2**31
+
+
+async def refuse_of(env, channel):
+    word = await env.read(reg(channel, "REFUSE"))
+    return word & 0xF, word >> 8 & 0xFF
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def refusals(dut):
+    """Start, hand-off and jump refusals: REFUSE reason and count, and a refused start changes nothing.
+    BOC_RATE is tried at its limit and one step past it for BOC_K 2 and 15, by firmware and by hand-off."""
+    env = TrkEnv(dut)
+    await env.start("refusals")
+    channel = 7
+    fields = cgen.test127_fields()
+    config = trk.ChannelConfig(fields=fields)
+    for name, value in config.register_writes(0):
+        await env.write(reg(channel, name), value)
+    gen_ctrl = config.gen_ctrl_word()
+    far = 1 << 40
+    count = 0
+
+    async def expect(reason, what):
+        nonlocal count
+        count += 1
+        seen = await refuse_of(env, channel)
+        assert seen == (reason, count), f"{what}: REFUSE reason and count {seen}, expected {(reason, count)}"
+
+    async def state():
+        return await env.read(reg(channel, "STATUS")) & 3
+
+    async def stop():
+        await command(env, channel, OP_STOP, 0)
+        await env.cycles(10)
+        assert await state() == 0, "channel not idle after a stop"
+
+    for boc_k in (2, 15):
+        await env.write(reg(channel, "GEN_CTRL"), gen_ctrl | boc_k << 24)
+        limit = 2**31 // boc_k
+        assert not boc_rate_refused(boc_k, limit) and boc_rate_refused(boc_k, limit + 1)
+
+        # one step past the limit: refused, and nothing else changes
+        await env.write(reg(channel, "CODE_FREQ"), limit + 1)
+        before = await env.read(reg(channel, "STATUS"))
+        await command(env, channel, OP_START, far)
+        await expect(REFUSE_BOC_RATE, f"firmware start, BOC_K {boc_k}, CODE_FREQ one past the limit")
+        status = await env.read(reg(channel, "STATUS"))
+        assert status & 3 == 0 and status >> 10 & 1, f"STATUS {status:#x} after a refused start"
+        assert status >> 12 & 0xF == before >> 12 & 0xF, "a refused start changed the generation"
+        assert await env.read(reg(channel, "CODE_FREQ")) == limit + 1
+
+        # at the limit: started
+        await env.write(reg(channel, "STATUS"), 1 << 10)
+        await env.write(reg(channel, "CODE_FREQ"), limit)
+        await command(env, channel, OP_START, far)
+        await env.cycles(4)
+        assert await state() != 0, f"start at the BOC rate limit of BOC_K {boc_k} refused"
+        assert await refuse_of(env, channel) == (REFUSE_BOC_RATE, count), "an accepted start moved REFUSE"
+
+        # a start to a channel that is not idle, then a jump to a channel that is not running
+        await command(env, channel, OP_START, far)
+        await expect(REFUSE_BUSY, "start of a seeking channel")
+        await env.write(CMD, channel | OP_JUMP << 8)
+        await env.cycles(2)
+        await expect(REFUSE_JUMP, "jump of a channel that is not running")
+        await stop()
+
+        # hand-offs one past the limit and at it
+        ho = trk.Start(tick=far, chip=0, code_phase=0, carr_phase=0, carr_freq=0x1000 + boc_k, code_freq=limit + 1)
+        watch = cocotb.start_soon(handoff_answer(env, 8))
+        await FallingEdge(env.clk)
+        await pulse_handoff(env, channel, ho)
+        assert await watch == HO_CONFIG, "hand-off past the BOC rate limit not refused with error 4"
+        await expect(REFUSE_BOC_RATE, f"hand-off, BOC_K {boc_k}, one past the limit")
+        assert await state() == 0
+        assert await env.read(reg(channel, "CARR_FREQ")) != ho.carr_freq, "a refused hand-off wrote the frequency words"
+        ho.code_freq = limit
+        await FallingEdge(env.clk)
+        await pulse_handoff(env, channel, ho)
+        await env.cycles(4)
+        assert await state() != 0, f"hand-off at the BOC rate limit of BOC_K {boc_k} refused"
+        assert await env.read(reg(channel, "CODE_FREQ")) == limit
+        watch = cocotb.start_soon(handoff_answer(env, 200))
+        await stop()
+        assert await watch == 2, "a stopped hand-off was not answered as missed"
+        assert await refuse_of(env, channel) == (REFUSE_BOC_RATE, count), "an accepted hand-off moved REFUSE"
+
+    # no subcarrier: any code rate starts
+    await env.write(reg(channel, "GEN_CTRL"), gen_ctrl)
+    await env.write(reg(channel, "CODE_FREQ"), 0xFFFFFFFF)
+    await command(env, channel, OP_START, far)
+    await env.cycles(4)
+    assert await state() != 0, "start without a subcarrier refused at a high code rate"
+    await stop()
+
+    # a hand-off to a both-codes channel
+    await env.write(reg(channel, "GEN_CTRL"), 2 | fields["g1_len"] << 4)
+    watch = cocotb.start_soon(handoff_answer(env, 8))
+    await FallingEdge(env.clk)
+    await pulse_handoff(env, channel, trk.Start(tick=far, chip=0, code_phase=0, carr_phase=0, carr_freq=0,
+                                                code_freq=0))
+    assert await watch == 3
+    await expect(REFUSE_BOTH, "hand-off to a both-codes channel")
+    assert await refuse_of(env, 6) == (0, 0) and await refuse_of(env, 8) == (0, 0), "REFUSE of another channel"
+
+
+def boc_plan(channel, stream, rate, rng, start_tick, boc_k, cosine=False, steps=0.2, dump_ms=1, epoch_ms=1,
+             length=127):
+    """A test-code channel with a sine or cosine subcarrier, VE and VL one half-period out."""
+    rate_hz = RATE_HZ[rate]
+    fields = short_fields(length)
+    if boc_k:
+        fields.update(boc_k=boc_k, boc_cos=int(cosine))
+    gen = cgen.Generator(fields)
+    code = gen.chips(0, gen.chips_per_period)
+    component = trksig.Component(code=np.asarray(code, dtype=np.uint8), boc_k=boc_k, boc_cos=cosine)
+    signal = trksig.Signal(components=[component], chip_rate=steps * rate_hz, carrier_hz=trksig.L1_HZ,
+                           cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000), code_phase=rng.uniform(0, length),
+                           carrier_phase=rng.random())
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    config = trk.ChannelConfig(fields=fields, dump_ms=dump_ms, epoch_ms=epoch_ms, spacing_el=64,
+                               spacing_v=256 // boc_k if boc_k else 256)
+    return Plan(channel=channel, stream=stream, config=config, start=s, gens=[(0, 1)]), signal
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def boc_taps(dut):
+    """BOC(1,1) channels with sine and cosine phasing and a BOC(6,1)-like one on test codes: every tap
+    takes the subcarrier at its own phase, dumps bit-exact with the model, trk_dump_boc set."""
+    env, rng, scenario = await open_scenario(dut, "boc_taps", 13, 0, 20_000)
+    signals = {0: [], 1: []}
+    for channel, stream, boc_k, cosine, steps in ((0, 0, 2, False, 0.2), (1, 0, 2, True, 0.22),
+                                                   (14, 0, 12, True, 0.04), (22, 1, 0, False, 0.5)):
+        rate = trksig.RATE_20M if stream == 0 else trksig.RATE_4M
+        plan, signal = boc_plan(channel, stream, rate, rng, 1000 + int(rng.integers(0, 300)), boc_k, cosine,
+                                steps, length=(127, 255)[channel % 2])
+        scenario.plans.append(plan)
+        signals[stream].append(signal)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], trksig.RATE_4M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=3)
+    assert all(d.boc == (d.ch != 22) for d in dumps), "trk_dump_boc differs from the channels' BOC_K"
+
+
+async def jump_boundary(env, scenario, plan, request, what):
+    """Full tick of the first slewed sample, checked against the cycle the request was made in."""
+    await env.cycles(30)
+    low = await env.read(reg(plan.channel, "JUMP_TICK"))
+    tick = scenario.sample_near(plan.stream, low, request)
+    delivered = scenario.delivered_cycle(plan.stream, tick)
+    assert request + 4 <= delivered + 8 and delivered <= request + 40, \
+        f"{what}: jump from tick {tick}, delivered at cycle {delivered}, requested at cycle {request}"
+    return tick
+
+
+async def pulse_jump(env, channel, gen, direction):
+    dut = env.dut
+    await FallingEdge(env.clk)
+    dut.lpa_jump_ch.value = channel
+    dut.lpa_jump_gen.value = gen
+    dut.lpa_jump_dir.value = direction
+    dut.lpa_jump_valid.value = 1
+    request = env.now()
+    await FallingEdge(env.clk)
+    dut.lpa_jump_valid.value = 0
+    return request
+
+
+@cocotb.test()
+@watchdog(120_000)
+async def code_jump(dut):
+    """Firmware jumps toward VE and toward VL and a loop-assist jump on a BOC(1,1) channel: the code phase
+    latched after them, every dump and its JUMP flag equal the model's; CODE_FREQ is unchanged; a stale
+    request is dropped and a request during a jump is refused."""
+    env, rng, scenario = await open_scenario(dut, "code_jump", 14, 0, 30_000)
+    plan, signal = boc_plan(3, 0, trksig.RATE_20M, rng, 1000, 2, steps=0.2)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    scenario.plans.append(plan)
+    await scenario.program_and_start()
+    scenario.play()
+    channel = plan.channel
+    assert await refuse_of(env, channel) == (0, 0)
+
+    # firmware, toward VE then toward VL
+    for at, direction in ((6_000, 0), (11_000, 1)):
+        await scenario.wait_tick(at + int(rng.integers(0, 200)))
+        request = env.now()
+        await env.write(CMD, channel | OP_JUMP << 8 | direction << CMD_DIR)
+        tick = await jump_boundary(env, scenario, plan, request, f"firmware jump {direction}")
+        plan.jumps.append((tick, direction))
+
+    # loop assist: a stale generation is dropped, the current one jumps, a second request meanwhile is refused
+    gen = (await env.read(reg(channel, "STATUS"))) >> 12 & 0xF
+    before = await env.read(reg(channel, "JUMP_TICK"))
+    await scenario.wait_tick(16_000)
+    await pulse_jump(env, channel, (gen - 1) & 0xF, 0)
+    await env.cycles(60)
+    assert await env.read(reg(channel, "JUMP_TICK")) == before, "a stale loop-assist jump was taken"
+    assert await refuse_of(env, channel) == (0, 0), "a stale loop-assist jump was counted as a refusal"
+    await scenario.wait_tick(20_000)
+    request = await pulse_jump(env, channel, gen, 0)
+    await env.write(CMD, channel | OP_JUMP << 8 | 1 << CMD_DIR)
+    assert await refuse_of(env, channel) == (REFUSE_JUMP, 1), "a jump during a jump was not refused"
+    plan.jumps.append((await jump_boundary(env, scenario, plan, request, "loop-assist jump"), 0))
+
+    await scenario.epoch(24_009, [channel])
+    assert await env.read(reg(channel, "CODE_FREQ")) == plan.start.code_freq, "a jump changed CODE_FREQ"
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=20)
+    scenario.check_latches()
+    flagged = [d for d in dumps if d.ch == channel and d.flags >> 4 & 1]
+    assert len(flagged) >= 3, f"only {len(flagged)} dumps carry the JUMP flag"
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def symbol_dumps(dut):
+    """Symbol-length dumps of 4 and 10 ms (one test-code period per epoch), 12 ms dumps of three 4 ms
+    epochs, and DUMP_MS above the 20 ms limit, which closes after floor(20 / EPOCH_MS) epochs."""
+    env, rng, scenario = await open_scenario(dut, "symbol_dumps", 15, 0, 16_000)
+    signals = []
+    setups = ((4, 2, 1, 4, 1), (5, 2, 1, 10, 1), (6, 0, 3, 4, 3), (7, 0, 5, 10, 2))
+    for channel, boc_k, dump_ms, epoch_ms, _ in setups:
+        plan, signal = boc_plan(channel, 0, trksig.RATE_20M, rng, 800 + int(rng.integers(0, 300)), boc_k,
+                                steps=0.2 if boc_k else 0.5, dump_ms=dump_ms, epoch_ms=epoch_ms)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.wait_tick(9_000)
+    page = await read_dump(env, 4)
+    assert page is not None and page["ms"] == 1 and page["flags"] & 2, f"channel 4 dump page {page}"
+    await scenario.finish()
+
+    # the model runs channel 7 with the epochs that the limit leaves
+    for plan, (_, _, _, _, epochs) in zip(scenario.plans, setups):
+        plan.config.dump_ms = epochs
+    dumps = scenario.check_dumps(minimum=3)
+    for channel, _, _, epoch_ms, epochs in setups:
+        lengths = {d.ms for d in dumps if d.ch == channel}
+        assert lengths <= {epochs * epoch_ms}, f"channel {channel}: dump lengths {lengths}"
+        assert all(d.flags & 2 for d in dumps if d.ch == channel), f"channel {channel}: dump not aligned"
+
+
+async def load_memory(env, words):
+    """Words into the bench's code memory, one a cycle pair."""
+    memory = env.dut.memory
+    for address, word in words.items():
+        await FallingEdge(env.clk)
+        memory.write_addr.value = address
+        memory.write_data.value = word
+        memory.write.value = 1
+        await FallingEdge(env.clk)
+        memory.write.value = 0
+
+
+def memory_plan(channel, rng, start_tick, cosine, length=300, overlay_len=7, base=0x100, overlay_base=0x40,
+                steps=0.2):
+    """A BOC(1,1) memory code with a memory overlay, and the words it needs."""
+    rate_hz = RATE_HZ[trksig.RATE_20M]
+    code = boc.random_chips(length, int(rng.integers(1 << 30)))
+    overlay = boc.random_chips(overlay_len, int(rng.integers(1 << 30)))
+    image = boc.Memory()
+    words = image.load(base, code)
+    words.update(image.load(overlay_base, overlay))
+    # start well into the overlay, so that a long one has its period above 31
+    periods = int(rng.integers(overlay_len // 2, overlay_len)) if overlay_len > 32 else 0
+    signal = trksig.memory_code(code, boc_k=2, boc_cos=cosine, overlay=overlay, chip_rate=steps * rate_hz,
+                                cn0_dbhz=55.0, doppler=rng.uniform(-4000, 4000),
+                                code_phase=rng.uniform(0, length) + periods * length, carrier_phase=rng.random())
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    fields = boc.memory_fields(length, base, overlay_base, overlay_len, boc_k=2, boc_cos=cosine)
+    period = int(np.floor(signal.code_chips([start_tick])[0] / length)) % overlay_len
+    config = trk.ChannelConfig(fields=fields, pilot_wipe=True, spacing_el=64, spacing_v=128, start_period=period,
+                               memory=image)
+    return Plan(channel=channel, stream=0, config=config, start=s, gens=[(0, 1)]), signal, words
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def boc_memory_code(dut):
+    """BOC(1,1) memory codes with memory overlays, sine and cosine, dumps bit-exact with the model, and an
+    overlay of 100 bits whose period, above 31, is latched whole."""
+    env, rng, scenario = await open_scenario(dut, "boc_memory", 16, 0, 16_000)
+    signals = []
+    for channel, cosine, base, overlay_base, overlay_len in ((9, False, 0x100, 0x40, 7),
+                                                             (17, True, 0x1F00, 0x1FF0, 100)):
+        plan, signal, words = memory_plan(channel, rng, 900 + int(rng.integers(0, 200)), cosine, base=base,
+                                          overlay_base=overlay_base, overlay_len=overlay_len)
+        await load_memory(env, words)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.epoch(12_009, [9, 17])
+    assert scenario.latches[12_009][1][17].period > 31, "the long overlay's latched period is not above 31"
+    await scenario.finish()
+    scenario.check_dumps(minimum=5)
+    scenario.check_latches()
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def memory_refusals(dut):
+    """MEM_RANGE and MEM_OVL at each limit and one past it, by firmware start, against the model's rule."""
+    env = TrkEnv(dut)
+    await env.start("memory_refusals")
+    channel = 11
+    far = 1 << 40
+    count = 0
+    cases = [
+        dict(length=10_230, base=8191 - 10_229 // 32),
+        dict(length=10_230, base=8192 - 10_229 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2048, overlay_base=8191 - 2047 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2048, overlay_base=8192 - 2047 // 32),
+        dict(length=4_092, base=0x100, overlay_len=2049, overlay_base=0),
+        dict(length=4_092, base=0x100, overlay_len=1, overlay_base=8191),
+    ]
+    for case in cases:
+        fields = boc.memory_fields(case["length"], case["base"], case.get("overlay_base"),
+                                   case.get("overlay_len", 0))
+        if case.get("overlay_len") == 2049:
+            fields.update(ovl_en=1, ovl_mem=1)
+        config = trk.ChannelConfig(fields=fields, memory=boc.Memory())
+        code_freq = code_rate_word(0.2)
+        expected = trk.refusal(config, code_freq)
+        for name, value in config.register_writes(0):
+            await env.write(reg(channel, name), value)
+        await env.write(reg(channel, "CODE_FREQ"), code_freq)
+        await command(env, channel, OP_START, far)
+        await env.cycles(4)
+        state = await env.read(reg(channel, "STATUS")) & 3
+        if expected:
+            count += 1
+            assert state == 0, f"{case}: started, the model refuses with {expected}"
+        else:
+            assert state != 0, f"{case}: refused, the model starts it"
+            await command(env, channel, OP_STOP, 0)
+            await env.cycles(10)
+        seen = await refuse_of(env, channel)
+        assert seen[1] == count and (not expected or seen[0] == expected), \
+            f"{case}: REFUSE {seen}, expected reason {expected} and count {count}"
+    # the overlay from memory in another mode
+    fields = dict(cgen.test127_fields(), ovl_en=1, ovl_mem=1, ovl_len=0)
+    config = trk.ChannelConfig(fields=fields)
+    assert trk.refusal(config, 0) == REFUSE_MEM_OVL
+    for name, value in config.register_writes(0):
+        await env.write(reg(channel, name), value)
+    await command(env, channel, OP_START, far)
+    await env.cycles(4)
+    assert await refuse_of(env, channel) == (REFUSE_MEM_OVL, count + 1), "OVL_MEM in mode 0 not refused"
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def jump_cancelled_by_stop(dut):
+    """A stop command taken in the cycle after a loop-assist jump request cancels the jump before it begins:
+    no slewed sample, no JUMP flag, JUMP_TICK and REFUSE untouched, dumps equal to the model without a jump
+    up to the stop tick."""
+    env, rng, scenario = await open_scenario(dut, "jump_stop", 17, 0, 16_000)
+    plan, signal = boc_plan(5, 0, trksig.RATE_20M, rng, 1000, 2, steps=0.2)
+    scenario.add_stream(0, [signal], trksig.RATE_20M, rng)
+    scenario.plans.append(plan)
+    await scenario.program_and_start()
+    scenario.play()
+    channel = plan.channel
+    plan.stop_tick = 12_000
+    # The stop command moves the generation, so it comes less than a dump before the stop tick: a dump
+    # opened after it is discarded at the stop and never carries the new generation.
+    await scenario.wait_tick(plan.stop_tick - 300)
+    gen = (await env.read(reg(channel, "STATUS"))) >> 12 & 0xF
+    await env.write(CMD_TICK_LO, plan.stop_tick)
+    await env.write(CMD_TICK_HI, 0)
+
+    # the stop's request in one cycle, its decode with the jump request in the next, applied one later
+    await FallingEdge(env.clk)
+    dut.ctl_rb_addr.value = CMD
+    dut.ctl_rb_write.value = 1
+    dut.ctl_rb_wdata.value = channel | OP_STOP << 8
+    dut.ctl_rb_req.value = 1
+    await FallingEdge(env.clk)
+    dut.ctl_rb_req.value = 0
+    await pulse_jump(env, channel, gen, 0)
+    await env.cycles(60)
+    assert await env.read(reg(channel, "JUMP_TICK")) == 0, "a jump cancelled by a stop began"
+    assert await refuse_of(env, channel) == (0, 0), "the cancelled jump was counted as a refusal"
+    await scenario.finish()
+    dumps = scenario.check_dumps(minimum=8)
+    assert not any(d.flags >> 4 & 1 for d in dumps), "a dump carries the JUMP flag"
