@@ -115,7 +115,7 @@ def main() -> int:
                      "old": code.strip(), "new": new_code.strip(), "test": args.test, "result": ""})
         next_id += 1
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     for row in rows[-len(drawn):]:
