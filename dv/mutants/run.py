@@ -107,6 +107,8 @@ def prove_with_checker(row, timeout):
 
     The comparison spans the mutated module, or the module named in
     equiv/<id>.scope together with the unchanged modules read as boxes.
+    Words of the scope that end in .v are further source files, relative to
+    the root, for boxes that live in another unit's folder.
     """
     work = WORK / f"{row['id']}-equiv"
     if work.exists():
@@ -120,12 +122,15 @@ def prove_with_checker(row, timeout):
     gate.write_text(mutated)
     module = source_path.stem
     boxes = []
+    extra = []
     scope = SCOPES / f"{row['id']}.scope"
     if scope.is_file():
         words = scope.read_text().split()
-        module, boxes = words[0], words[1:]
+        module = words[0]
+        boxes = [word for word in words[1:] if not word.endswith(".v")]
+        extra = [ROOT / word for word in words[1:] if word.endswith(".v")]
     sources = sorted(p for p in source_path.parent.glob("*.v") if p != source_path)
-    sources += sorted((ROOT / "rtl" / "lib").glob("*.v"))
+    sources += sorted((ROOT / "rtl" / "lib").glob("*.v")) + extra
     command = [sys.executable, str(CHECKER), "--module", module, "--gold", str(source_path), "--gate", str(gate),
                "--include", str(ROOT / "rtl" / "include"), "--work", str(work / "run"),
                "--timeout", str(timeout)]
