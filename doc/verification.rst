@@ -1567,7 +1567,7 @@ kill them in seconds. The six equivalence proofs run as before. Only the
 second run of each top-level module, the one in the simulator, left CI.
 No test, seed, size, mutant row or proof did.
 
-The table now has 38 rows. M33 to M40 come from the lines added for the
+The mutant table now has 38 rows. M33 to M40 come from the lines added for the
 memory codes, BOC, code jumps, symbol-length dumps and the tick order
 (``dv/mutants/README.rst``, Draws). Five of them are killed by one test
 of a unit bench each (``push_limits`` of the controller, ``mem_codes`` of
@@ -1576,8 +1576,9 @@ the code generator for M35 and M36, ``time_base`` of the loop assist and
 on the unchanged tree. M38 and M40 are proved equivalent. M34 survives
 all of ``test-wipe-seed1``, and the checker cannot prove it at the level
 of ``mgn_wipe``, where it fails on the unchanged module too, so its row
-fails ``make mutants``. Over the whole table that makes 27 killed, 8
-proved equivalent, 2 waived and 1 survivor. The eight new rows took 694 s
+fails ``make mutants``. With the 30 older rows as last recorded (they
+were not run again here), that makes 27 killed, 8 proved equivalent,
+2 waived and 1 survivor. The eight new rows took 694 s
 of CPU time and 4.9 minutes of wall time in one run, and the proof of
 M40 alone took 667 s of CPU time in a run of its own. They are not in the
 CI times below.
