@@ -1573,12 +1573,14 @@ memory codes, BOC, code jumps, symbol-length dumps and the tick order
 of a unit bench each (``push_limits`` of the controller, ``mem_codes`` of
 the code generator for M35 and M36, ``time_base`` of the loop assist and
 ``boc_taps`` of tracking), and every one of those selections also passed
-on the unchanged tree. M38 and M40 are proved equivalent. M34 survives
-all of ``test-wipe-seed1``, and the checker cannot prove it at the level
-of ``mgn_wipe``, where it fails on the unchanged module too, so its row
-fails ``make mutants``. With the 30 older rows as last recorded (they
-were not run again here), that makes 27 killed, 8 proved equivalent,
-2 waived and 1 survivor. The eight new rows took 694 s
+on the unchanged tree. M38 and M40 are proved equivalent. M34 survived
+all of ``test-wipe-seed1``, and the equivalence checker cannot prove it at
+the level of ``mgn_wipe``, where it fails on the unchanged module too. The
+wipe checker's ``position_reset`` property (review row U2: the block
+position reads zero from reset until the first job) now kills it in
+``test_code_block_127``, which passes on the unchanged tree. With the 30
+older rows as last recorded (they were not run again here), that makes 28
+killed, 8 proved equivalent and 2 waived. The eight new rows took 694 s
 of CPU time and 4.9 minutes of wall time in one run, and the proof of
 M40 alone took 667 s of CPU time in a run of its own. They are not in the
 CI times below.

@@ -167,6 +167,17 @@ module mgn_wipe_chk #(
   assert property (wipe_gen_step |-> cgen_acq_ready)
   else $error("mgn_wipe: generator stepped before its seek was done");
 
+  // block position from reset until the first job
+  logic job_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_seen_q <= 1'b0;
+    else if (ctl_job_start) job_seen_q <= 1'b1;
+  end
+
+  position_reset :
+  assert property (!job_seen_q |-> setup_pass == 11'd0 && setup_plane == 7'd0 && setup_segment == 8'd0)
+  else $error("mgn_wipe: block position not at its reset value before the first job");
+
   // Bookmark pulses; the setup still stands at the pass, plane and segment of the code block.
   restore_at_pass_start :
   assert property (wipe_gen_restore |-> code_planes && setup_plane == 7'd0 &&
