@@ -1580,7 +1580,10 @@ wipe checker's ``position_reset`` property (review row U2: the block
 position reads zero from reset until the first job) now kills it in
 ``test_code_block_127``, which passes on the unchanged tree. With the 30
 older rows as last recorded (they were not run again here), that makes 28
-killed, 8 proved equivalent and 2 waived. The eight new rows took 694 s
+killed, 8 proved equivalent and 2 waived. M42, drawn later from the
+side-peak monitor, is killed by ``side_peak_wins`` of the loop-assist
+bench (which passes on the unchanged tree), so the table now has 39 rows:
+29 killed, 8 proved equivalent and 2 waived. The eight new rows took 694 s
 of CPU time and 4.9 minutes of wall time in one run, and the proof of
 M40 alone took 667 s of CPU time in a run of its own. They are not in the
 CI times below.
