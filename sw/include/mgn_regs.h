@@ -365,6 +365,10 @@
 #define MGN_CGEN_G1_STATE 0x008u
 #define MGN_CGEN_G2_STATE 0x00Cu
 #define MGN_CGEN_L2C_SEL 0x010u
+#define MGN_CGEN_PERIOD 0x014u
+#define MGN_CGEN_MEM_ADDR 0x020u
+#define MGN_CGEN_MEM_DATA 0x024u
+#define MGN_CGEN_MEM_WAIT 0x028u
 
 /* wipe window */
 #define MGN_WIPE_STATUS 0x000u
@@ -488,6 +492,8 @@
 #define MGN_TRK_L_Q(n) (0x068u + 128u * (uint32_t)(n))
 #define MGN_TRK_VL_I(n) (0x06Cu + 128u * (uint32_t)(n))
 #define MGN_TRK_VL_Q(n) (0x070u + 128u * (uint32_t)(n))
+#define MGN_TRK_REFUSE(n) (0x074u + 128u * (uint32_t)(n))
+#define MGN_TRK_JUMP_TICK(n) (0x078u + 128u * (uint32_t)(n))
 #define MGN_TRK_IRQ_STATUS 0xC00u
 #define MGN_TRK_IRQ_ENABLE 0xC04u
 #define MGN_TRK_CMD 0xC08u
@@ -505,6 +511,7 @@
 #define MGN_TRK_LATCH_CODE(n) (0xD00u + 4u * (uint32_t)(n))
 #define MGN_TRK_LATCH_CYCLES(n) (0xD80u + 4u * (uint32_t)(n))
 #define MGN_TRK_LATCH_CARR(n) (0xE00u + 4u * (uint32_t)(n))
+#define MGN_TRK_LATCH_PERIOD(n) (0xE80u + 4u * (uint32_t)(n))
 
 /* lpa window */
 #define MGN_LPA_IRQ_STATUS 0x000u
@@ -557,6 +564,8 @@
 #define MGN_LPA_CODE_K(n) (0x200u + 4u * (uint32_t)(n))
 #define MGN_LPA_CH_STATUS(n) (0x280u + 4u * (uint32_t)(n))
 #define MGN_LPA_CH_LOCK(n) (0x300u + 4u * (uint32_t)(n))
+#define MGN_LPA_SPM_CFG(n) (0x380u + 4u * (uint32_t)(n))
+#define MGN_LPA_SPM_STATUS(n) (0x400u + 4u * (uint32_t)(n))
 
 /* end of generated unit windows */
 

@@ -54,7 +54,7 @@ def refusal_cases():
         (REF_BRANCHES, dict(detector=3)),
         (REF_CANDS, dict(detector=4)),
         (REF_WINDOW, dict(segment=True)),
-        (REF_GEN, dict(gen_mode=3)),
+        (REF_GEN, dict(gen_mode=3, ovl_len=21)),
         (REF_GEN, dict(g1_len=0)),
         (REF_GEN, dict(g1_len=28)),
         (REF_GEN, dict(g2_len=0)),
