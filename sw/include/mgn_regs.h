@@ -112,6 +112,10 @@
 #define MGN_REF_SEG_DETECTOR 18u
 #define MGN_REF_CODE_PLANES 19u
 #define MGN_REF_SLOT_KEEP   20u
+#define MGN_REF_MEM_RATE    21u
+#define MGN_REF_MEM_RANGE   22u
+#define MGN_REF_MEM_OVL     23u
+#define MGN_REF_BOC_RATE    24u
 
 /* job status codes, report word 0 */
 #define MGN_ST_OK      0u
@@ -219,6 +223,9 @@
 #define MGN_GEN_OVL_LEN(v) MGN_FIELD(v, 14, 5)
 #define MGN_GEN_OVL_EN     (1u << 19)
 #define MGN_GEN_SLOT_KEEP(v) MGN_FIELD(v, 20, 2)
+#define MGN_GEN_OVL_MEM    (1u << 22)
+#define MGN_GEN_BOC_K(v)   MGN_FIELD(v, 24, 4)
+#define MGN_GEN_BOC_COS    (1u << 28)
 
 #define MGN_SLOT_KEEP_ALL 0u
 #define MGN_SLOT_KEEP_CM  1u
@@ -227,6 +234,15 @@
 #define MGN_GEN_GOLD   0u
 #define MGN_GEN_SINGLE 1u
 #define MGN_GEN_CMCL   2u
+#define MGN_GEN_MEM    3u
+
+/* code memory: chip i of a memory code is bit (i mod 32) of word MEM_BASE + i / 32;
+   in GEN_MODE 3, G1_TAPS holds MEM_BASE, G2_TAPS OVL_BASE and G1_RESET OVL_MLEN */
+#define MGN_CMEM_WORDS     8192u
+#define MGN_CMEM_OVL_MAX   2048u
+#define MGN_MEM_BASE(v)    MGN_FIELD(v, 0, 13)
+#define MGN_OVL_BASE(v)    MGN_FIELD(v, 0, 13)
+#define MGN_OVL_MLEN(v)    MGN_FIELD(v, 0, 12)
 
 /* SCALE */
 #define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
