@@ -238,6 +238,95 @@ two faults in behaviour that the earlier tests had accepted.
        ``test_top_icm_restart`` (notch output suppressed through a plain
        gap, ``IF_FREQ`` write, gap during a sweep's finish, gap on B)
 
+BOC signals and memory codes
+----------------------------
+
+The addition of BOC signals and a code memory changed the architecture, so
+its plan was read again by a reviewer who had no part in it, with the
+requirements and the whole plan, working concrete cases through it. The
+rows below give each failing case and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - The acceptance case at 30 dB-Hz per component fills a segmented
+       job's 16,384 cells with one bin, so ±500 Hz takes nine jobs and
+       147,456 cells. After the straddle, scallop, 2-bit and band-limit
+       losses the detection probability is near 0.42 at a 1 % false-alarm
+       threshold, so 18 of 20 seeds cannot be reached.
+     - serious
+     - The case runs at 34 dB-Hz per component, over nine bins with one
+       threshold for the whole search. A segmented window keeps at most
+       8,192 points, so each bin is searched as two half-code jobs.
+     - ``make acceptance-boc`` (model, 20 seeds, threshold from
+       noise-only trials), ``make acceptance-boc-rtl`` (one seed on the
+       RTL)
+   * - B2
+     - Comparing max(\|VE\|², \|VL\|²) with \|P\|² per dump on a channel
+       on the main peak wins 61 % of dumps at 20 dB-Hz (46 % at 25), so an
+       up/down count drifts to any threshold and jumps the channel onto a
+       side peak.
+     - serious
+     - The monitor sums \|VE\|², \|VL\|² and \|P\|² over a window of
+       dumps and compares each side sum with the prompt sum and a margin
+       (:doc:`lpa`, Side-peak monitor).
+     - ``side_peak_*`` tests of ``make test-lpa``,
+       ``test_top_boc.side_peak_start_corrected`` and
+       ``main_peak_no_jump``, ``make stats-spm`` (false-jump rate)
+   * - B3
+     - A jump written by the loop assist as an extra code frequency
+       survives an override that follows the event and is adopted by the
+       DLL on reseed. Its size varies from 0.375 to 0.625 chip with the
+       queue.
+     - serious
+     - ``mgn_trk`` owns the jump: it slews the code phase by exactly one
+       half-period at sample boundaries, counting the steps itself, and
+       never writes ``CODE_FREQ``. Stop, start and hand-off cancel a jump
+       that has not begun.
+     - ``code_jump``, ``jump_cancelled_by_stop`` and
+       ``jump_across_generation_change`` of ``make test-trk``,
+       ``test_top_boc.jump_then_override``, ``jump_with_full_queue`` and
+       ``stop_cancels_pending_jump``, the jump assertions of the tracking
+       checker
+   * - B4
+     - 24 channels crossing a word on one tick wait about 34 cycles (54
+       with seeks) for the code memory, past the 14 first stated. A code of
+       length 32q + r issues the wrap's read with r chip steps to spare,
+       and a memory code at 2.5 chips a point drains a word every 12.8
+       clocks.
+     - serious
+     - Three words held per generator, so every read has at least 33 chip
+       steps. Memory codes are refused above one chip step per point. The
+       worst wait per requester is stated (:doc:`boc`, Code memory access)
+       and asserted.
+     - ``test_top_memcode_trk.all_channels_in_memory_mode`` (``MEM_WAIT``
+       against the bounds), ``mem_codes`` of ``make test-cgen`` (a
+       97-chip code, 32 × 3 + 1), ``test_top_memcode.memory_push_refusals``,
+       ``test_top_memcode_trk.channel_start_refusals``, the arbiter proof
+       ``cgen_arb`` of ``make formal``, the code memory checker
+   * - B5
+     - The 20-bit register overlay cannot hold the pilots' secondary codes
+       (25 bits for E1-C, 1,800 for L1C and B1C), so pilots are stuck at
+       one code period of coherent integration.
+     - serious
+     - Memory-mode generators take overlays of up to 2,048 bits from the
+       code memory.
+     - ``test_top_memcode_trk.memory_overlays_across_the_wrap``,
+       ``mem_overlays`` of ``make test-cgen``
+   * - B6
+     - The QMBOC loss was given as 0.41 dB, but the B1C pilot keeps 29/33
+       of its power in BOC(1,1), a loss of 0.56 dB.
+     - minor
+     - Figure corrected (:doc:`boc`).
+     - ``make stats-mboc``, ``test_boc`` of ``make model-test``
+
 Review of the RTL for release
 -----------------------------
 
