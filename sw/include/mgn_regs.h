@@ -112,6 +112,10 @@
 #define MGN_REF_SEG_DETECTOR 18u
 #define MGN_REF_CODE_PLANES 19u
 #define MGN_REF_SLOT_KEEP   20u
+#define MGN_REF_MEM_RATE    21u
+#define MGN_REF_MEM_RANGE   22u
+#define MGN_REF_MEM_OVL     23u
+#define MGN_REF_BOC_RATE    24u
 
 /* job status codes, report word 0 */
 #define MGN_ST_OK      0u
@@ -219,6 +223,9 @@
 #define MGN_GEN_OVL_LEN(v) MGN_FIELD(v, 14, 5)
 #define MGN_GEN_OVL_EN     (1u << 19)
 #define MGN_GEN_SLOT_KEEP(v) MGN_FIELD(v, 20, 2)
+#define MGN_GEN_OVL_MEM    (1u << 22)
+#define MGN_GEN_BOC_K(v)   MGN_FIELD(v, 24, 4)
+#define MGN_GEN_BOC_COS    (1u << 28)
 
 #define MGN_SLOT_KEEP_ALL 0u
 #define MGN_SLOT_KEEP_CM  1u
@@ -227,6 +234,15 @@
 #define MGN_GEN_GOLD   0u
 #define MGN_GEN_SINGLE 1u
 #define MGN_GEN_CMCL   2u
+#define MGN_GEN_MEM    3u
+
+/* code memory: chip i of a memory code is bit (i mod 32) of word MEM_BASE + i / 32;
+   in GEN_MODE 3, G1_TAPS holds MEM_BASE, G2_TAPS OVL_BASE and G1_RESET OVL_MLEN */
+#define MGN_CMEM_WORDS     8192u
+#define MGN_CMEM_OVL_MAX   2048u
+#define MGN_MEM_BASE(v)    MGN_FIELD(v, 0, 13)
+#define MGN_OVL_BASE(v)    MGN_FIELD(v, 0, 13)
+#define MGN_OVL_MLEN(v)    MGN_FIELD(v, 0, 12)
 
 /* SCALE */
 #define MGN_SCALE_FWD(v) MGN_FIELD(v, 0, 16)
@@ -365,6 +381,10 @@
 #define MGN_CGEN_G1_STATE 0x008u
 #define MGN_CGEN_G2_STATE 0x00Cu
 #define MGN_CGEN_L2C_SEL 0x010u
+#define MGN_CGEN_PERIOD 0x014u
+#define MGN_CGEN_MEM_ADDR 0x020u
+#define MGN_CGEN_MEM_DATA 0x024u
+#define MGN_CGEN_MEM_WAIT 0x028u
 
 /* wipe window */
 #define MGN_WIPE_STATUS 0x000u
@@ -488,6 +508,8 @@
 #define MGN_TRK_L_Q(n) (0x068u + 128u * (uint32_t)(n))
 #define MGN_TRK_VL_I(n) (0x06Cu + 128u * (uint32_t)(n))
 #define MGN_TRK_VL_Q(n) (0x070u + 128u * (uint32_t)(n))
+#define MGN_TRK_REFUSE(n) (0x074u + 128u * (uint32_t)(n))
+#define MGN_TRK_JUMP_TICK(n) (0x078u + 128u * (uint32_t)(n))
 #define MGN_TRK_IRQ_STATUS 0xC00u
 #define MGN_TRK_IRQ_ENABLE 0xC04u
 #define MGN_TRK_CMD 0xC08u
@@ -505,6 +527,7 @@
 #define MGN_TRK_LATCH_CODE(n) (0xD00u + 4u * (uint32_t)(n))
 #define MGN_TRK_LATCH_CYCLES(n) (0xD80u + 4u * (uint32_t)(n))
 #define MGN_TRK_LATCH_CARR(n) (0xE00u + 4u * (uint32_t)(n))
+#define MGN_TRK_LATCH_PERIOD(n) (0xE80u + 4u * (uint32_t)(n))
 
 /* lpa window */
 #define MGN_LPA_IRQ_STATUS 0x000u
@@ -557,6 +580,8 @@
 #define MGN_LPA_CODE_K(n) (0x200u + 4u * (uint32_t)(n))
 #define MGN_LPA_CH_STATUS(n) (0x280u + 4u * (uint32_t)(n))
 #define MGN_LPA_CH_LOCK(n) (0x300u + 4u * (uint32_t)(n))
+#define MGN_LPA_SPM_CFG(n) (0x380u + 4u * (uint32_t)(n))
+#define MGN_LPA_SPM_STATUS(n) (0x400u + 4u * (uint32_t)(n))
 
 /* end of generated unit windows */
 
