@@ -1181,15 +1181,17 @@ subcarrier from a wrong one.
      - Two memory-mode channels and a memory-code job run while APB
        writes 64 free words and reads them back and reads 32 code words.
        Read-back equal, job and dumps bit-exact (so the writes changed
-       nothing else), ``MEM_DATA`` answered within 12 cycles, ``MEM_WAIT``
-       within its bounds.
+       nothing else), ``MEM_DATA`` answered within 13 cycles (12 wait
+       states), ``MEM_WAIT`` within its bounds after the loads and starts
+       and again at the end.
      - APB port beside generators
    * - ``all_channels_in_memory_mode``
      - All 24 channels in memory mode started on one tick, with a
-       memory-code job and 128 APB loads. ``MEM_WAIT`` read at the end
+       memory-code job and 128 APB loads. ``MEM_WAIT`` is read after the
+       loads and starts, cleared, and read again at the end. Both readings
        must be at most 24, 72, 72 and 11 cycles (acquisition, lane channel
-       reads, seek fetches, APB) and show lane reads, and every dump and
-       the job are bit-exact.
+       reads, seek fetches, APB), the last must show lane reads, and every
+       dump and the job are bit-exact.
      - Arbiter bounds (B4)
    * - ``channel_start_refusals``
      - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
@@ -1210,11 +1212,56 @@ which showed that the memory chips were already read in the right order.
 too (about 140 s each, most of it the 4 ms of capture): report and 512
 dump words bit-exact, peak at window index 146 of the kept row.
 
-The tracking tests (``test_top_memcode_trk``) have not run on RTL that
-implements them. ``wt-trk`` conflicts with the code generator branch in the
-top level, so it could not be merged here, and on the RTL without the
-tracking changes ``channel_start_refusals`` stops at a ``pslverr`` on
-``REFUSE0``.
+The tracking tests ran on main at 26f3636 under Verilator with every
+bound checker (``coverage.py --modules test_top_memcode_trk``, as a worker
+of ``make coverage-top`` runs it) and in the simulator with ``make
+test-top-memcode-trk``, seed 1, and again under Verilator after merging
+main at 6a14346, which adds a wipe checker property and changes no RTL.
+As they were written, ``boc11_closed_loops`` and ``channel_start_refusals``
+pass and the other three fail with 139, 122 and 305 mismatching dumps
+whose generation is 2 in the design and 1 in the model. The tests were
+wrong. They write ``OVERRIDE`` before the start, and that change bumps
+the channel's generation (Loop-assist registers, ``OVERRIDE``), so the
+start brings it to 2 (Tracking channels, Channel states). The tests now
+give the model generation 2, as ``test_top_boc`` does. Nothing else
+differed, since with the fix every dump equals the model. The APB check
+of the two memory traffic tests also allowed only 11 wait states on
+``MEM_DATA``, while the code generator registers give 13 cycles from the
+request, that is 12 wait states. It now allows 12.
+
+With both fixes all five tests pass in all three runs, with the same
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Outcome
+   * - ``boc11_closed_loops``
+     - Passes. 134 dumps and 134 loop words equal the model.
+   * - ``memory_overlays_across_the_wrap``
+     - Passes. 16 and 123 dumps equal the model across both wraps.
+   * - ``memory_access_while_generators_read``
+     - Passes. ``MEM_WAIT`` after the loads and starts 0, 0, 2 and 2
+       cycles, at the end 4, 3, 0 and 3. The longest ``MEM_DATA`` answer
+       took 7 wait states.
+   * - ``all_channels_in_memory_mode``
+     - Passes. ``MEM_WAIT`` after the loads and starts 0, 0, 2 and 2
+       cycles, at the end 4, 5, 0 and 3, against bounds of 24, 72, 72 and
+       11. The longest ``MEM_DATA`` answer took 7 wait states.
+   * - ``channel_start_refusals``
+     - Passes. Seven refusals and four starts as the model gives them.
+   * - Whole module
+     - 85 to 95 s of simulation under Verilator (1.6 minutes of wall time
+       on a shared machine after a 1.8-minute build), 197 s in the
+       simulator.
+
+Note that these waits are far below the bounds. The channels step 0.2 to
+0.24 chips per sample, so each one asks for a code word only every few
+hundred cycles, and the 24 seeks ran on an idle memory. The test shows the
+bounds at this load only, and the bound checkers assert them at every
+access of every run.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
