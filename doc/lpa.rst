@@ -399,6 +399,8 @@ window. A dump is handled in this order:
 1. A stale dump (the same test as the engine's) empties the window of c.
 2. A dump with ``ON`` clear, with ``trk_dump_boc`` clear, or with flag [0]
    (gap) or flag [4] (``JUMP``) set empties the window and is not counted.
+   So does a dump that arrives while c waits for its jump (below), that is
+   a dump of the request's generation without the ``JUMP`` flag.
 3. Every other dump is counted. If the window is empty, or its generation
    differs from the dump's, or the dump carries the lost mark, a new window
    opens with this dump first: N = 0, all three sums 0, the generation of
@@ -412,8 +414,17 @@ A start or hand-off of the channel and every ``OVERRIDE`` change bring a
 new generation, so they restart the window through step 3, and a dump that
 the queue dropped restarts it through the lost mark on the next one. A
 jump restarts it through the ``JUMP`` flag of the dumps that hold slewed
-samples. Dumps that were queued before the jump began still count, in the
-window that the first flagged dump then empties.
+samples.
+
+After it sends a jump request for c, the monitor waits for the jump: every
+dump of c that carries the request's generation and no ``JUMP`` flag is
+ignored as in step 2. The first dump of c with the ``JUMP`` flag, or of
+another generation, ends the wait and is then handled by the steps above.
+Without the wait, dumps that were queued before the jump began (under
+``HOLD``, or in a burst) would still see the side peak and ask for one jump
+after another. A request that ``mgn_trk`` drops or refuses ends the wait
+through the generation that the stop, start or hand-off behind it brings.
+Core reset ends every wait.
 
 Powers
 ~~~~~~
@@ -462,8 +473,8 @@ When a side wins, the monitor raises an event for c:
 
 A window that closes with no winner changes nothing but the window.
 ``mgn_trk`` drops a request whose generation is stale and refuses one that
-finds the channel out of ``RUN`` or in a jump, and the monitor neither
-waits for nor checks the outcome.
+finds the channel out of ``RUN`` or in a jump. The monitor does not check
+the outcome, but it waits for the jump as the Window section says.
 
 The margin and the window are firmware's choice. On the main peak the side
 sums carry the same noise as the prompt sum and only the signal separates

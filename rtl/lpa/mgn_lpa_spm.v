@@ -3,7 +3,9 @@
 // and prompt sums of each counted dump into the channel's window, held in a
 // small RAM. When a window closes, the side sums are compared with the prompt
 // sum and its margin, and a win raises an event and, unless the channel is
-// under override, asks mgn_trk for a code jump toward that side.
+// under override, asks mgn_trk for a code jump toward that side. After a
+// request the channel's dumps are ignored until the jump shows up in a dump,
+// because the dumps queued before it still see the side peak.
 module mgn_lpa_spm (
     input  wire         clk,
     input  wire         rst_n,
@@ -57,6 +59,8 @@ module mgn_lpa_spm (
   reg        [  LPA_SPM_SUM_W-1:0] spm_sum_p_q;
   reg        [  LPA_SPM_CMP_W-1:0] spm_scaled_q;
   reg        [   MGN_CHANNELS-1:0] spm_open_q;
+  reg        [   MGN_CHANNELS-1:0] spm_await_q;
+  reg        [      MGN_GEN_W-1:0] spm_await_gen_q   [0:MGN_CHANNELS-1];
 
   // squares
   reg signed [          SAT_W-1:0] spm_mul_a_q;
@@ -95,8 +99,11 @@ module mgn_lpa_spm (
   wire                             spm_win;
   wire                             spm_pick_vl;
   wire                             spm_ch_override;
+  wire                             spm_request;
+  wire                             head_awaits;
 
   integer                          index;
+  integer                          await_index;
 
   // sign-folded magnitude, so one compare tests the range of a signed value
   function [MGN_CORR_W-1:0] fold;
@@ -142,8 +149,11 @@ module mgn_lpa_spm (
   assign head_gen = head_data[LPA_DUMP_GEN_LSB+:MGN_GEN_W];
   assign head_stale = (trk_gen[head_ch*MGN_GEN_W+:MGN_GEN_W] != head_gen);
   assign head_cfg = cfg_spm[head_ch*32+:32];
+  assign head_awaits = spm_await_q[head_ch] & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP]
+      & (head_gen == spm_await_gen_q[head_ch]);
   assign head_counts = ~head_stale & head_cfg[LPA_SPM_ON] & head_data[LPA_DUMP_BOC]
-      & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_GAP] & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP];
+      & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_GAP] & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP]
+      & ~head_awaits;
   assign spm_start = head_pop & head_counts & (spm_state_q == SPM_IDLE);
 
   // window RAM
@@ -202,6 +212,7 @@ module mgn_lpa_spm (
   assign spm_win = spm_win_ve | spm_win_vl;
   assign spm_pick_vl = spm_win_vl & (~spm_win_ve | (spm_sum_vl_q > spm_sum_ve_q));
   assign spm_ch_override = cfg_override[spm_ch_q];
+  assign spm_request = (spm_state_q == SPM_COMPARE) & spm_win & ~spm_ch_override;
 
   genvar channel;
   generate
@@ -231,6 +242,25 @@ module mgn_lpa_spm (
       end
       if (head_pop) begin
         spm_open_q[head_ch] <= spm_start;
+      end
+    end
+  end
+
+  // Wait for the jump: a dump with the JUMP flag or of another generation ends
+  // the wait, and a new request starts one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spm_await_q <= {MGN_CHANNELS{1'b0}};
+      for (await_index = 0; await_index < MGN_CHANNELS; await_index = await_index + 1) begin
+        spm_await_gen_q[await_index] <= {MGN_GEN_W{1'b0}};
+      end
+    end else begin
+      if (head_pop && !head_awaits) begin
+        spm_await_q[head_ch] <= 1'b0;
+      end
+      if (spm_request) begin
+        spm_await_q[spm_ch_q]     <= 1'b1;
+        spm_await_gen_q[spm_ch_q] <= spm_gen_q;
       end
     end
   end
