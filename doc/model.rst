@@ -76,6 +76,9 @@ Modules
    * - ``trkloop``
      - A channel and the loop assist in a closed loop, and loop
        coefficients from loop bandwidths
+   * - ``jump``
+     - The code jump of a tracking channel: half-period, slew per sample,
+       requests begun and refused
    * - ``gpc``
      - Candidate tap, GPCDD lag sums and DFT combining, ambiguity flags,
        MCDD overlay phase scoring and report words 28 to 31, in both layers
@@ -285,6 +288,51 @@ excludes neighbours by code-phase distance modulo S × H, as the zone
 does. The L2 CM replica with its CL slots at zero and CL plane seeks are
 not in the code generator document, so the model has no CM or CL job yet.
 
+BOC tracking
+~~~~~~~~~~~~
+
+The tracking model takes code jumps as a list of requests, each a tick and
+a side. The jump begins at the first sample of the run at or after that
+tick, which is the sample whose tick the design shows in ``JUMP_TICK``, so
+a top-level test passes the design's ``JUMP_TICK`` and the model does the
+rest. ``jump.JumpState.plan`` gives, for a piece of samples at one code
+word F, the signed slew s(n) that sample n adds after itself, and the
+channel adds its running sum to the code phase of every later sample. A
+jump toward VE slews min(R, 2^27) a sample and one toward VL min(R, 2^27,
+F), so the prompt never moves back. J is ``round(2^32 / BOC_K)``, or 2^32
+without a subcarrier. Everything else (epoch starts, overlay periods, tap
+positions and the subcarrier phase of each tap) follows from the slewed
+phase as it does from the unslewed one. A dump that holds a slewed sample
+carries ``jump``, which is flag [4] on the bus and ``DUMP_SEQ`` [29].
+
+A request whose first sample falls inside a jump under way is refused, and
+so is one before the start tick or at or after the stop tick, where the
+channel is out of ``RUN``. The refused requests are kept in
+``jump.refused``. A stop ends a jump under way with the run, and the jump
+is not carried into a later start, because every start builds a new
+channel.
+
+``ChannelConfig.epoch_ms`` is ``CTRL.EPOCH_MS``. A dump's ``ms`` stays the
+number of epochs (the ``MS`` field of ``DUMP_SEQ``), and ``bus_ms`` is
+the length that ``trk_dump_ms`` carries, the epochs times ``EPOCH_MS``,
+kept to five bits. Every dump of a channel with ``EPOCH_MS`` above 1 has
+the aligned flag, in ``DUMP_SEQ`` as on the bus. ``BusDump.from_sums``
+takes ``epoch_ms`` and the channel's BOC setting, so a test can turn a
+dump read from the design into what the loop assist receives.
+
+In the loop assist, ``SidePeakMonitor`` holds each channel's window as
+the loop-assist document's side-peak monitor section gives it: the shift
+of the window's first dump over the six side and prompt sums, the powers
+clipped to 15 bits, and the comparison with ``MARGIN``. ``side_wins`` is
+the comparison alone. ``LoopAssist.handle`` runs the monitor on every
+dump before the stale check and returns its event, if any, in
+``side_peak``, with the jump request (channel, generation, side) unless
+the channel is under ``OVERRIDE``. The bit-sync step takes a dump with the
+aligned flag, from a channel without a decision, as the decision with
+``BS_MS`` 0 and no ``lpa_bitsync_valid``. ``trkloop.close_loop`` passes
+every jump request to the channel 20 ticks after the dump that closed the
+window, which stands in for the latency of the design.
+
 Floating-point layer
 --------------------
 
@@ -461,6 +509,15 @@ about 30 seconds on an idle machine.
    * - ``test_icm_gaps.py``
      - Plain and flush gaps in back-to-back tap sweeps: restarts, a sweep
        that has all its samples, an empty table, a gap on the other stream
+   * - ``test_boc_tracking.py``
+     - J for every ``BOC_K``, the slewed code phase against a plain
+       sample-by-sample reading of the jump rule (both sides, a slow code
+       word, BOC(6,1) and no subcarrier), dump sums of a jump across a dump
+       boundary against plain sums, the ``JUMP`` flag, refusals before the
+       start, after the stop and inside a jump, symbol-length dumps of 4
+       and 10 ms, the monitor's margin example, shift and clipping, window
+       restarts on every cause, events under override, the 255 limit, and
+       C/N0 and bit sync of 4 ms dumps in the loop assist
    * - ``test_icm_snapshot_gaps.py``
      - Snapshot sweeps: a plain gap while reading, in the spectrum and in
        the table update, a flush gap while reading and in the update (with

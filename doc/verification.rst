@@ -1034,6 +1034,72 @@ lock detector then declares phase lock on the wrong frequency, the prompt
 loses 3.9 dB to the frequency error, and the data signs alternate every
 dump, so bit sync never decides. The refine job leaves at most 167 Hz.
 
+BOC tracking (``test_top_boc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use the tracking bench above with BOC(1,1) memory codes of 255
+random chips, loaded through ``MEM_ADDR`` and ``MEM_DATA``, at 0.2 chips
+a sample on 20.46 Msps, so a dump is 1,275 samples. ``SPACING.V`` is
+half a chip. After every few hundred ticks the bench reads ``JUMP_TICK``,
+and a new value, with the side that ``SPM_STATUS.DIR`` shows, becomes a
+jump request of the model channel. The model chain then rebuilds every
+dump with the design's words and jump ticks, and the loop-assist model,
+fed the design's dumps, must give the same loop words, the same jump
+requests and the same ``SPM_STATUS``. The jump must begin within the
+latency the documents add up to: 24 cycles to the queue, 3 to the engine,
+31 to the request and 4 to the sample, so at most 22 ticks after the
+window's last sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``side_peak_start_corrected``
+     - A channel started half a chip off at 62 dB-Hz with a window of 4
+       dumps and ``MARGIN`` 64 gets exactly one jump, toward the side
+       that holds the main peak, and ends there. Dumps, loop words,
+       the jump's first sample and ``SPM_STATUS`` equal the model chain.
+     - B2
+   * - ``main_peak_no_jump``
+     - A channel on the main peak for 20 windows of 16 dumps at 48 dB-Hz.
+       A window then holds the signal energy of 100 ms at 25 dB-Hz, which
+       is a window of 25 dumps of 4 ms. No event, no jump, and the
+       monitor model, fed the same dumps, raises none either.
+     - B2
+   * - ``jump_then_override``
+     - Firmware sets ``OVERRIDE`` as soon as it sees ``SIDE_PEAK``. The
+       jump still slews one half-period, ``CODE_FREQ`` does not move
+       afterwards, and the dumps equal the model's.
+     - B3
+   * - ``jump_with_full_queue``
+     - ``HOLD`` keeps a side-peak start's dumps in the queue until it is
+       full. After the release the jumps the design makes, the dumps and
+       the event count equal the model chain fed the same dumps in queue
+       order, and the channel must end on the main peak.
+     - B3
+   * - ``stop_cancels_pending_jump``
+     - On a 2.046 Msps channel without a subcarrier, a jump to an
+       ``IDLE`` channel is refused with reason ``JUMP``, a jump followed at
+       once by a stop never begins (``JUMP_TICK`` keeps its value), the
+       restarted run equals the model without a jump, and a second jump
+       during a jump is refused.
+     - cancel rules
+   * - ``symbol_dumps_4_and_10_ms``
+     - Two channels whose 255-chip code periods last 4 and 10 ms, with
+       ``EPOCH_MS`` 4 and 10 and ``CN_LOG2W`` 2. Every dump is one epoch
+       with the aligned flag and equals the model, ``BITSYNC`` is set
+       with ``BS_MS`` 0, the design's CN0 equals the model's, and the
+       mean of the windows is within 2 dB of 45 dB-Hz.
+     - symbol-length dumps
+
+The stop test depends on the stop command reaching the channel before its
+next sample, which at 2.046 Msps is 30 cycles away. A stop that lands after
+the jump's first sample makes ``JUMP_TICK`` move, and the test then fails
+without a design fault.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

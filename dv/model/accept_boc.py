@@ -128,15 +128,17 @@ def run_search(passes, i_codes, q_codes, memory):
 
 
 def trial(task):
-    seed, passes, with_signal = task
+    seed, passes, with_signal, cn0 = task
     started = time.time()
-    data, pilot = satellites(seed)
+    data, pilot = satellites(seed, cn0)
     stream = gen.Stream(rate=RATE_HZ, satellites=[data, pilot] if with_signal else [])
     i_codes, q_codes = snapshot_codes(stream, seed)
     best, _ = run_search(passes, i_codes, q_codes, memory_for(codes_for(seed)[1]))
     out = dict(seed=seed, signal=with_signal, psnr=best["psnr"], found_point=best["point"], found_hz=best["carrier"],
                doppler=pilot.doppler, seconds=time.time() - started)
-    point = true_point(pilot, best["ref_tick"])
+    # The cells hold the code phase at the job's first sample and whole periods after it. REF_TICK lies
+    # 0.8 samples past such a start here, so the truth is taken at the job start instead.
+    point = true_point(pilot, 0)
     out.update(point=point, distance=circular_distance(best["point"], point, PERIOD_POINTS),
                right_bin=abs(best["carrier"] - pilot.doppler) <= BIN_HZ / 2 + EDGE_HZ)
     out["right"] = with_signal and out["right_bin"] and out["distance"] <= CELL_POINTS
@@ -159,8 +161,6 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     started = time.time()
-    global CN0_DBHZ
-    CN0_DBHZ = args.cn0
     passes = args.passes or cold_passes()
 
     refused = [(firmware.unpack(d, "tag"), firmware.refusal(d)) for d in jobs(passes) if firmware.refusal(d)]
@@ -172,8 +172,8 @@ def main():
         print(f"refused at push (tag, reason): {refused}")
         return 1
 
-    tasks = [(seed, passes, True) for seed in range(args.seeds)]
-    tasks += [(NOISE_SEED_BASE + k, passes, False) for k in range(args.noise_trials)]
+    tasks = [(seed, passes, True, args.cn0) for seed in range(args.seeds)]
+    tasks += [(NOISE_SEED_BASE + k, passes, False, args.cn0) for k in range(args.noise_trials)]
     results = []
     with multiprocessing.Pool(args.jobs) as pool:
         for r in pool.imap_unordered(trial, tasks):
