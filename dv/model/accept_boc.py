@@ -34,8 +34,10 @@ PERIOD_POINTS = SEGMENTS * HALF
 PERIOD_SAMPLES = 16368
 SNAPSHOT_SAMPLES = 262144
 
-# nine single-bin jobs, 125 Hz apart, over ±500 Hz
+# nine bins 125 Hz apart over ±500 Hz. WIN_LEN of a segmented job is at most 8,192 points, so each bin
+# takes two jobs of two rows.
 BIN_HZ = 125.0
+HALVES = (0, 2 * HALF)
 BINS = tuple(-500.0 + BIN_HZ * k for k in range(9))
 DOPPLER_SPAN = 500.0
 # the true bin may be either neighbour when the signal sits this close to their edge
@@ -61,13 +63,13 @@ def memory_for(pilot, data=None):
     return memory
 
 
-def search_job(carrier_hz, passes, tag, start_tick=0, dump_addr=None):
-    """One segmented PCND job over the whole pilot code in one bin."""
+def search_job(carrier_hz, passes, tag, start_tick=0, dump_addr=None, win_start=0):
+    """One segmented PCND job over half the pilot code in one bin."""
     fields = boc.memory_fields(CODE_LENGTH, PILOT_BASE, boc_k=2)
     search = firmware.Job(
         code_length=CODE_LENGTH, chip_rate=CHIP_RATE, stream=firmware.STREAM_A, band=firmware.BAND_L1, rate=RATE,
         detector=firmware.DET_PCND, log2n=LOG2N, nrot=1, rot_first=0, passes=passes, carrier=carrier_hz,
-        win_start=0, win_len=PERIOD_POINTS, excl_points=EXCL_POINTS, excl_bins=0, tag=tag, generator=fields,
+        win_start=win_start, win_len=2 * HALF, excl_points=EXCL_POINTS, excl_bins=0, tag=tag, generator=fields,
         start_tick=start_tick, dump=dump_addr is not None, dump_addr=dump_addr or 0,
     )
     return segment.descriptor(search, SEGMENTS, BIN_HZ)
@@ -80,7 +82,12 @@ def cold_passes():
 
 
 def jobs(passes, start_tick=0, dump_addr=None):
-    return [search_job(hz, passes, 0xB0 + k, start_tick, dump_addr) for k, hz in enumerate(BINS)]
+    return [search_job(hz, passes, 0xB0 + 2 * k + h, start_tick, dump_addr, win_start)
+            for k, hz in enumerate(BINS) for h, win_start in enumerate(HALVES)]
+
+
+def job_carrier(desc):
+    return BINS[(firmware.unpack(desc, "tag") - 0xB0) // 2]
 
 
 def satellites(seed, cn0=CN0_DBHZ):
@@ -116,7 +123,8 @@ def true_point(sat, tick):
 def run_search(passes, i_codes, q_codes, memory):
     """Every job; the firmware keeps the one with the highest PSNR."""
     results = []
-    for carrier, desc in zip(BINS, jobs(passes)):
+    for desc in jobs(passes):
+        carrier = job_carrier(desc)
         generator = job.generator(desc, memory=memory)
         outcome = segment.run(desc, i_codes, q_codes, generator)
         report = firmware.report_fields(outcome.report)
@@ -164,8 +172,8 @@ def main():
     passes = args.passes or cold_passes()
 
     refused = [(firmware.unpack(d, "tag"), firmware.refusal(d)) for d in jobs(passes) if firmware.refusal(d)]
-    print(f"search: {len(BINS)} single-bin segmented PCND jobs from {BINS[0]:.0f} to {BINS[-1]:.0f} Hz, N = {2 * HALF}, "
-          f"S = {SEGMENTS}, {PERIOD_POINTS} cells each, {passes} passes at 4.092 Msps; BOC(1,1) E1-B-like data and "
+    print(f"search: {len(jobs(passes))} single-bin segmented PCND jobs, two of {2 * HALF} cells for each bin from "
+          f"{BINS[0]:.0f} to {BINS[-1]:.0f} Hz, N = {2 * HALF}, S = {SEGMENTS}, {passes} passes at 4.092 Msps; BOC(1,1) E1-B-like data and "
           f"E1-C-like pilot with a {OVERLAY_LENGTH}-bit overlay, {args.cn0:.1f} dB-Hz each, pilot code searched; "
           f"{args.seeds} seeds and {args.noise_trials} noise-only searches", flush=True)
     if refused:

@@ -119,13 +119,13 @@ acceptance-l5-rtl:
 	  --env MGN_L5_NH_PASSES=40 --env MGN_L5_CN0=40 --env MGN_L5_SEED=0 $(ACCEPT_L5_RTL_ARGS) 2>&1 \
 	  | tee $(BUILD)/long/l5.log; exit $${PIPESTATUS[0]}
 
-# By hand: the BOC acceptance case for one seed under Verilator, the one-shot 4.092 Msps snapshot and all nine
+# By hand: the BOC acceptance case for one seed under Verilator, the one-shot 4.092 Msps snapshot and all 18
 # single-bin jobs, every report and dump against the model.
-#   make acceptance-boc-rtl [MGN_BOC_SEED=0 MGN_BOC_PASSES=15 MGN_BOC_BINS=9 ACCEPT_BOC_RTL_ARGS=--skip-build]
+#   make acceptance-boc-rtl [MGN_BOC_SEED=0 MGN_BOC_PASSES=15 MGN_BOC_JOBS=18 ACCEPT_BOC_RTL_ARGS=--skip-build]
 .PHONY: acceptance-boc-rtl
 acceptance-boc-rtl:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/boc --files dv/tests/top/long.f \
 	  --modules test_top_accept_boc --build-jobs 2 --env MGN_BOC_SEED=$(or $(MGN_BOC_SEED),0) \
-	  --env MGN_BOC_PASSES=$(or $(MGN_BOC_PASSES),15) --env MGN_BOC_BINS=$(or $(MGN_BOC_BINS),9) \
+	  --env MGN_BOC_PASSES=$(or $(MGN_BOC_PASSES),15) --env MGN_BOC_JOBS=$(or $(MGN_BOC_JOBS),18) \
 	  $(ACCEPT_BOC_RTL_ARGS) 2>&1 | tee $(BUILD)/long/boc.log; exit $${PIPESTATUS[0]}

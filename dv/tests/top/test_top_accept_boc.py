@@ -19,9 +19,9 @@ from top_fw import Firmware
 
 SIGNAL_SEED = int(os.environ.get("MGN_BOC_SEED", "0"))
 PASSES = int(os.environ.get("MGN_BOC_PASSES", str(accept_boc.cold_passes())))
-BINS = int(os.environ.get("MGN_BOC_BINS", str(len(accept_boc.BINS))))
+JOBS = int(os.environ.get("MGN_BOC_JOBS", str(2 * len(accept_boc.BINS))))
 DUMP_BASE = 0x0800_0000
-PASS_CYCLES = accept_boc.SEGMENTS * (1 + 2 * 4) * (2 * accept_boc.HALF) + 2000
+PASS_CYCLES = accept_boc.SEGMENTS * (1 + 2 * 2) * (2 * accept_boc.HALF) + 2000
 
 
 async def load_memory(env, memory, base, length):
@@ -32,8 +32,8 @@ async def load_memory(env, memory, base, length):
 
 @cocotb.test()
 async def boc_search_one_seed(tb):
-    """An E1-like BOC(1,1) signal at 34 dB-Hz per component captured one-shot at 4.092 Msps, then every
-    single-bin job of the search on the frozen snapshot: every report and grid dump equals the model's, and
+    """An E1-like BOC(1,1) signal at 34 dB-Hz per component captured one-shot at 4.092 Msps, then all 18
+    single-bin jobs of the search (two half-code windows for each of nine bins) on the frozen snapshot: every report and grid dump equals the model's, and
     the strongest job holds the signal's cell and bin."""
     env = TopEnv(tb)
     fw = Firmware(env, ring_log2=4)
@@ -79,7 +79,7 @@ async def boc_search_one_seed(tb):
     await load_memory(env, memory, accept_boc.PILOT_BASE, accept_boc.CODE_LENGTH)
 
     results, problems = [], []
-    for desc in accept_boc.jobs(PASSES, start_tick=first, dump_addr=DUMP_BASE)[:BINS]:
+    for desc in accept_boc.jobs(PASSES, start_tick=first, dump_addr=DUMP_BASE)[:JOBS]:
         expected = model_segment.run(desc, codes_i, codes_q, model_job.generator(desc, memory=memory))
         pushed = env.now_cycles()
         result = await fw.push(desc)
@@ -93,9 +93,9 @@ async def boc_search_one_seed(tb):
             problems.append(f"job {model_fw.unpack(desc, 'tag'):#x}: {error}")
         fields = model_fw.report_fields(report.words)
         word = report.words[8]
-        results.append(dict(tag=model_fw.unpack(desc, "tag"), psnr=fields["psnr"] / 256.0,
-                            point=(word >> 32) & 0xFFFF, ref_tick=fields["ref_tick"] - t0,
-                            carrier=accept_boc.BINS[model_fw.unpack(desc, "tag") - 0xB0],
+        results.append(dict(tag=model_fw.unpack(desc, "tag"), psnr=fields["psnr"] / 256.0, ref_tick=fields["ref_tick"] - t0,
+                            point=(model_fw.unpack(desc, "win_start") + ((word >> 32) & 0xFFFF))
+                            % accept_boc.PERIOD_POINTS, carrier=accept_boc.job_carrier(desc),
                             job_cycles=env.now_cycles() - pushed))
         tb._log.info("job %s", results[-1])
 
@@ -109,6 +109,6 @@ async def boc_search_one_seed(tb):
                    wall_seconds=round(time.time() - started))
     (env.build_dir / "acceptance_boc_rtl.json").write_text(json.dumps(summary, indent=1))
     tb._log.info("BOC acceptance on the RTL: %s", summary)
-    if BINS == len(accept_boc.BINS) and not (right_bin and distance <= accept_boc.CELL_POINTS):
+    if JOBS == 2 * len(accept_boc.BINS) and not (right_bin and distance <= accept_boc.CELL_POINTS):
         problems.append(f"strongest job {best}, signal at point {point:.1f} and {pilot.doppler:.0f} Hz")
     assert not problems, "; ".join(problems)
