@@ -236,6 +236,71 @@ in ``RUN`` or a jump is under way. A stop, start or hand-off cancels a
 jump that has not begun. A generation change during a jump lets it
 finish.
 
+Monitor settings
+~~~~~~~~~~~~~~~~
+
+For BOC(1,1) tracking with 4 ms dumps we recommend ``WINDOW`` 100 and
+``MARGIN`` 64, a window of 400 ms and a side sum above 1.25 times the
+prompt sum. We measured the monitor on the bit-accurate model, with the
+channel held on the signal open loop (exact code and carrier words, so no
+loop jitter) at 4.092 Msps and an E1-like 4,092-chip code, 600 s of signal
+per C/N0 in four seeds. A false jump is a window on the main peak that a
+side wins (``make stats-spm``). Detection is the share of windows that
+the main peak's side wins with the channel held half a chip off, on a side
+peak, 60 s per C/N0 in two seeds (``make stats-spm-side``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 19 19 19 19
+
+   * - ``WINDOW``
+     - ``MARGIN``
+     - False jumps, 20 dB-Hz
+     - False jumps, 25 dB-Hz
+     - Detection, 20 dB-Hz
+     - Detection, 25 dB-Hz
+   * - 25
+     - 64
+     - 268 of 5,996
+     - 2 of 5,996
+     - 0.53
+     - 0.94
+   * - 50
+     - 64
+     - 16 of 2,996
+     - 0 of 2,996
+     - 0.55
+     - 0.98
+   * - 50
+     - 128
+     - 0 of 2,996
+     - 0 of 2,996
+     - 0.15
+     - 0.85
+   * - 100
+     - 32
+     - 2 of 1,496
+     - 0 of 1,496
+     - 0.89
+     - 1.00
+   * - 100
+     - 64
+     - 0 of 1,496
+     - 0 of 1,496
+     - 0.57
+     - 0.99
+
+With the recommended setting no window of the 1,496 at either C/N0 made a
+false jump, so the rate is below 0.2 % of windows (three in 1,496, the 95 %
+bound), that is below one jump in 200 s. A side peak is left within one
+window at 25 dB-Hz and, on average, within two at 20 dB-Hz. ``MARGIN`` 32
+finds the side peak faster at 20 dB-Hz but made two false jumps there. A
+wrong jump costs half a chip (146 m) and a window to come back, while a
+missed window only delays the correction by 400 ms, so we take the larger
+margin. Shorter windows need a larger margin, and at 128 and above the
+monitor no longer finds a side peak reliably at 20 dB-Hz, because the
+side sum there reads only about 1.3 times the prompt sum.
+
 Symbol-length dumps
 -------------------
 

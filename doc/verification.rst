@@ -1064,10 +1064,11 @@ window's last sample.
        the jump's first sample and ``SPM_STATUS`` equal the model chain.
      - B2
    * - ``main_peak_no_jump``
-     - A channel on the main peak for 20 windows of 16 dumps at 48 dB-Hz.
-       A window then holds the signal energy of 100 ms at 25 dB-Hz, which
-       is a window of 25 dumps of 4 ms. No event, no jump, and the
-       monitor model, fed the same dumps, raises none either.
+     - A channel on the main peak for 20 windows of 16 dumps at 51 dB-Hz
+       and ``MARGIN`` 64. A window then holds the signal energy of 400 ms
+       at 25 dB-Hz, the recommended window of 100 dumps of 4 ms. No event,
+       no jump, and the monitor model, fed the same dumps, raises none
+       either.
      - B2
    * - ``jump_then_override``
      - Firmware sets ``OVERRIDE`` as soon as it sees ``SIDE_PEAK``. The

@@ -28,34 +28,35 @@ def memory_channel(code, boc_k=2, dump_ms=1, epoch_ms=4, spacing_el=32):
                              spacing_el=spacing_el, spacing_v=256 // boc_k)
 
 
-def run_open_loop(config, signal, rate, seconds, seed, on_dump):
-    """The channel started on the signal with exact words, fed in chunks; on_dump sees every dump."""
+def run_open_loop(config, signal, rate, seconds, seed, on_dump, offset=0.0):
+    """The channel started on the signal (offset chips early) with exact words, fed in chunks; on_dump sees
+    every dump."""
     rng = np.random.default_rng(seed)
     rate_hz = trksig.TICK_HZ / trksig.RATE_DECIMATION[rate]
     first = 1000
     start = trk.start_for(signal, first + trksig.RATE_DECIMATION[rate] - 1 - first % trksig.RATE_DECIMATION[rate],
                           rate_hz)
+    length = len(signal.components[0].code)
+    position = ((start.chip << 32 | start.code_phase) + int(round(offset * 2**32))) % (length << 32)
+    start.chip, start.code_phase = position >> 32, position & 0xFFFFFFFF
     channel = trk.Channel(config, start)
     chunk = int(CHUNK_MS * 1e-3 * trksig.TICK_HZ)
     last = first + int(seconds * trksig.TICK_HZ)
-    seen = 0
     for low in range(first, last, chunk):
         stream = trksig.stream_samples([signal], rate, low, min(low + chunk, last), rng)
         keep = stream.tick >= start.tick
         gap = np.zeros(int(keep.sum()), dtype=np.int64)
         channel.feed(stream.tick[keep], stream.i[keep], stream.q[keep], gap, start.carr_freq, start.code_freq)
-        for dump in channel.dumps[seen:]:
+        for dump in channel.dumps:
             on_dump(dump)
-        seen = len(channel.dumps)
         del channel.dumps[:]
-        seen = 0
     return start
 
 
 # side-peak monitor on a main-peak channel
 
 def spm_trial(task):
-    cn0, seed, seconds = task
+    cn0, seed, seconds, offset = task
     started = time.time()
     code = boc.e1_like(seed)
     config = memory_channel(code)
@@ -68,7 +69,7 @@ def spm_trial(task):
         for margin in MARGINS:
             assist = lpa.SidePeakMonitor()
             assist.configure(0, on=True, window=window, margin=margin)
-            monitors[window, margin] = [assist, 0]
+            monitors[window, margin] = [assist, 0, 0]
     powers = np.zeros(3)
     count = [0]
 
@@ -78,23 +79,31 @@ def spm_trial(task):
         s = dump.sums
         powers[:] += (s[0] ** 2 + s[1] ** 2, s[4] ** 2 + s[5] ** 2, s[8] ** 2 + s[9] ** 2)
         for entry in monitors.values():
-            if entry[0].handle(bus, bus.gen, 0) is not None:
+            event = entry[0].handle(bus, bus.gen, 0)
+            if event is not None:
                 entry[1] += 1
+                # half a chip early puts VL on the main peak
+                entry[2] += event.direction == (1 if offset > 0 else 0)
 
-    start = run_open_loop(config, signal, trksig.RATE_4M, seconds, seed, on_dump)
+    start = run_open_loop(config, signal, trksig.RATE_4M, seconds, seed, on_dump, offset)
     assert start.code_freq == 1 << 30
     return dict(cn0=cn0, seed=seed, dumps=count[0], events={k: v[1] for k, v in monitors.items()},
+                right={k: v[2] for k, v in monitors.items()},
                 ratio=(powers[0] / powers[1], powers[2] / powers[1]), seconds=time.time() - started)
 
 
 def run_spm(args):
-    tasks = [(cn0, seed, args.seconds) for cn0 in args.cn0 for seed in range(args.seeds)]
+    tasks = [(cn0, seed, args.seconds, args.offset) for cn0 in args.cn0 for seed in range(args.seeds)]
     with multiprocessing.Pool(args.jobs) as pool:
         results = list(pool.imap_unordered(spm_trial, tasks))
     for r in sorted(results, key=lambda r: (r["cn0"], r["seed"])):
         print(f"C/N0 {r['cn0']:.0f} dB-Hz seed {r['seed']}: {r['dumps']} dumps of 4 ms, mean |VE|^2/|P|^2 "
               f"{r['ratio'][0]:.3f}, |VL|^2/|P|^2 {r['ratio'][1]:.3f}, {r['seconds']:.0f} s")
-    print("false jumps per window (windows with a winning side / windows closed)")
+    if args.offset:
+        print(f"channel {args.offset} chips early, on a side peak: windows with the main peak's side winning / "
+              "windows closed")
+    else:
+        print("false jumps per window (windows with a winning side / windows closed)")
     print(f"{'C/N0':>6} {'WINDOW':>7} " + " ".join(f"{'M=' + str(m):>14}" for m in MARGINS))
     for cn0 in args.cn0:
         runs = [r for r in results if r["cn0"] == cn0]
@@ -102,7 +111,7 @@ def run_spm(args):
             closed = sum(r["dumps"] // window for r in runs)
             cells = []
             for margin in MARGINS:
-                events = sum(r["events"][window, margin] for r in runs)
+                events = sum(r["right" if args.offset else "events"][window, margin] for r in runs)
                 cells.append(f"{events:>5}/{closed:<5} {events / closed:6.4f}" if closed else "none")
             print(f"{cn0:6.0f} {window:7d} " + " ".join(f"{c:>14}" for c in cells))
     return 0
@@ -152,6 +161,7 @@ def main():
     spm.add_argument("--seeds", type=int, default=2)
     spm.add_argument("--seconds", type=float, default=20.0, help="signal per seed")
     spm.add_argument("--jobs", type=int, default=2)
+    spm.add_argument("--offset", type=float, default=0.0, help="start the channel this many chips early")
     mboc = sub.add_parser("mboc", help="CBOC, TMBOC and QMBOC pilots through a BOC(1,1) replica")
     mboc.add_argument("--seed", type=int, default=1)
     mboc.add_argument("--dumps", type=int, default=4)

@@ -37,3 +37,10 @@ stats-spm:
 # CBOC, TMBOC and QMBOC pilots through a BOC(1,1) replica, each loss within 0.3 dB of the expected figure
 stats-mboc:
 	python3 $(MODEL_DIR)/boc_stats.py mboc $(STATS_ARGS)
+
+# The same monitor settings on a channel started half a chip early, on a side peak: how often a window
+# finds the main peak's side (by hand, about 5 minutes on one process)
+SPM_SIDE_ARGS ?= --seeds 2 --seconds 30 --offset 0.5
+.PHONY: stats-spm-side
+stats-spm-side:
+	python3 $(MODEL_DIR)/boc_stats.py spm --jobs 1 $(SPM_SIDE_ARGS)

@@ -186,11 +186,12 @@ async def side_peak_start_corrected(tb):
 @cocotb.test()
 @watchdog(900_000)
 async def main_peak_no_jump(tb):
-    """A channel on the main peak through 20 windows of 16 dumps at 48 dB-Hz, which gives a window the
-    signal energy of 25 dB-Hz over 100 ms: no event, no jump, and the monitor model agrees on every window."""
+    """A channel on the main peak through 20 windows of 16 dumps at 51 dB-Hz, which gives a window the signal
+    energy of the recommended window (100 dumps of 4 ms) at 25 dB-Hz: no event, no jump, and the monitor model
+    agrees on every window."""
     top = await tracking_top(tb)
     rng = np.random.default_rng(seed() * 11 + 2)
-    bench = BocChannel(top, rng, channel=7, cn0=48.0)
+    bench = BocChannel(top, rng, channel=7, cn0=51.0)
     assist = lpa.LoopAssist()
     coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
     assist.coefficients[7] = coefficients
