@@ -6,6 +6,7 @@ module mgn_cgen_chk #(
     input logic        clk_core,
     input logic        core_rst_n,
     input logic        ctl_rb_req,
+    input logic [11:0] ctl_rb_addr,
     input logic        cgen_rb_ack,
     input logic [31:0] cgen_rb_rdata,
     input logic        cgen_rb_err,
@@ -30,13 +31,30 @@ module mgn_cgen_chk #(
   default disable iff (!core_rst_n);
 
   // register bus
+  // MEM_DATA waits for the code memory and is answered within 13 cycles
+  localparam logic [11:0] MemData = 12'h024;
+  logic data_wait;
+
   ack_follows_req :
-  assert property (ctl_rb_req |=> cgen_rb_ack)
+  assert property (ctl_rb_req && ctl_rb_addr != MemData |=> cgen_rb_ack)
   else $error("mgn_cgen: register request not answered in the next cycle");
 
   ack_only_after_req :
-  assert property (cgen_rb_ack |-> $past(ctl_rb_req))
+  assert property (cgen_rb_ack |-> $past(ctl_rb_req) || $past(data_wait))
   else $error("mgn_cgen: ack without a request");
+
+  mgn_cycle_bound_chk #(
+      .Bound  (12),
+      .Waiting("mgn_cgen: MEM_DATA not answered"),
+      .Since  ("its request")
+  ) data_answer_bounded (
+      .clk_core  (clk_core),
+      .core_rst_n(core_rst_n),
+      .start     (ctl_rb_req && ctl_rb_addr == MemData),
+      .stop      (cgen_rb_ack),
+      .check     (1'b1),
+      .counting  (data_wait)
+  );
 
   quiet_without_ack :
   assert property (!cgen_rb_ack |-> cgen_rb_rdata == 32'd0 && !cgen_rb_err)
@@ -100,7 +118,8 @@ module mgn_cgen_chk #(
   else $error("mgn_cgen: bookmark restore before any mark of the job");
 
   restore_returns :
-  assert property (wipe_gen_restore && !ctl_job_start && !ctl_job_abort |=>
+  // a memory code refills its words after a restore, so only the shift-register modes take two cycles
+  assert property (wipe_gen_restore && !ctl_job_start && !ctl_job_abort && cgen_mode_q != 2'd3 |=>
                    !cgen_acq_ready ##1 cgen_acq_ready && {acq_index, acq_slot} == mark_position_q)
   else $error("mgn_cgen: restore did not return to the bookmark in two cycles");
 
@@ -133,6 +152,7 @@ bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
     .clk_core        (clk_core),
     .core_rst_n      (core_rst_n),
     .ctl_rb_req      (ctl_rb_req),
+    .ctl_rb_addr     (ctl_rb_addr),
     .cgen_rb_ack     (cgen_rb_ack),
     .cgen_rb_rdata   (cgen_rb_rdata),
     .cgen_rb_err     (cgen_rb_err),
@@ -150,4 +170,106 @@ bind mgn_cgen mgn_cgen_chk u_mgn_cgen_chk (
     .cgen_l2c_sel_q  (cgen_l2c_sel_q),
     .wipe_gen_mark   (wipe_gen_mark),
     .wipe_gen_restore(wipe_gen_restore)
+);
+
+// Code memory arbiter: one grant a cycle, only to a requester, within REQS - 1 cycles of a held request
+module mgn_cgen_arb_chk #(
+    parameter int REQS = 10
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [REQS-1:0] req,
+    input logic [REQS-1:0] gnt
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int wait_q[REQS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int requester = 0; requester < REQS; requester++) wait_q[requester] <= 0;
+    end else begin
+      for (int requester = 0; requester < REQS; requester++) begin
+        wait_q[requester] <= (req[requester] && !gnt[requester]) ? wait_q[requester] + 1 : 0;
+      end
+    end
+  end
+
+  one_grant :
+  assert property ($onehot0(gnt))
+  else $error("mgn_cgen_arb: two grants in one cycle");
+
+  grant_requested :
+  assert property ((gnt & ~req) == '0)
+  else $error("mgn_cgen_arb: grant without a request");
+
+  for (genvar requester = 0; requester < REQS; requester++) begin : g_requester
+    request_held :
+    assert property (req[requester] && !gnt[requester] |=> req[requester])
+    else $error("mgn_cgen_arb: request %0d dropped before its grant", requester);
+
+    wait_bounded :
+    assert property (wait_q[requester] <= REQS - 1)
+    else $error("mgn_cgen_arb: request %0d waited %0d cycles", requester, wait_q[requester]);
+  end
+
+endmodule
+
+bind mgn_cgen_arb mgn_cgen_arb_chk #(
+    .REQS(REQS)
+) u_mgn_cgen_arb_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (req),
+    .gnt  (gnt)
+);
+
+// Code memory waits per requester class, from the cycle a read is raised to its data
+module mgn_cgen_mem_chk (
+    input logic        clk_core,
+    input logic        core_rst_n,
+    input logic [ 9:0] mem_gnt,
+    input logic [ 7:0] acq_mem_age,
+    input logic [ 7:0] apb_age_q,
+    input logic [ 7:0] trk_mem_seek,
+    input logic [63:0] trk_mem_age
+);
+
+  localparam int BoundAcq = 24;
+  localparam int BoundLane = 72;
+  localparam int BoundSeek = 72;
+  localparam int BoundApb = 11;
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  acq_bounded :
+  assert property (mem_gnt[0] |-> acq_mem_age + 2 <= BoundAcq)
+  else $error("mgn_cgen: acquisition read waits %0d cycles", acq_mem_age + 2);
+
+  apb_bounded :
+  assert property (mem_gnt[9] |-> apb_age_q + 2 <= BoundApb)
+  else $error("mgn_cgen: APB access waits %0d cycles", apb_age_q + 2);
+
+  for (genvar lane = 0; lane < 8; lane++) begin : g_lane
+    lane_bounded :
+    assert property (mem_gnt[1+lane] |-> trk_mem_age[lane*8+:8] + 2 <=
+                     (trk_mem_seek[lane] ? BoundSeek : BoundLane))
+    else $error("mgn_cgen: lane %0d read waits %0d cycles", lane, trk_mem_age[lane*8+:8] + 2);
+  end
+
+endmodule
+
+bind mgn_cgen mgn_cgen_mem_chk u_mgn_cgen_mem_chk (
+    .clk_core    (clk_core),
+    .core_rst_n  (core_rst_n),
+    .mem_gnt     (mem_gnt),
+    .acq_mem_age (acq_mem_age),
+    .apb_age_q   (apb_age_q),
+    .trk_mem_seek(trk_mem_seek),
+    .trk_mem_age (trk_mem_age)
 );
