@@ -1065,6 +1065,69 @@ is only good to a monitor bin of 20 kHz, 20 bins of a C/A block, so that
 job widens the ranges (``HALF`` 12 bins, ``MAX`` 32). The default
 ``EXC_CFG`` suits 2.046 Msps, where a monitor bin is 2 kHz.
 
+BOC runs
+--------
+
+``dv/model/boc_stats.py`` holds the BOC tracking runs and
+``dv/model/accept_boc.py`` the BOC acceptance case.
+
+Side-peak monitor
+~~~~~~~~~~~~~~~~~
+
+``make stats-spm`` runs an E1-like BOC(1,1) channel (4,092-chip memory
+code, ``EPOCH_MS`` 4, one code period a dump, VE and VL half a chip out)
+at 4.092 Msps on the main peak, open loop with exact words, and feeds
+every dump to 16 monitors at once, ``WINDOW`` 10, 25, 50 and 100 against
+``MARGIN`` 32, 64, 128 and 192. It ran four seeds of 150 s at 20 and at
+25 dB-Hz on two processes in 1,391 s. ``make stats-spm-side`` runs the
+same with the channel half a chip early, on a side peak, and counts the
+windows that the main peak's side wins (two seeds of 30 s, 236 s). The
+figures and the setting we recommend are in the BOC document (Monitor
+settings). The mean of \|VE\|² over \|P\|² on the main peak read 0.785
+at 20 dB-Hz and 0.580 at 25 dB-Hz. On the side peak \|VL\|² over \|P\|²
+read 1.27 and 1.73, which is why a margin of 128 or more misses most side
+peaks at 20 dB-Hz.
+
+The runs hold the channel on the signal without loops, so they leave out
+the code jitter of a real DLL at these C/N0. The jitter spreads prompt
+power into the side taps and can only raise the false-jump rate.
+
+MBOC through a BOC(1,1) replica
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make stats-mboc`` tracks a noise-free pilot of each MBOC kind and a
+BOC(1,1) pilot of the same power and code at 20.46 Msps with a BOC(1,1)
+replica, channel on the signal, four dumps of one code period (4,092
+chips for CBOC, 10,230 for TMBOC and QMBOC), and takes the loss from the
+mean prompt power. Each loss must lie within 0.3 dB of the figure of the
+architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Signal
+     - Measured
+     - Expected
+     - Verdict
+   * - CBOC(6,1,1/11)
+     - 0.356 dB
+     - 0.41 dB
+     - within 0.3 dB
+   * - TMBOC(6,1,4/33)
+     - 1.121 dB
+     - 1.12 dB
+     - within 0.3 dB
+   * - QMBOC(6,1,4/33)
+     - 0.537 dB
+     - 0.56 dB
+     - within 0.3 dB
+
+The CBOC figure is 0.05 dB below the ideal one, a difference we have not
+traced (the BOC(6,1) part has fewer than two samples per half-period at
+20.46 Msps). The floating-point layer's own test of the same losses
+(``test_boc.py``) gives the ideal figures to 0.01 dB.
+
 Findings
 --------
 

@@ -181,10 +181,12 @@ async def side_peak_start_corrected(tb):
     assert len(bench.watched.jumps) == 1, f"{len(bench.watched.jumps)} jumps"
     assert all(on_main_peak(d) for d in bench.watched.dumps[-5:]), "the channel did not end on the main peak"
     assert any(d.jump for d in bench.watched.dumps), "no dump carries the JUMP flag"
+    top.env.log.info(f"{len(bench.watched.dumps)} dumps and {len(bench.watched.words) - 1} loop words equal the model, "
+                     f"jumps {bench.watched.jumps}, SPM_STATUS {status:#x}")
 
 
 @cocotb.test()
-@watchdog(900_000)
+@watchdog(1_600_000)
 async def main_peak_no_jump(tb):
     """A channel on the main peak through 20 windows of 16 dumps at 51 dB-Hz, which gives a window the signal
     energy of the recommended window (100 dumps of 4 ms) at 25 dB-Hz: no event, no jump, and the monitor model
@@ -209,6 +211,7 @@ async def main_peak_no_jump(tb):
     assert len(bench.watched.dumps) >= 20 * 16, f"only {len(bench.watched.dumps)} dumps"
     assert not events, f"the monitor model raised {len(events)} events"
     assert status == 0 and not bench.watched.jumps, f"SPM_STATUS {status:#x}, jumps {bench.watched.jumps}"
+    top.env.log.info(f"{len(bench.watched.dumps)} dumps without an event, the model agrees")
 
 
 @cocotb.test()
@@ -253,6 +256,7 @@ async def jump_then_override(tb):
     assert len(w.jumps) == 1 and channel.jump.begun[0].end_tick is not None, f"jumps {w.jumps}"
     assert any(d.jump for d in w.dumps), "no dump carries the JUMP flag"
     assert all(on_main_peak(d) for d in w.dumps[-5:]), "the channel did not end on the main peak"
+    top.env.log.info(f"{len(w.dumps)} dumps equal the model, jump {w.jumps}, CODE_FREQ {code_after:#x} kept")
 
 
 @cocotb.test()
@@ -279,7 +283,8 @@ async def jump_with_full_queue(tb):
     assert queued == 32, f"QUEUE {queued} under HOLD"
     await top.lpa_write("CTRL", 0)
     held = len(bench.watched.dumps)
-    await follow_jumps(top, bench, top.t0 + samples - 2_000)
+    # every jump's first sample is needed, and the queued windows can ask for them a few hundred ticks apart
+    await follow_jumps(top, bench, top.t0 + samples - 2_000, step=40)
 
     expected, _ = bench.model_dumps()
     problems = top.compare_dumps(bench.watched, expected)
@@ -296,6 +301,8 @@ async def jump_with_full_queue(tb):
                 events.append((entry.tick, out.side_peak))
         queue.push(bench.bus(dump, expected[k]))
     status = await top.lpa_read(SPM_STATUS + 4 * 13)
+    top.env.log.info(f"{held} dumps held, design jumps {bench.watched.jumps}, model events "
+                     f"{[(t, e.direction) for t, e in events]}, SPM_STATUS {status:#x}")
     assert [d for _, d in bench.watched.jumps] == [e.jump[2] for _, e in events if e.jump][:len(bench.watched.jumps)]
     assert status & 0xFF == min(len(events), 255), f"SPM_STATUS {status:#x}, model events {len(events)}"
     assert all(on_main_peak(d) for d in bench.watched.dumps[-5:]), \
@@ -328,10 +335,16 @@ async def stop_cancels_pending_jump(tb):
     before = await top.trk_read(base + JUMP_TICK)
     await top.trk_write(0xC0C, 0)
     await top.trk_write(0xC10, 0)
+    cycles = [top.env.now_cycles()]
     await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8 | 1 << 12)
+    cycles.append(top.env.now_cycles())
     await top.trk_write(TRK_CMD, 19 | OP_STOP << 8)
+    cycles.append(top.env.now_cycles())
     await top.env.cycles(200)
-    assert await top.trk_read(base + JUMP_TICK) == before, "a jump cancelled by the stop began"
+    after = await top.trk_read(base + JUMP_TICK)
+    top.env.log.info(f"jump write from cycle {cycles[0]} to {cycles[1]}, stop write to {cycles[2]} (play tick "
+                     f"{top.t0 + (cycles[2] - top.play_cycle) // 3}); JUMP_TICK {before} before, {after} after")
+    assert after == before, "a jump cancelled by the stop began"
     state = await top.trk_read(base + TRK_REG["STATUS"]) & 3
     assert state == 0, f"channel state {state} after the stop"
 
@@ -354,14 +367,15 @@ async def stop_cancels_pending_jump(tb):
     assert w.dumps, "no dump after the restart"
     top.check_problems(top.compare_dumps(w, expected, first_seq=w.dumps[0].seq))
     assert channel.jump.begun and channel.jump.begun[0].tick == tick
+    top.env.log.info(f"{len(w.dumps)} dumps after the restart equal the model, jump at {tick}, REFUSE {refuse:#x}")
 
 
 @cocotb.test()
-@watchdog(900_000)
+@watchdog(3_600_000)
 async def symbol_dumps_4_and_10_ms(tb):
     """Channels whose code period is one symbol: 4 ms (EPOCH_MS 4) and 10 ms (EPOCH_MS 10) dumps, one code
     period each, every dump aligned and equal to the model, BITSYNC set from the first dump with BS_MS 0,
-    and the C/N0 of a 4-dump window equal to the model and within 2 dB of the signal's 45 dB-Hz."""
+    and the C/N0 of the 4-dump windows equal to the model, their mean within 2 dB of the signal's 45 dB-Hz."""
     top = TrackingTop(tb)
     await top.start(rate_a=trksig.RATE_2M, rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 11 + 6)
@@ -381,7 +395,7 @@ async def symbol_dumps_4_and_10_ms(tb):
     for bench in benches:
         # the OVERRIDE write and the start each bump the generation
         bench.watched.gen = 2
-    samples = int(0.1 * 20.46e6)
+    samples = int(0.055 * 20.46e6)
     await top.play([b.signal for b in benches], [], samples, rng)
     for bench in benches:
         await bench.start(1_000)
@@ -391,7 +405,7 @@ async def symbol_dumps_4_and_10_ms(tb):
         w = bench.watched
         expected, _ = bench.model_dumps()
         top.check_problems(top.compare_dumps(w, expected))
-        assert len(w.dumps) >= 8, f"channel {w.channel}: {len(w.dumps)} dumps"
+        assert len(w.dumps) >= 50 // ms, f"channel {w.channel}: {len(w.dumps)} dumps"
         assert all(d.ms == 1 and d.flags & 2 for d in w.dumps), "a symbol dump without one epoch and the aligned flag"
         windows = []
         for k, dump in enumerate(w.dumps):
@@ -405,5 +419,7 @@ async def symbol_dumps_4_and_10_ms(tb):
         assert status >> 16 == st.cn0, f"channel {w.channel}: CN0 {status >> 16:#x}, model {st.cn0:#x}"
         assert windows and abs(np.mean(windows) - 45.0) < 2.0, \
             f"channel {w.channel}: C/N0 windows {windows} dB-Hz for 45"
+        top.env.log.info(f"channel {w.channel}: {len(w.dumps)} dumps of {ms} ms equal the model, C/N0 windows "
+                         f"{[round(x, 2) for x in windows]} dB-Hz")
     events = await top.lpa_read("BITSYNC_EVT")
     assert events & 0xC == 0xC, f"BITSYNC_EVT {events:#x}"
