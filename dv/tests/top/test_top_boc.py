@@ -269,9 +269,8 @@ async def jump_with_full_queue(tb):
     rng = np.random.default_rng(seed() * 11 + 4)
     bench = BocChannel(top, rng, channel=13)
     assist = lpa.LoopAssist()
-    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
-    assist.coefficients[13] = coefficients
-    await top.set_coefficients(13, coefficients)
+    # The drain after HOLD sends a loop word every dump within a few hundred cycles, too fast to read back,
+    # so the loop coefficients stay at zero and every word equals the start words.
     await set_monitor(top, 13, assist, window=4, margin=64)
     await bench.load()
     samples = 80_000
@@ -321,7 +320,7 @@ async def stop_cancels_pending_jump(tb):
     bench = BocChannel(top, rng, channel=19, boc_k=0, steps=0.3, length=255)
     await top.lpa_write("OVERRIDE", 1 << 19)
     await bench.load()
-    samples = 60_000
+    samples = 70_000
     await top.play([bench.signal], [], samples, rng)
     w = bench.watched
     base = PAGE * 19
@@ -331,10 +330,31 @@ async def stop_cancels_pending_jump(tb):
     assert refuse & 0xF == jump.REFUSE_JUMP and refuse >> 8 & 0xFF == 1, f"REFUSE {refuse:#x} after a jump to IDLE"
 
     await bench.start(1_000)
-    await top.wait_tick(top.t0 + 8_000)
+
+    # The channel takes the sample of tick T some L cycles after the player's cycle for T. Four jumps
+    # written at different phases of the 30-cycle sample period bound L, so that the jump and the stop
+    # can then be written inside one gap between samples. Each jump is one chip, alternately each way.
+    low, high = -10**9, 10**9
+    tick = first_sample_tick(top.t0 + 4_000, trksig.RATE_2M)
+    for k, offset in enumerate((0, 7, 15, 22)):
+        await top.wait_tick(tick)
+        await top.env.cycles(max(1, top.cycle_of(tick) + offset - top.env.now_cycles()))
+        begin = top.env.now_cycles()
+        await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8 | (k & 1) << 12)
+        end = top.env.now_cycles()
+        await top.env.cycles(60)
+        first = await bench.jump_tick(top.now_tick())
+        w.jumps.append((first, k & 1))
+        low = max(low, begin + 5 - top.cycle_of(first))
+        high = min(high, end + 34 - top.cycle_of(first))
+        tick += 400
+    assert high - low <= 20, f"sample latency only bounded to {low} to {high} cycles"
+
     before = await top.trk_read(base + JUMP_TICK)
     await top.trk_write(0xC0C, 0)
     await top.trk_write(0xC10, 0)
+    await top.wait_tick(tick)
+    await top.env.cycles(max(1, top.cycle_of(tick) + high - 4 - top.env.now_cycles()))
     cycles = [top.env.now_cycles()]
     await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8 | 1 << 12)
     cycles.append(top.env.now_cycles())
@@ -342,8 +362,10 @@ async def stop_cancels_pending_jump(tb):
     cycles.append(top.env.now_cycles())
     await top.env.cycles(200)
     after = await top.trk_read(base + JUMP_TICK)
-    top.env.log.info(f"jump write from cycle {cycles[0]} to {cycles[1]}, stop write to {cycles[2]} (play tick "
-                     f"{top.t0 + (cycles[2] - top.play_cycle) // 3}); JUMP_TICK {before} before, {after} after")
+    top.env.log.info(f"sample latency {low} to {high} cycles; jump write {cycles[0]} to {cycles[1]}, stop write to "
+                     f"{cycles[2]}, sample {tick} taken from cycle {top.cycle_of(tick) + low}, the next from "
+                     f"{top.cycle_of(tick) + 30 + low}; JUMP_TICK {before} before, {after} after")
+    assert cycles[2] < top.cycle_of(tick) + 30 + low, "the stop could not be placed before the next sample"
     assert after == before, "a jump cancelled by the stop began"
     state = await top.trk_read(base + TRK_REG["STATUS"]) & 3
     assert state == 0, f"channel state {state} after the stop"
@@ -351,8 +373,8 @@ async def stop_cancels_pending_jump(tb):
     # OVERRIDE, the first start, the stop and the restart each bump the generation
     w.gen = 4
     w.dumps = []
-    await bench.start(12_000)
-    await top.follow([19], top.t0 + 40_000, loops=False)
+    await bench.start(tick + 4_000 - top.t0)
+    await top.follow([19], tick + 30_000, loops=False)
     await top.trk_write(TRK_CMD, 19 | OP_JUMP << 8)
     # 60 cycles is two samples, so the first jump has begun and runs 32 samples
     await top.env.cycles(60)
