@@ -1128,6 +1128,37 @@ traced (the BOC(6,1) part has fewer than two samples per half-period at
 20.46 Msps). The floating-point layer's own test of the same losses
 (``test_boc.py``) gives the ideal figures to 0.01 dB.
 
+BOC acceptance case
+~~~~~~~~~~~~~~~~~~~
+
+``make acceptance-boc`` runs the BOC acceptance case of the architecture
+on the bit-accurate model. Each seed draws an E1-like signal, a BOC(1,1)
+data component on a 4,092-chip memory code with one data bit per code
+period and a BOC(1,1) pilot on its own code with a 25-bit overlay, both at
+34 dB-Hz, a Doppler in ±500 Hz and a code phase over the whole code. The
+snapshot holds 262,144 samples at 4.092 Msps (64 ms) as 2-bit codes. The
+search looks for the pilot code with segmented PCND jobs (N = 8,192,
+S = 4, so 16,384 points for one 4 ms period and four points a chip,
+15 passes, peak exclusion of five points, which covers the side peaks).
+A segmented window holds at most 8,192 points (``WIN_LEN``), so each of
+the nine bins from −500 to +500 Hz, 125 Hz apart, takes two jobs of two
+rows, 18 jobs and 147,456 cells in all. The firmware keeps the job with
+the highest PSNR. A seed counts when that job's bin is within 62.5 Hz
+(plus 12.5 Hz at a bin edge) of the Doppler and its peak within a quarter
+chip (one point) of the signal's code phase at the job start. The
+threshold is the lowest PSNR that at most 1 % of 100 noise-only searches
+reach, and a seed also needs its PSNR at or above it.
+
+The code phase is judged at the job start, because the cells hold the
+code phase at the job's first sample and whole periods after it, while
+the model's ``REF_TICK`` lies 0.8 samples past such a start for these jobs
+(see the segmented jobs above).
+
+The run took 1,895 s on one process. The threshold came to 8.531 dB,
+which one noise-only search of 100 reached (their strongest cells read
+7.32 to 8.95 dB). All 20 seeds found the right cell and bin above it, with
+PSNRs from 10.91 to 15.12 dB, so the case passes (20 of 20, 18 needed).
+
 Findings
 --------
 

@@ -1096,10 +1096,60 @@ window's last sample.
        mean of the windows is within 2 dB of 45 dB-Hz.
      - symbol-length dumps
 
-The stop test depends on the stop command reaching the channel before its
-next sample, which at 2.046 Msps is 30 cycles away. A stop that lands after
-the jump's first sample makes ``JUMP_TICK`` move, and the test then fails
-without a design fault.
+The stop test must place the stop between the jump's request and the
+sample the jump would begin at, 30 cycles apart at 2.046 Msps. It first
+writes four one-chip jumps at different phases of the sample period and
+bounds, from their ``JUMP_TICK`` values, the latency from the player's
+cycle of a tick to the cycle the channel takes that sample. It then
+writes the jump and the stop inside one gap between samples and fails if
+the bound is too loose for that. The first version wrote both commands at
+an arbitrary cycle, and in its only run ``JUMP_TICK`` moved to the sample
+taken about when the stop was written, which tells a race from a fault
+in neither direction.
+
+These tests ran in the simulator, one at a time with ``make test-top-boc
+TESTCASES=<test>`` and seed 1, on this branch with ``main`` (48c0360),
+``wt-trk`` (ee3dad7) and ``wt-lpa`` (ff9fd6a) merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``side_peak_start_corrected``
+     - Passes (33 s). 27 dumps and 27 loop words equal the model chain,
+       one jump toward VL, ``SPM_STATUS`` 0x101.
+   * - ``main_peak_no_jump``
+     - Passes (382 s). 320 dumps without an event in the design or the
+       model.
+   * - ``jump_then_override``
+     - Passes (25 s). 20 dumps equal the model, one jump toward VL,
+       ``CODE_FREQ`` unchanged after the override.
+   * - ``jump_with_full_queue``
+     - Fails in both runs so far. With the bench reading ``JUMP_TICK``
+       every 400 ticks it missed jumps that came a few hundred ticks apart
+       and the dumps after the first jump differed in tick. Read every 40
+       ticks, the ticks agreed but the sums differed by a few percent,
+       because the drain sends a loop word for every queued dump faster
+       than the bench can read them back. The loop gains are now zero.
+       The design made several jumps (``JUMP`` flags on dumps 40, 41, 46
+       and 51), as the loop-assist document lets the queued windows ask
+       for them, so the test's final check (main peak) is expected to fail
+       until that rule changes.
+   * - ``stop_cancels_pending_jump``
+     - The first version failed on the race above. The version with the
+       latency bound has not finished yet.
+   * - ``symbol_dumps_4_and_10_ms``
+     - Fails (the 4 ms channel's C/N0). Every dump of the 4 ms channel
+       equals the model, with one epoch and the aligned flag, ``BITSYNC``
+       is set with ``BS_MS`` 0, and the design's CN0 equals the model's.
+       The three 4-dump windows read 41.6, 42.4 and 39.2 dB-Hz for a
+       45 dB-Hz signal, a mean 3.9 dB low, so the test stops before the
+       10 ms channel. The accuracy that the loop-assist document gives is
+       for windows of 32 dumps or more, and the test's 2 dB with 4-dump
+       windows has no figure behind it. The cause of the low reading is
+       not known yet.
 
 Memory codes and BOC (``test_top_memcode``, ``test_top_memcode_trk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2314,6 +2364,29 @@ design, and the two runs above predate the refine job, the segmented
 ``REF_TICK`` fix, the plane change and the default inverse schedule. The
 other 19 cold-search jobs of a full search and the other seeds were run on
 the model only.
+
+BOC acceptance case
+-------------------
+
+The case is defined in the model document (BOC acceptance case). On the
+model, ``make acceptance-boc`` passes: the right cell and bin above the
+noise-only threshold in 20 of 20 seeds (18 needed), threshold 8.531 dB
+from 100 noise-only searches, 1,895 s on one process.
+
+The architecture asks for nine single-bin jobs of 16,384 cells, one for
+each bin. The interface document limits a segmented ``WIN_LEN`` to 8,192
+points (and the push check refuses more, reason 8), so the case runs as
+18 jobs, two half-code windows for each bin, with the same 147,456 cells
+and the same threshold over the whole search.
+
+``make acceptance-boc-rtl`` runs seed 0 through the top under Verilator:
+stream A at 4.092 Msps captured one-shot after a 20.46 Msps capture of
+stream B gives the tick of the first sample, the snapshot threshold from
+the model's output level, the pilot code loaded into the code memory, and
+all 18 jobs with every report and grid dump compared with the model. It
+was started on this branch with ``main``, ``wt-trk`` and ``wt-lpa``
+merged. The first job's report arrived after 2,493,197 cycles. The run
+had not finished when this was written.
 
 Netlist checks
 --------------
