@@ -1127,19 +1127,22 @@ TESTCASES=<test>`` and seed 1, on this branch with ``main`` (48c0360),
      - Passes (25 s). 20 dumps equal the model, one jump toward VL,
        ``CODE_FREQ`` unchanged after the override.
    * - ``jump_with_full_queue``
-     - Fails in both runs so far. With the bench reading ``JUMP_TICK``
-       every 400 ticks it missed jumps that came a few hundred ticks apart
-       and the dumps after the first jump differed in tick. Read every 40
-       ticks, the ticks agreed but the sums differed by a few percent,
-       because the drain sends a loop word for every queued dump faster
-       than the bench can read them back. The loop gains are now zero.
-       The design made several jumps (``JUMP`` flags on dumps 40, 41, 46
-       and 51), as the loop-assist document lets the queued windows ask
-       for them, so the test's final check (main peak) is expected to fail
-       until that rule changes.
+     - Fails on its last check, as expected from the loop-assist document.
+       With zero loop gains and ``JUMP_TICK`` read every 40 ticks, every
+       dump, every jump and ``SPM_STATUS`` equal the model chain. The 39
+       dumps held under ``HOLD`` (32 kept) gave eight windows after the
+       release, each asked for a jump toward VL, and the design made all
+       eight, 165 ticks apart. Three later windows then jumped back toward
+       VE (``SPM_STATUS`` 0x00B, 11 events), and the channel did not end on
+       the main peak. Earlier runs failed on the bench: read every 400
+       ticks it missed jumps, and with the loops closed the drain's loop
+       words came faster than it could read them back.
    * - ``stop_cancels_pending_jump``
-     - The first version failed on the race above. The version with the
-       latency bound has not finished yet.
+     - Passes (with the latency bound). The latency came to 35 to 47
+       cycles, the stop was written 9 cycles before the next sample could
+       be taken, ``JUMP_TICK`` kept its value, the 6 dumps after the
+       restart equal the model, and ``REFUSE`` read 0x206 (two refusals,
+       reason ``JUMP``). The first version failed on the race above.
    * - ``symbol_dumps_4_and_10_ms``
      - Fails (the 4 ms channel's C/N0). Every dump of the 4 ms channel
        equals the model, with one epoch and the aligned flag, ``BITSYNC``
