@@ -1151,8 +1151,11 @@ TESTCASES=<test>`` and seed 1, on this branch with ``main`` (48c0360),
        45 dB-Hz signal, a mean 3.9 dB low, so the test stops before the
        10 ms channel. The accuracy that the loop-assist document gives is
        for windows of 32 dumps or more, and the test's 2 dB with 4-dump
-       windows has no figure behind it. The cause of the low reading is
-       not known yet.
+       windows has no figure behind it. The same channel on the model
+       alone, with 12 windows of 4 dumps from the model's port samples and
+       front end, read a mean of 47.1 dB-Hz with windows from 42.8 to
+       54.4 dB-Hz, so the three low windows of the bench are not explained
+       yet. The design and the model agree on them.
 
 Memory codes and BOC (``test_top_memcode``, ``test_top_memcode_trk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
