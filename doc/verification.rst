@@ -1144,18 +1144,22 @@ TESTCASES=<test>`` and seed 1, on this branch with ``main`` (48c0360),
        restart equal the model, and ``REFUSE`` read 0x206 (two refusals,
        reason ``JUMP``). The first version failed on the race above.
    * - ``symbol_dumps_4_and_10_ms``
-     - Fails (the 4 ms channel's C/N0). Every dump of the 4 ms channel
-       equals the model, with one epoch and the aligned flag, ``BITSYNC``
-       is set with ``BS_MS`` 0, and the design's CN0 equals the model's.
-       The three 4-dump windows read 41.6, 42.4 and 39.2 dB-Hz for a
-       45 dB-Hz signal, a mean 3.9 dB low, so the test stops before the
-       10 ms channel. The accuracy that the loop-assist document gives is
-       for windows of 32 dumps or more, and the test's 2 dB with 4-dump
-       windows has no figure behind it. The same channel on the model
-       alone, with 12 windows of 4 dumps from the model's port samples and
-       front end, read a mean of 47.1 dB-Hz with windows from 42.8 to
-       54.4 dB-Hz, so the three low windows of the bench are not explained
-       yet. The design and the model agree on them.
+     - Fails on the 4 ms channel's C/N0. The first run, with 100 ms of
+       signal, stopped at its watchdog. The last one, 55 ms of signal and
+       both channels checked before the range, took about 18 minutes. All
+       12 dumps of the 4 ms channel and all 4 of the 10 ms
+       channel equal the model, each with one epoch and the aligned flag,
+       ``BITSYNC`` is set with ``BS_MS`` 0 on both, and the design's CN0
+       equals the model's. The 10 ms channel's window read 44.55 dB-Hz for
+       a 45 dB-Hz signal. The 4 ms channel's three 4-dump windows read
+       41.6, 42.4 and 39.2 dB-Hz, a mean 3.9 dB low. The accuracy that the
+       loop-assist document gives is for windows of 32 dumps or more, and
+       the test's 2 dB with 4-dump windows has no figure behind it. The
+       same kind of channel on the model alone, with 12 windows of 4 dumps
+       from the model's port samples and front end, read a mean of
+       47.1 dB-Hz with windows from 42.8 to 54.4 dB-Hz, so the low windows
+       of the bench are not explained yet. The design and the model agree
+       on them.
 
 Memory codes and BOC (``test_top_memcode``, ``test_top_memcode_trk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
