@@ -76,6 +76,9 @@ Modules
    * - ``trkloop``
      - A channel and the loop assist in a closed loop, and loop
        coefficients from loop bandwidths
+   * - ``jump``
+     - The code jump of a tracking channel: half-period, slew per sample,
+       requests begun and refused
    * - ``gpc``
      - Candidate tap, GPCDD lag sums and DFT combining, ambiguity flags,
        MCDD overlay phase scoring and report words 28 to 31, in both layers
@@ -346,6 +349,51 @@ excludes neighbours by code-phase distance modulo S × H, as the zone
 does. The L2 CM replica with its CL slots at zero and CL plane seeks are
 not in the code generator document, so the model has no CM or CL job yet.
 
+BOC tracking
+~~~~~~~~~~~~
+
+The tracking model takes code jumps as a list of requests, each a tick and
+a side. The jump begins at the first sample of the run at or after that
+tick, which is the sample whose tick the design shows in ``JUMP_TICK``, so
+a top-level test passes the design's ``JUMP_TICK`` and the model does the
+rest. ``jump.JumpState.plan`` gives, for a piece of samples at one code
+word F, the signed slew s(n) that sample n adds after itself, and the
+channel adds its running sum to the code phase of every later sample. A
+jump toward VE slews min(R, 2^27) a sample and one toward VL min(R, 2^27,
+F), so the prompt never moves back. J is ``round(2^32 / BOC_K)``, or 2^32
+without a subcarrier. Everything else (epoch starts, overlay periods, tap
+positions and the subcarrier phase of each tap) follows from the slewed
+phase as it does from the unslewed one. A dump that holds a slewed sample
+carries ``jump``, which is flag [4] on the bus and ``DUMP_SEQ`` [29].
+
+A request whose first sample falls inside a jump under way is refused, and
+so is one before the start tick or at or after the stop tick, where the
+channel is out of ``RUN``. The refused requests are kept in
+``jump.refused``. A stop ends a jump under way with the run, and the jump
+is not carried into a later start, because every start builds a new
+channel.
+
+``ChannelConfig.epoch_ms`` is ``CTRL.EPOCH_MS``. A dump's ``ms`` stays the
+number of epochs (the ``MS`` field of ``DUMP_SEQ``), and ``bus_ms`` is
+the length that ``trk_dump_ms`` carries, the epochs times ``EPOCH_MS``,
+kept to five bits. Every dump of a channel with ``EPOCH_MS`` above 1 has
+the aligned flag, in ``DUMP_SEQ`` as on the bus. ``BusDump.from_sums``
+takes ``epoch_ms`` and the channel's BOC setting, so a test can turn a
+dump read from the design into what the loop assist receives.
+
+In the loop assist, ``SidePeakMonitor`` holds each channel's window as
+the loop-assist document's side-peak monitor section gives it: the shift
+of the window's first dump over the six side and prompt sums, the powers
+clipped to 15 bits, and the comparison with ``MARGIN``. ``side_wins`` is
+the comparison alone. ``LoopAssist.handle`` runs the monitor on every
+dump before the stale check and returns its event, if any, in
+``side_peak``, with the jump request (channel, generation, side) unless
+the channel is under ``OVERRIDE``. The bit-sync step takes a dump with the
+aligned flag, from a channel without a decision, as the decision with
+``BS_MS`` 0 and no ``lpa_bitsync_valid``. ``trkloop.close_loop`` passes
+every jump request to the channel 20 ticks after the dump that closed the
+window, which stands in for the latency of the design.
+
 Floating-point layer
 --------------------
 
@@ -531,6 +579,15 @@ about 30 seconds on an idle machine.
    * - ``test_icm_gaps.py``
      - Plain and flush gaps in back-to-back tap sweeps: restarts, a sweep
        that has all its samples, an empty table, a gap on the other stream
+   * - ``test_boc_tracking.py``
+     - J for every ``BOC_K``, the slewed code phase against a plain
+       sample-by-sample reading of the jump rule (both sides, a slow code
+       word, BOC(6,1) and no subcarrier), dump sums of a jump across a dump
+       boundary against plain sums, the ``JUMP`` flag, refusals before the
+       start, after the stop and inside a jump, symbol-length dumps of 4
+       and 10 ms, the monitor's margin example, shift and clipping, window
+       restarts on every cause, events under override, the 255 limit, and
+       C/N0 and bit sync of 4 ms dumps in the loop assist
    * - ``test_icm_snapshot_gaps.py``
      - Snapshot sweeps: a plain gap while reading, in the spectrum and in
        the table update, a flush gap while reading and in the update (with
@@ -1013,6 +1070,100 @@ The design runs a full-length job with excision after a sweep at
 is only good to a monitor bin of 20 kHz, 20 bins of a C/A block, so that
 job widens the ranges (``HALF`` 12 bins, ``MAX`` 32). The default
 ``EXC_CFG`` suits 2.046 Msps, where a monitor bin is 2 kHz.
+
+BOC runs
+--------
+
+``dv/model/boc_stats.py`` holds the BOC tracking runs and
+``dv/model/accept_boc.py`` the BOC acceptance case.
+
+Side-peak monitor
+~~~~~~~~~~~~~~~~~
+
+``make stats-spm`` runs an E1-like BOC(1,1) channel (4,092-chip memory
+code, ``EPOCH_MS`` 4, one code period a dump, VE and VL half a chip out)
+at 4.092 Msps on the main peak, open loop with exact words, and feeds
+every dump to 16 monitors at once, ``WINDOW`` 10, 25, 50 and 100 against
+``MARGIN`` 32, 64, 128 and 192. It ran four seeds of 150 s at 20 and at
+25 dB-Hz on two processes in 1,391 s. ``make stats-spm-side`` runs the
+same with the channel half a chip early, on a side peak, and counts the
+windows that the main peak's side wins (two seeds of 30 s, 236 s). The
+figures and the setting we recommend are in the BOC document (Monitor
+settings). The mean of \|VE\|² over \|P\|² on the main peak read 0.785
+at 20 dB-Hz and 0.580 at 25 dB-Hz. On the side peak \|VL\|² over \|P\|²
+read 1.27 and 1.73, which is why a margin of 128 or more misses most side
+peaks at 20 dB-Hz.
+
+The runs hold the channel on the signal without loops, so they leave out
+the code jitter of a real DLL at these C/N0. The jitter spreads prompt
+power into the side taps and can only raise the false-jump rate.
+
+MBOC through a BOC(1,1) replica
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make stats-mboc`` tracks a noise-free pilot of each MBOC kind and a
+BOC(1,1) pilot of the same power and code at 20.46 Msps with a BOC(1,1)
+replica, channel on the signal, four dumps of one code period (4,092
+chips for CBOC, 10,230 for TMBOC and QMBOC), and takes the loss from the
+mean prompt power. Each loss must lie within 0.3 dB of the figure of the
+architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Signal
+     - Measured
+     - Expected
+     - Verdict
+   * - CBOC(6,1,1/11)
+     - 0.356 dB
+     - 0.41 dB
+     - within 0.3 dB
+   * - TMBOC(6,1,4/33)
+     - 1.121 dB
+     - 1.12 dB
+     - within 0.3 dB
+   * - QMBOC(6,1,4/33)
+     - 0.537 dB
+     - 0.56 dB
+     - within 0.3 dB
+
+The CBOC figure is 0.05 dB below the ideal one, a difference we have not
+traced (the BOC(6,1) part has fewer than two samples per half-period at
+20.46 Msps). The floating-point layer's own test of the same losses
+(``test_boc.py``) gives the ideal figures to 0.01 dB.
+
+BOC acceptance case
+~~~~~~~~~~~~~~~~~~~
+
+``make acceptance-boc`` runs the BOC acceptance case of the architecture
+on the bit-accurate model. Each seed draws an E1-like signal, a BOC(1,1)
+data component on a 4,092-chip memory code with one data bit per code
+period and a BOC(1,1) pilot on its own code with a 25-bit overlay, both at
+34 dB-Hz, a Doppler in ±500 Hz and a code phase over the whole code. The
+snapshot holds 262,144 samples at 4.092 Msps (64 ms) as 2-bit codes. The
+search looks for the pilot code with segmented PCND jobs (N = 8,192,
+S = 4, so 16,384 points for one 4 ms period and four points a chip,
+15 passes, peak exclusion of five points, which covers the side peaks).
+A segmented window holds at most 8,192 points (``WIN_LEN``), so each of
+the nine bins from −500 to +500 Hz, 125 Hz apart, takes two jobs of two
+rows, 18 jobs and 147,456 cells in all. The firmware keeps the job with
+the highest PSNR. A seed counts when that job's bin is within 62.5 Hz
+(plus 12.5 Hz at a bin edge) of the Doppler and its peak within a quarter
+chip (one point) of the signal's code phase at the job start. The
+threshold is the lowest PSNR that at most 1 % of 100 noise-only searches
+reach, and a seed also needs its PSNR at or above it.
+
+The code phase is judged at the job start, because the cells hold the
+code phase at the job's first sample and whole periods after it, while
+the model's ``REF_TICK`` lies 0.8 samples past such a start for these jobs
+(see the segmented jobs above).
+
+The run took 1,895 s on one process. The threshold came to 8.531 dB,
+which one noise-only search of 100 reached (their strongest cells read
+7.32 to 8.95 dB). All 20 seeds found the right cell and bin above it, with
+PSNRs from 10.91 to 15.12 dB, so the case passes (20 of 20, 18 needed).
 
 Findings
 --------

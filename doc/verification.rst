@@ -1120,6 +1120,133 @@ machine shared with other simulations, seed 1.
    * - ``make model-test``
      - All 407 tests pass, the eight of ``test_tickorder.py`` among them.
 
+BOC tracking (``test_top_boc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use the tracking bench above with BOC(1,1) memory codes of 255
+random chips, loaded through ``MEM_ADDR`` and ``MEM_DATA``, at 0.2 chips
+a sample on 20.46 Msps, so a dump is 1,275 samples. ``SPACING.V`` is
+half a chip. After every few hundred ticks the bench reads ``JUMP_TICK``,
+and a new value, with the side that ``SPM_STATUS.DIR`` shows, becomes a
+jump request of the model channel. The model chain then rebuilds every
+dump with the design's words and jump ticks, and the loop-assist model,
+fed the design's dumps, must give the same loop words, the same jump
+requests and the same ``SPM_STATUS``. The jump must begin within the
+latency the documents add up to: 24 cycles to the queue, 3 to the engine,
+31 to the request and 4 to the sample, so at most 22 ticks after the
+window's last sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``side_peak_start_corrected``
+     - A channel started half a chip off at 62 dB-Hz with a window of 4
+       dumps and ``MARGIN`` 64 gets exactly one jump, toward the side
+       that holds the main peak, and ends there. Dumps, loop words,
+       the jump's first sample and ``SPM_STATUS`` equal the model chain.
+     - B2
+   * - ``main_peak_no_jump``
+     - A channel on the main peak for 20 windows of 16 dumps at 51 dB-Hz
+       and ``MARGIN`` 64. A window then holds the signal energy of 400 ms
+       at 25 dB-Hz, the recommended window of 100 dumps of 4 ms. No event,
+       no jump, and the monitor model, fed the same dumps, raises none
+       either.
+     - B2
+   * - ``jump_then_override``
+     - Firmware sets ``OVERRIDE`` as soon as it sees ``SIDE_PEAK``. The
+       jump still slews one half-period, ``CODE_FREQ`` does not move
+       afterwards, and the dumps equal the model's.
+     - B3
+   * - ``jump_with_full_queue``
+     - ``HOLD`` keeps a side-peak start's dumps in the queue until it is
+       full. After the release the jumps the design makes, the dumps and
+       the event count equal the model chain fed the same dumps in queue
+       order, and the channel must end on the main peak.
+     - B3
+   * - ``stop_cancels_pending_jump``
+     - On a 2.046 Msps channel without a subcarrier, a jump to an
+       ``IDLE`` channel is refused with reason ``JUMP``, a jump followed at
+       once by a stop never begins (``JUMP_TICK`` keeps its value), the
+       restarted run equals the model without a jump, and a second jump
+       during a jump is refused.
+     - cancel rules
+   * - ``symbol_dumps_4_and_10_ms``
+     - Two channels whose 255-chip code periods last 4 and 10 ms, with
+       ``EPOCH_MS`` 4 and 10 and ``CN_LOG2W`` 2. Every dump is one epoch
+       with the aligned flag and equals the model, ``BITSYNC`` is set
+       with ``BS_MS`` 0, the design's CN0 equals the model's, and the
+       mean of the windows is within 2 dB of 45 dB-Hz.
+     - symbol-length dumps
+
+The stop test must place the stop between the jump's request and the
+sample the jump would begin at, 30 cycles apart at 2.046 Msps. It first
+writes four one-chip jumps at different phases of the sample period and
+bounds, from their ``JUMP_TICK`` values, the latency from the player's
+cycle of a tick to the cycle the channel takes that sample. It then
+writes the jump and the stop inside one gap between samples and fails if
+the bound is too loose for that. The first version wrote both commands at
+an arbitrary cycle, and in its only run ``JUMP_TICK`` moved to the sample
+taken about when the stop was written, which tells a race from a fault
+in neither direction.
+
+These tests ran in the simulator, one at a time with ``make test-top-boc
+TESTCASES=<test>`` and seed 1, on this branch with ``main`` (48c0360),
+``wt-trk`` (ee3dad7) and ``wt-lpa`` (ff9fd6a) merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``side_peak_start_corrected``
+     - Passes (33 s). 27 dumps and 27 loop words equal the model chain,
+       one jump toward VL, ``SPM_STATUS`` 0x101.
+   * - ``main_peak_no_jump``
+     - Passes (382 s). 320 dumps without an event in the design or the
+       model.
+   * - ``jump_then_override``
+     - Passes (25 s). 20 dumps equal the model, one jump toward VL,
+       ``CODE_FREQ`` unchanged after the override.
+   * - ``jump_with_full_queue``
+     - Fails on its last check, as expected from the loop-assist document.
+       With zero loop gains and ``JUMP_TICK`` read every 40 ticks, every
+       dump, every jump and ``SPM_STATUS`` equal the model chain. The 39
+       dumps held under ``HOLD`` (32 kept) gave eight windows after the
+       release, each asked for a jump toward VL, and the design made all
+       eight, 165 ticks apart. Three later windows then jumped back toward
+       VE (``SPM_STATUS`` 0x00B, 11 events), and the channel did not end on
+       the main peak. Earlier runs failed on the bench: read every 400
+       ticks it missed jumps, and with the loops closed the drain's loop
+       words came faster than it could read them back.
+   * - ``stop_cancels_pending_jump``
+     - Passes (with the latency bound). The latency came to 35 to 47
+       cycles, the stop was written 9 cycles before the next sample could
+       be taken, ``JUMP_TICK`` kept its value, the 6 dumps after the
+       restart equal the model, and ``REFUSE`` read 0x206 (two refusals,
+       reason ``JUMP``). The first version failed on the race above.
+   * - ``symbol_dumps_4_and_10_ms``
+     - Fails on the 4 ms channel's C/N0. The first run, with 100 ms of
+       signal, stopped at its watchdog. The last one, 55 ms of signal and
+       both channels checked before the range, took about 18 minutes. All
+       12 dumps of the 4 ms channel and all 4 of the 10 ms
+       channel equal the model, each with one epoch and the aligned flag,
+       ``BITSYNC`` is set with ``BS_MS`` 0 on both, and the design's CN0
+       equals the model's. The 10 ms channel's window read 44.55 dB-Hz for
+       a 45 dB-Hz signal. The 4 ms channel's three 4-dump windows read
+       41.6, 42.4 and 39.2 dB-Hz, a mean 3.9 dB low. The accuracy that the
+       loop-assist document gives is for windows of 32 dumps or more, and
+       the test's 2 dB with 4-dump windows has no figure behind it. The
+       same kind of channel on the model alone, with 12 windows of 4 dumps
+       from the model's port samples and front end, read a mean of
+       47.1 dB-Hz with windows from 42.8 to 54.4 dB-Hz, so the low windows
+       of the bench are not explained yet. The design and the model agree
+       on them.
+
 Memory codes and BOC (``test_top_memcode``, ``test_top_memcode_trk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2402,6 +2529,29 @@ design, and the two runs above predate the refine job, the segmented
 ``REF_TICK`` fix, the plane change and the default inverse schedule. The
 other 19 cold-search jobs of a full search and the other seeds were run on
 the model only.
+
+BOC acceptance case
+-------------------
+
+The case is defined in the model document (BOC acceptance case). On the
+model, ``make acceptance-boc`` passes: the right cell and bin above the
+noise-only threshold in 20 of 20 seeds (18 needed), threshold 8.531 dB
+from 100 noise-only searches, 1,895 s on one process.
+
+The architecture asks for nine single-bin jobs of 16,384 cells, one for
+each bin. The interface document limits a segmented ``WIN_LEN`` to 8,192
+points (and the push check refuses more, reason 8), so the case runs as
+18 jobs, two half-code windows for each bin, with the same 147,456 cells
+and the same threshold over the whole search.
+
+``make acceptance-boc-rtl`` runs seed 0 through the top under Verilator:
+stream A at 4.092 Msps captured one-shot after a 20.46 Msps capture of
+stream B gives the tick of the first sample, the snapshot threshold from
+the model's output level, the pilot code loaded into the code memory, and
+all 18 jobs with every report and grid dump compared with the model. It
+was started on this branch with ``main``, ``wt-trk`` and ``wt-lpa``
+merged. The first job's report arrived after 2,493,197 cycles. The run
+had not finished when this was written.
 
 Netlist checks
 --------------
