@@ -349,6 +349,7 @@ class SidePeakMonitor:
     def __init__(self):
         self.config = [(False, 1, 0)] * 24
         self.windows = [None] * 24
+        self.waiting = [None] * 24
         self.status = [SpmStatus() for _ in range(24)]
         self.irq = False
 
@@ -363,6 +364,14 @@ class SidePeakMonitor:
         """One dump as it leaves the queue; returns a SidePeakEvent when a side won."""
         c = dump.ch
         on, window, margin = self.config[c]
+
+        # waiting for its own jump
+        if self.waiting[c] is not None:
+            if dump.gen == self.waiting[c] and not dump.flags & 0x10:
+                self.windows[c] = None
+                return None
+            self.waiting[c] = None
+
         if dump.gen != trk_gen:
             self.windows[c] = None
             return None
@@ -388,7 +397,10 @@ class SidePeakMonitor:
         st.direction = direction
         st.override = bool(override)
         self.irq = True
-        jump = None if override else (c, w.gen, direction)
+        jump = None
+        if not override:
+            jump = (c, w.gen, direction)
+            self.waiting[c] = w.gen
         return SidePeakEvent(direction=direction, override=bool(override), jump=jump)
 
 

@@ -183,9 +183,10 @@ def test_monitor_window_event_and_jump():
     event = outs[3].side_peak
     assert event.direction == 0 and not event.override and event.jump == (0, 1, 0)
     assert assist.monitor.status[0].word() == 1
-    # under override only the event
+    # under override only the event; the OVERRIDE write brings generation 2
     assist.override = 1
-    outs = [assist.handle(bus(vl=side, p=prompt), 1) for _ in range(4)]
+    assist.bump(0, 1)
+    outs = [assist.handle(bus(vl=side, p=prompt, gen=2), 2) for _ in range(4)]
     event = outs[3].side_peak
     assert event.direction == 1 and event.override and event.jump is None
     assert assist.monitor.status[0].word() == 2 | 1 << 8 | 1 << 9
@@ -214,10 +215,63 @@ def test_monitor_window_restarts(breaker):
 
 def test_events_stop_at_255_and_window_zero_acts_as_one():
     assist = lpa.LoopAssist()
+    assist.override = 1 << 5
     assist.monitor.configure(5, on=True, window=0, margin=0)
     for _ in range(300):
         assist.handle(bus(ch=5, vl=(9, 9), p=(1, 1)), 1)
     assert assist.monitor.status[5].events == 255
+
+
+def test_monitor_waits_for_its_jump():
+    assist = lpa.LoopAssist()
+    monitor = assist.monitor
+    monitor.configure(0, on=True, window=2, margin=0)
+    side, prompt = (400, 0), (100, 0)
+    outs = [assist.handle(bus(ve=side, p=prompt), 1) for _ in range(2)]
+    assert outs[1].side_peak.jump == (0, 1, 0)
+
+    # dumps queued before the jump are ignored and leave no window behind
+    outs = [assist.handle(bus(ve=side, p=prompt), 1) for _ in range(5)]
+    assert all(o.side_peak is None for o in outs)
+    assert monitor.waiting[0] == 1 and monitor.windows[0] is None and monitor.status[0].events == 1
+
+    # the first flagged dump ends the wait and is not counted itself
+    assert assist.handle(bus(ve=side, p=prompt, flags=16), 1).side_peak is None
+    assert monitor.waiting[0] is None and monitor.windows[0] is None
+    outs = [assist.handle(bus(ve=side, p=prompt), 1) for _ in range(2)]
+    assert outs[0].side_peak is None and outs[1].side_peak.jump == (0, 1, 0)
+    assert monitor.status[0].events == 2
+
+
+def test_monitor_wait_ends_on_another_generation():
+    assist = lpa.LoopAssist()
+    monitor = assist.monitor
+    monitor.configure(0, on=True, window=2, margin=0)
+    side, prompt = (400, 0), (100, 0)
+    for _ in range(2):
+        assist.handle(bus(ve=side, p=prompt), 1)
+    assert monitor.waiting[0] == 1
+
+    # a refused request: mgn_trk restarts the channel, and its stale dumps still wait
+    assert assist.handle(bus(ve=side, p=prompt), 2).side_peak is None
+    assert monitor.waiting[0] == 1
+
+    # the first dump of the new generation ends the wait and opens the window
+    assert assist.handle(bus(ve=side, p=prompt, gen=2), 2).side_peak is None
+    assert monitor.waiting[0] is None and monitor.windows[0].count == 1
+    out = assist.handle(bus(ve=side, p=prompt, gen=2), 2)
+    assert out.side_peak.jump == (0, 2, 0) and monitor.waiting[0] == 2
+
+
+def test_monitor_does_not_wait_under_override():
+    assist = lpa.LoopAssist()
+    assist.override = 1
+    assist.monitor.configure(0, on=True, window=2, margin=0)
+    side, prompt = (0, 400), (100, 0)
+    outs = [assist.handle(bus(vl=side, p=prompt), 1) for _ in range(6)]
+    assert [o.side_peak is not None for o in outs] == [False, True] * 3
+    assert all(o.side_peak.jump is None for o in outs[1::2])
+    assert assist.monitor.waiting[0] is None and assist.monitor.status[0].events == 3
 
 
 def test_symbol_dumps_in_the_engine():
