@@ -91,6 +91,7 @@ class Env:
         self.loads = []
         self.jumps = []
         self.jump_cycles = []
+        self.jumping = [False] * CHANNELS
         self.cycle = 0
         self.pop_cycle = 0
 
@@ -124,8 +125,11 @@ class Env:
                 self.bitsyncs.append((int(dut.lpa_bitsync_ch.value), int(dut.lpa_bitsync_ms.value)))
             if int(dut.lpa_jump_valid.value):
                 self.jump_cycles.append(self.cycle - self.pop_cycle)
-                self.jumps.append((int(dut.lpa_jump_ch.value), int(dut.lpa_jump_gen.value),
-                                   int(dut.lpa_jump_dir.value)))
+                request = (int(dut.lpa_jump_ch.value), int(dut.lpa_jump_gen.value), int(dut.lpa_jump_dir.value))
+                self.jumps.append(request)
+                # mgn_trk drops a request of a stale generation
+                if request[1] == self.gens[request[0]]:
+                    self.jumping[request[0]] = True
             if int(dut.lpa_gen_bump.value):
                 ch = int(dut.lpa_gen_bump_ch.value)
                 self.bumps.append(ch)
@@ -188,6 +192,13 @@ class Env:
     async def idle(self, cycles):
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_core)
+
+    def follow_jump(self, d):
+        """Sets the JUMP flag as mgn_trk would: the first dump of a channel sent after its jump began holds slewed samples."""
+        if self.jumping[d.ch]:
+            d.flags |= 0x10
+            self.jumping[d.ch] = False
+        return d
 
 
 def clamp32(value):
@@ -872,6 +883,7 @@ async def send_all(env, la, dumps, spacing=300):
     """Sends every dump, spaced so that the queue stays empty, and returns the model's outcomes."""
     outcomes = []
     for d in dumps:
+        env.follow_jump(d)
         outcomes.append((d, la.handle(d, env.gens[d.ch])))
         await env.dump(d)
         await env.idle(spacing)
@@ -894,7 +906,8 @@ async def check_monitor_status(env, la, channels):
 
 @cocotb.test()
 async def side_peak_wins(dut):
-    """Windows of eight noisy dumps where VE wins, where VL wins and where the prompt holds, on three channels."""
+    """Windows of eight noisy dumps where VE wins, where VL wins and where the prompt holds, on three channels.
+    The dump after each jump carries the JUMP flag, so a channel that keeps winning closes a window every nine dumps."""
     env = Env(dut)
     await env.start(1000000)
     rng = random.Random(21)
@@ -904,7 +917,7 @@ async def side_peak_wins(dut):
     for ch in (2, 3, 4):
         await configure_monitor(env, la, ch, window=8, margin=64)
     dumps = []
-    for n in range(48):
+    for n in range(54):
         for ch, side in ((2, 0), (3, 1), (4, None)):
             amplitude = (3000, 250000, 40)[n % 3] if ch == 4 else 3000 + 100 * n
             dumps.append(noisy_boc_dump(rng, ch, 0, amplitude, side, epochs.take(ch, 1)))
@@ -984,6 +997,12 @@ async def side_peak_margin_limit(dut):
         reference = [(ch, 0, want)] if want is not None else []
         assert jumps == reference, f"window {window}, margin {margin}: reference {jumps}"
         assert env.jumps[jumps_before:] == jumps, f"window {window}, margin {margin}: {env.jumps[jumps_before:]}"
+        if want is not None:
+            # the jump's own dump ends the monitor's wait before the next case
+            flagged = boc_dump(ch, env.gens[ch], p, ve, vl, epoch=epoch)
+            epoch = (epoch + 1) % 20
+            outcomes = await send_all(env, la, [flagged])
+            assert flagged.flags & 0x10 and outcomes[0][1].side_peak is None
     await check_monitor_status(env, la, [ch])
     assert await env.read(SPM_STATUS + 4 * ch) == 3
     assert env.jump_cycles == [JUMP_CYCLES] * 3, f"request after {env.jump_cycles} cycles"
@@ -1015,6 +1034,8 @@ async def side_peak_window_restarts(dut):
     assert env.jumps == [], "a window closed across a generation change"
     outcomes += await send_all(env, la, [strong()])
     assert env.jumps == [(ch, 1, 0)]
+    # after every jump the channel's next dump holds the slewed samples and carries the JUMP flag
+    outcomes += await send_all(env, la, [strong()])
     # each interruption after three dumps leaves the next three without a window close, and the fourth closes it
     interruptions = [dict(flags=0x10), dict(flags=0x01), dict(gen=(env.gens[ch] + 15) % 16), dict(boc=False)]
     for kw in interruptions:
@@ -1023,6 +1044,7 @@ async def side_peak_window_restarts(dut):
         assert len(env.jumps) == before, f"window closed across {kw}"
         outcomes += await send_all(env, la, [strong()])
         assert len(env.jumps) == before + 1, f"no window close after {kw}"
+        outcomes += await send_all(env, la, [strong()])
     before = len(env.jumps)
     outcomes += await send_all(env, la, [strong() for _ in range(2)])
     await configure_monitor(env, la, ch, on=False, window=4, margin=16)
@@ -1038,8 +1060,62 @@ async def side_peak_window_restarts(dut):
 
 
 @cocotb.test()
+async def side_peak_waits_for_jump(dut):
+    """Dumps queued behind a request are ignored until one carries the JUMP flag or a new generation,
+    and a channel under override does not wait."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(26)
+    la = model.LoopAssist()
+    epochs = Epochs()
+    ch = 15
+    await configure_monitor(env, la, ch, window=2, margin=0)
+
+    def strong(gen=None, side=1):
+        return noisy_boc_dump(rng, ch, env.gens[ch] if gen is None else gen, 6000, side, epochs.take(ch, 1))
+
+    # a burst of six: the first two ask for the jump, the four queued behind them are ignored
+    outcomes = await send_all(env, la, [strong() for _ in range(6)], spacing=1)
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 0, 1)], f"reference jumps {jumps}"
+    assert env.jumps == jumps, f"jumps {env.jumps}"
+    assert await env.read(SPM_STATUS + 4 * ch) == la.monitor.status[ch].word() == 1 | 1 << 8
+
+    # the jump's dump ends the wait without being counted, and the next two close a window
+    outcomes = await send_all(env, la, [strong() for _ in range(3)])
+    assert outcomes[0][0].flags & 0x10, "the bench did not follow the jump"
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 0, 1)] and env.jumps[1:] == jumps, f"jumps {env.jumps}, reference {jumps}"
+
+    # mgn_trk refuses the next request and the restart behind it ends the wait
+    env.jumping[ch] = False
+    outcomes = await send_all(env, la, [strong() for _ in range(3)])
+    assert expected_side_peaks(outcomes) == ([], []), "a dump of the waiting generation was counted"
+    env.gens[ch] = (env.gens[ch] + 1) % 16
+    env.drive_gens()
+    await env.idle(5)
+    outcomes = await send_all(env, la, [strong(side=0) for _ in range(2)])
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 1, 0)] and env.jumps[2:] == jumps, f"jumps {env.jumps}, reference {jumps}"
+    outcomes = await send_all(env, la, [strong(side=0)])
+    assert outcomes[0][0].flags & 0x10 and outcomes[0][1].side_peak is None
+
+    # under override every second dump closes a window, with no jump and no wait
+    await env.write(OVERRIDE, 1 << ch)
+    la.bump(ch, env.gens[ch])
+    la.override = 1 << ch
+    await env.idle(10)
+    outcomes = await send_all(env, la, [strong() for _ in range(6)], spacing=1)
+    events, jumps = expected_side_peaks(outcomes)
+    assert len(events) == 3 and not jumps, f"reference events {events}, jumps {jumps}"
+    assert env.jumps[3:] == []
+    assert await env.read(SPM_STATUS + 4 * ch) == la.monitor.status[ch].word() == 6 | 1 << 8 | 1 << 9
+
+
+@cocotb.test()
 async def side_peak_random(dut):
-    """Random BOC dumps on eight channels with random windows, margins, flags, stale dumps and an override."""
+    """Random BOC dumps on eight channels with random windows, margins, flags, stale dumps and an override.
+    Bursts queue dumps behind a request, and the first dump sent after the request carries the JUMP flag."""
     env = Env(dut)
     await env.start(2000000)
     rng = random.Random(24)
@@ -1062,6 +1138,7 @@ async def side_peak_random(dut):
         d = noisy_boc_dump(rng, ch, gen, amplitude[ch] * rng.uniform(0.3, 3), side, epochs.take(ch, 1))
         d.flags = rng.choice([0] * 20 + [1, 2, 0x10])
         d.boc = rng.random() < 0.95
+        env.follow_jump(d)
         outcomes.append((d, la.handle(d, env.gens[ch])))
         await env.dump(d)
         await env.idle(rng.choice([1, 5, 300, 400]))
