@@ -32,6 +32,15 @@ $(foreach group,$(TOP_GROUPS),$(eval test-top-$(group): ; $$(call sim_run,top,1,
 test-top-icm: test-top-icm-sweeps test-top-icm-tones
 test-top-gpc: test-top-gpcdd test-top-mcdd
 
+# By hand: the BOC tests that need more than the coverage run's 900,000 core cycles, a main-peak channel
+# through 20 monitor windows and the 4 and 10 ms symbol dumps, under Verilator with every checker.
+.PHONY: test-top-boc-long
+test-top-boc-long:
+	@mkdir -p $(BUILD)/long
+	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/boc-long --files $(top_FILES) \
+	  --toplevel $(top_TOP) --modules test_top_boc_long --build-jobs 2 $(BOC_LONG_ARGS) 2>&1 \
+	  | tee $(BUILD)/long/boc-long.log; exit $${PIPESTATUS[0]}
+
 # By hand: the pass-time target with GPCDD on 64 candidates, a few minutes of simulation.
 .PHONY: test-top-gpc-perf
 test-top-gpc-perf: top_MODULES := test_top_gpc_perf

@@ -184,33 +184,6 @@ async def side_peak_start_corrected(tb):
 
 
 @cocotb.test()
-@watchdog(900_000)
-async def main_peak_no_jump(tb):
-    """A channel on the main peak through 20 windows of 16 dumps at 48 dB-Hz, which gives a window the
-    signal energy of 25 dB-Hz over 100 ms: no event, no jump, and the monitor model agrees on every window."""
-    top = await tracking_top(tb)
-    rng = np.random.default_rng(seed() * 11 + 2)
-    bench = BocChannel(top, rng, channel=7, cn0=48.0)
-    assist = lpa.LoopAssist()
-    coefficients = loop_coefficients(top.rates[0], 0.2, length=255)
-    assist.coefficients[7] = coefficients
-    await top.set_coefficients(7, coefficients)
-    await set_monitor(top, 7, assist, window=16, margin=64)
-    await bench.load()
-    samples = 20 * 16 * 1275 + 6_000
-    await top.play([bench.signal], [], samples, rng)
-    await bench.start(2_000)
-    await follow_jumps(top, bench, top.t0 + samples - 2_000)
-
-    _, events = check_chain(top, bench, assist)
-    status = await top.lpa_read(SPM_STATUS + 4 * 7)
-    check_events(top, bench, events, status)
-    assert len(bench.watched.dumps) >= 20 * 16, f"only {len(bench.watched.dumps)} dumps"
-    assert not events, f"the monitor model raised {len(events)} events"
-    assert status == 0 and not bench.watched.jumps, f"SPM_STATUS {status:#x}, jumps {bench.watched.jumps}"
-
-
-@cocotb.test()
 @watchdog(600_000)
 async def jump_then_override(tb):
     """Firmware sets OVERRIDE as soon as it sees the SIDE_PEAK status. The jump still slews exactly one
@@ -353,56 +326,3 @@ async def stop_cancels_pending_jump(tb):
     assert w.dumps, "no dump after the restart"
     top.check_problems(top.compare_dumps(w, expected, first_seq=w.dumps[0].seq))
     assert channel.jump.begun and channel.jump.begun[0].tick == tick
-
-
-@cocotb.test()
-@watchdog(900_000)
-async def symbol_dumps_4_and_10_ms(tb):
-    """Channels whose code period is one symbol: 4 ms (EPOCH_MS 4) and 10 ms (EPOCH_MS 10) dumps, one code
-    period each, every dump aligned and equal to the model, BITSYNC set from the first dump with BS_MS 0,
-    and the C/N0 of a 4-dump window equal to the model and within 2 dB of the signal's 45 dB-Hz."""
-    top = TrackingTop(tb)
-    await top.start(rate_a=trksig.RATE_2M, rate_b=trksig.RATE_20M)
-    rng = np.random.default_rng(seed() * 11 + 6)
-    rate_hz = RATE_HZ[trksig.RATE_2M]
-    await top.lpa_write("LOCK_CFG", 0x00080203)
-    settings = lpa.Settings(cn_log2w=2)
-    assist = lpa.LoopAssist(settings)
-    benches = []
-    for channel, ms in ((2, 4), (3, 10)):
-        bench = BocChannel(top, rng, channel=channel, boc_k=0, length=255,
-                           steps=255 / (ms * 1e-3 * rate_hz), cn0=45.0, epoch_ms=ms)
-        bench.signal.doppler = float(rng.uniform(-500, 500))
-        await bench.load()
-        benches.append(bench)
-    await top.lpa_write("OVERRIDE", (1 << 2) | (1 << 3))
-    assist.override = (1 << 2) | (1 << 3)
-    for bench in benches:
-        # the OVERRIDE write and the start each bump the generation
-        bench.watched.gen = 2
-    samples = int(0.1 * 20.46e6)
-    await top.play([b.signal for b in benches], [], samples, rng)
-    for bench in benches:
-        await bench.start(1_000)
-    await top.follow([2, 3], top.t0 + samples - 2_000, loops=False)
-
-    for bench, ms in zip(benches, (4, 10)):
-        w = bench.watched
-        expected, _ = bench.model_dumps()
-        top.check_problems(top.compare_dumps(w, expected))
-        assert len(w.dumps) >= 8, f"channel {w.channel}: {len(w.dumps)} dumps"
-        assert all(d.ms == 1 and d.flags & 2 for d in w.dumps), "a symbol dump without one epoch and the aligned flag"
-        windows = []
-        for k, dump in enumerate(w.dumps):
-            before = assist.state[w.channel].cn_count
-            assist.handle(bench.bus(dump, expected[k]), w.gen)
-            if before == settings.window - 1:
-                windows.append(assist.state[w.channel].cn0 / 256)
-        st = assist.state[w.channel]
-        status = await top.lpa_read(CH_STATUS + 4 * w.channel)
-        assert status & 4 and (status >> 4 & 0x1F) == 0, f"channel {w.channel}: CH_STATUS {status:#x}"
-        assert status >> 16 == st.cn0, f"channel {w.channel}: CN0 {status >> 16:#x}, model {st.cn0:#x}"
-        assert windows and abs(np.mean(windows) - 45.0) < 2.0, \
-            f"channel {w.channel}: C/N0 windows {windows} dB-Hz for 45"
-    events = await top.lpa_read("BITSYNC_EVT")
-    assert events & 0xC == 0xC, f"BITSYNC_EVT {events:#x}"
