@@ -72,7 +72,8 @@ Modules
        dumps, data and pilot wipe, latches, start words for a signal
    * - ``lpa``
      - Bit-accurate loop assist: normalization, CORDIC, discriminators, loop
-       filters, lock detectors, C/N0, bit sync, time base, hand-off
+       filters, lock detectors, C/N0, bit sync, time base, hand-off, the
+       side-peak monitor and the dump queue
    * - ``trkloop``
      - A channel and the loop assist in a closed loop, and loop
        coefficients from loop bandwidths
@@ -536,6 +537,28 @@ about 30 seconds on an idle machine.
        the table update, a flush gap while reading and in the update (with
        and without peaks already written), a gap on the other stream and
        after the sweep, ``CTRL`` writes, a reader error after a restart
+   * - ``test_boc_tracking.py``
+     - Code jumps against a sample-by-sample reading of the BOC document,
+       symbol-length dumps, and the side-peak monitor: the margin test,
+       window shift and powers, window restarts, the wait for its own jump
+       (queued dumps of the request's generation ignored, a flagged dump or
+       a new generation ending it, no wait under override) and the event
+       count stopping at 255
+
+Side-peak monitor
+-----------------
+
+``lpa.SidePeakMonitor`` keeps, per channel, the open window and the
+generation of the last jump request it sent. While that generation is set,
+every dump of the channel with that generation and without the ``JUMP``
+flag empties the window and returns no event. The first dump with the flag
+or with another generation clears it and then goes through the usual
+steps, so a stale dump of an older generation also ends the wait. A window
+that wins under ``OVERRIDE`` sends no request and starts no wait.
+``LoopAssist.handle`` feeds every dump to the monitor before its own stale
+test, and ``trkloop.close_loop`` turns each request into a jump of the
+model channel, so the wait needs no help from the callers. A new monitor
+stands for a core reset.
 
 Correlation engine bench
 ------------------------
