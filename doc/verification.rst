@@ -1263,6 +1263,53 @@ hundred cycles, and the 24 seeks ran on an idle memory. The test shows the
 bounds at this load only, and the bound checkers assert them at every
 access of every run.
 
+BOC tracking and the side-peak monitor (``test_top_boc``, ``test_top_boc_long``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests track BOC(1,1) memory codes through the top with the
+side-peak monitor on, and compare every dump, loop word, jump and
+``SPM_STATUS`` with the model chain. The monitor waits for its own jump
+(Loop assist, Side-peak monitor, Window), so the model ignores the dumps of
+the request's generation until one carries the ``JUMP`` flag. Two tests
+need more than the 900,000 core cycles a coverage module may take and run
+by hand under Verilator with every bound checker in
+``test_top_boc_long`` (``make test-top-boc-long``): ``main_peak_no_jump``
+and ``symbol_dumps_4_and_10_ms``.
+
+The loop-assist bench stands in for ``mgn_trk`` after each jump request.
+The first dump of the channel sent after the request pulse carries the
+``JUMP`` flag, unless the request was dropped for its generation, and
+dumps sent before the pulse (a burst) do not. ``side_peak_wins`` runs 54
+rounds so that each winning channel still closes six windows, and
+``side_peak_margin_limit`` and ``side_peak_window_restarts`` send the
+jump's own dump after each request. ``side_peak_waits_for_jump`` checks
+the wait itself: a burst of six dumps asks for one jump, a flagged dump or
+a new generation ends the wait, and under ``OVERRIDE`` every second dump
+of a burst closes a window.
+
+Runs on main 44b8e0b with the model of the wait, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Outcome
+   * - ``make test-lpa``
+     - 16 of 17 pass, among them the four monitor tests that failed
+       against the old model. ``side_peak_waits_for_jump`` fails on its
+       last check: after the six dumps under ``OVERRIDE``, which leave the
+       queue back to back, ``SPM_STATUS`` reads 0x305 against 0x306 from
+       the model, one window close fewer. Sent 300 cycles apart, the same
+       dumps give 0x306 on both.
+   * - ``test_top_boc`` under Verilator (``coverage.py`` worker)
+     - ``side_peak_start_corrected`` and ``jump_then_override`` pass.
+       ``jump_with_full_queue`` fails with 19 dumps that differ from the
+       model from dump 40, the first after the release, by a few units in
+       each sum, as it did on main before the wait, so it stops before its
+       main-peak check. ``stop_cancels_pending_jump`` fails because the
+       cancelled jump began (``JUMP_TICK`` 8109), as before.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
