@@ -1309,6 +1309,10 @@ Runs on main 44b8e0b with the model of the wait, seed 1:
        each sum, as it did on main before the wait, so it stops before its
        main-peak check. ``stop_cancels_pending_jump`` fails because the
        cancelled jump began (``JUMP_TICK`` 8109), as before.
+   * - ``make test-top-boc-long``
+     - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
+       ``symbol_dumps_4_and_10_ms`` was still running when these results
+       were written and has no result here.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
