@@ -85,6 +85,8 @@ module mgn_lpa (
   wire [                   LPA_QUEUE_AW:0] queue_high;
 
   wire                                     cfg_hold;
+  wire                                     spm_ready;
+  wire                                     engine_hold;
   wire [                 MGN_CHANNELS-1:0] cfg_override;
   wire [              MGN_CHANNELS*32-1:0] cfg_carr_k;
   wire [              MGN_CHANNELS*32-1:0] cfg_carr_f;
@@ -192,7 +194,7 @@ module mgn_lpa (
       .bump_ch          (lpa_gen_bump_ch),
       .taken_valid      (ho_taken),
       .taken_ch         (ho_taken_ch),
-      .cfg_hold         (cfg_hold),
+      .cfg_hold         (engine_hold),
       .cfg_override     (cfg_override),
       .cfg_carr_k       (cfg_carr_k),
       .cfg_carr_f       (cfg_carr_f),
@@ -243,8 +245,13 @@ module mgn_lpa (
       .lpa_jump_gen   (lpa_jump_gen),
       .lpa_jump_dir   (lpa_jump_dir),
       .event_side_peak(event_side_peak),
-      .status_spm     (status_spm)
+      .status_spm     (status_spm),
+      .spm_ready      (spm_ready)
   );
+
+  // The monitor takes about twenty cycles a dump, and under override the
+  // engine could pop faster than that, so the engine also waits for it.
+  assign engine_hold = cfg_hold | ~spm_ready;
 
   // searched decisions and symbol channels both raise the bit-sync event
   assign event_bitsync = lpa_bitsync_valid | event_aligned;

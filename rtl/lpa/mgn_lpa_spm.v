@@ -23,7 +23,8 @@ module mgn_lpa_spm (
     output reg          lpa_jump_dir,
     // events and status
     output reg          event_side_peak,
-    output wire [239:0] status_spm
+    output wire [239:0] status_spm,
+    output wire         spm_ready
 );
 
   `include "mgn_defs.vh"
@@ -154,7 +155,8 @@ module mgn_lpa_spm (
   assign head_counts = ~head_stale & head_cfg[LPA_SPM_ON] & head_data[LPA_DUMP_BOC]
       & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_GAP] & ~head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP]
       & ~head_awaits;
-  assign spm_start = head_pop & head_counts & (spm_state_q == SPM_IDLE);
+  assign spm_ready = (spm_state_q == SPM_IDLE);
+  assign spm_start = head_pop & head_counts & spm_ready;
 
   // window RAM
   assign spm_ram_en = spm_start | (spm_state_q == SPM_WRITE);
