@@ -4,7 +4,10 @@ BOC signals and memory codes
 The block receives binary offset carrier signals on either stream: sine- or
 cosine-phased BOC(m, n) such as the BOC(1,1) parts of Galileo E1 B/C, GPS
 L1C and BeiDou B1C. MBOC components are received through their BOC(1,1)
-part with a BOC(1,1) replica. None of these codes comes from a shift
+part with a BOC(1,1) replica, which costs 0.41 dB on E1's CBOC(6,1,1/11),
+0.56 dB on the B1C pilot's QMBOC(6,1,4/33) and 1.12 dB on the L1C pilot's
+TMBOC(6,1,4/33), whose BOC(6,1) chips have no correlation with BOC(1,1)
+(``make stats-mboc`` measures 0.36, 0.54 and 1.12 dB on the model). None of these codes comes from a shift
 register, and their pilots carry secondary codes longer than the 20-bit
 overlay register, so the code generators also read a code memory that
 firmware loads. No code is built in.
