@@ -489,12 +489,12 @@ the single-port RAM wrapper, squares the six values on its own 16x16
 multiplier (one square a cycle, each added two cycles later), forms
 (256 + M) × S_P by eight shift-and-add steps and writes the window back. A
 request leaves 20 cycles after the dump left the queue, and a dump that
-closes no window is done after 12. The engine takes the next dump from
-the queue only while the monitor is free. Under ``OVERRIDE`` the engine
-needs only a few cycles a dump and would otherwise pop dumps that the busy
-monitor could not count, so a burst of dumps of a channel under override is
-taken at one dump per monitor pass (at most 21 cycles). Stale and uncounted
-dumps need no monitor pass and do not hold the engine.
+closes no window is done after 12. The engine needs about 90 cycles for
+every dump, under ``OVERRIDE`` too, so the monitor is free long before the
+next dump leaves the queue. The engine also takes the next dump only while
+the monitor is free, which guards the monitor's count if that margin ever
+shrinks and costs nothing while it holds. Stale and uncounted dumps need no
+monitor pass.
 
 The window words go through the RAM wrapper rather than into hand-written
 flops because they are touched once per dump, through one read and one

@@ -249,8 +249,8 @@ module mgn_lpa (
       .spm_ready      (spm_ready)
   );
 
-  // The monitor takes about twenty cycles a dump, and under override the
-  // engine could pop faster than that, so the engine also waits for it.
+  // The engine needs about 90 cycles a dump and the monitor about 20, but
+  // the engine still waits for a free monitor, so no counted dump is missed.
   assign engine_hold = cfg_hold | ~spm_ready;
 
   // searched decisions and symbol channels both raise the bit-sync event

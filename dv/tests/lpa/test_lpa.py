@@ -879,15 +879,20 @@ async def configure_monitor(env, la, ch, on=True, window=1, margin=0):
     assert await env.read(SPM_CFG + 4 * ch) == la.monitor.cfg_word(ch)
 
 
+# engine time per dump, with margin
+ENGINE_CYCLES_PER_DUMP = 150
+
+
 async def send_all(env, la, dumps, spacing=300):
-    """Sends every dump, spaced so that the queue stays empty, and returns the model's outcomes."""
+    """Sends every dump and returns the model's outcomes. A burst queues its dumps, and the engine takes
+    about 100 cycles a dump, so the wait at the end covers the whole burst."""
     outcomes = []
     for d in dumps:
         env.follow_jump(d)
         outcomes.append((d, la.handle(d, env.gens[d.ch])))
         await env.dump(d)
         await env.idle(spacing)
-    await env.idle(400)
+    await env.idle(400 + (ENGINE_CYCLES_PER_DUMP * len(dumps) if spacing < ENGINE_CYCLES_PER_DUMP else 0))
     return outcomes
 
 
