@@ -1414,7 +1414,8 @@ the wait itself: a burst of six dumps asks for one jump, a flagged dump or
 a new generation ends the wait, and under ``OVERRIDE`` every second dump
 of a burst closes a window.
 
-Runs on main 44b8e0b with the model of the wait, seed 1:
+The wait and a guard that makes the engine take the next dump only while
+the monitor is free were then run together, seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -1423,23 +1424,23 @@ Runs on main 44b8e0b with the model of the wait, seed 1:
    * - Run
      - Outcome
    * - ``make test-lpa``
-     - 16 of 17 pass, among them the four monitor tests that failed
-       against the old model. ``side_peak_waits_for_jump`` fails on its
-       last check: after the six dumps under ``OVERRIDE``, which leave the
-       queue back to back, ``SPM_STATUS`` reads 0x305 against 0x306 from
-       the model, one window close fewer. Sent 300 cycles apart, the same
-       dumps give 0x306 on both.
-   * - ``test_top_boc`` under Verilator (``coverage.py`` worker)
-     - ``side_peak_start_corrected`` and ``jump_then_override`` pass.
-       ``jump_with_full_queue`` fails with 19 dumps that differ from the
-       model from dump 40, the first after the release, by a few units in
-       each sum, as it did on main before the wait, so it stops before its
-       main-peak check. ``stop_cancels_pending_jump`` fails because the
-       cancelled jump began (``JUMP_TICK`` 8109), as before.
+     - All 17 pass. ``side_peak_waits_for_jump`` first failed on its last
+       check (``SPM_STATUS`` 0x305 against 0x306 from the model). A trace
+       of the monitor showed the cause in the bench: the engine takes
+       about 90 cycles a dump under ``OVERRIDE`` too, so a burst of six
+       dumps needs about 560 cycles, and the bench read the status after
+       400. The bench now waits 150 cycles a dump after a burst.
+   * - ``test_top_boc`` under Verilator with every checker
+       (``make coverage-top-run-test_top_boc``)
+     - All four pass: ``side_peak_start_corrected``,
+       ``jump_then_override``, ``jump_with_full_queue`` (the channel ends
+       on the main peak, dumps and jumps equal the model) and
+       ``stop_cancels_pending_jump``. The earlier failures of the last two
+       came from older forms of the tests (``JUMP_TICK`` read every 400
+       ticks, and a stop that raced the next sample).
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
-       ``symbol_dumps_4_and_10_ms`` was still running when these results
-       were written and has no result here.
+       ``symbol_dumps_4_and_10_ms`` is given with the long runs below.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
