@@ -68,13 +68,23 @@ Results
 -------
 
 Every unit was laid out at its full size on the release RTL (commit
-``309b5ce``; ``rtl/`` is the same as in the commit that added the resets
-of the RAM wrappers) by one call of ``make -j3 pnr PNR_CORES=2``. The
-table below is the summary that call printed, as ``python3 pnr/summary.py
-build/pnr <units> --rst`` gives it. Slacks are in ns, the worst over all
-path groups of the corner (``clk_core``, ``clk_fe``, ``asynchronous`` for
-recovery and removal, and ``path delay`` for the clock crossings). Cells
-are the logic cells of the routed netlist, without fill and tap cells.
+``309b5ce``) by one call of ``make -j3 pnr PNR_CORES=2``. The units whose
+RTL changed for the BOC addition and the tick order (``mgn_trk``,
+``mgn_lpa``, ``mgn_fe``, ``mgn_snap``, ``mgn_ctl``, ``mgn_wipe`` and
+``mgn_cgen``, which now holds the code memory macro) were laid out again
+on that RTL with ``make pnr-<unit>``, and their rows below come from those
+runs (``mgn_trk`` at commit ``44b8e0b``, ``mgn_lpa`` at ``aad5f2c``, whose
+later change to ``mgn_lpa.v`` is a comment, ``mgn_cgen`` at ``b285a4a`` and
+the other four at ``26f3636``; none of their RTL changed after). The other
+five units (``mgn_fft``, ``mgn_gpc``, ``mgn_det``, ``mgn_pk`` and
+``mgn_icm``) keep their release rows: their logic did not change, and
+their sources changed only by new localparams in the shared include and
+the size guard of the SRAM cell wrappers, which no shipped size reaches.
+The table is the summary as ``python3 pnr/summary.py build/pnr <units>
+--rst`` gives it. Slacks are in ns, the worst over all path groups of the
+corner (``clk_core``, ``clk_fe``, ``asynchronous`` for recovery and
+removal, and ``path delay`` for the clock crossings). Cells are the logic
+cells of the routed netlist, without fill and tap cells.
 
 .. list-table::
    :header-rows: 1
@@ -91,13 +101,13 @@ are the logic cells of the routed netlist, without fill and tap cells.
      - Unrouted
      - Equivalence
    * - trk
-     - 408,963
-     - 5,937,952
+     - 589,331
+     - 8,093,886
      - 47 %
-     - +3.62
-     - +0.31
-     - +8.56
-     - +0.17
+     - +1.91
+     - +0.01
+     - +8.10
+     - +0.15
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -135,46 +145,46 @@ are the logic cells of the routed netlist, without fill and tap cells.
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - lpa
-     - 104,579 + 13 SRAM
-     - 2,230,917
+     - 134,226 + 17 SRAM
+     - 2,930,708
      - 48 %
-     - +7.71
-     - +0.18
-     - +10.35
+     - +6.74
+     - +0.15
+     - +10.00
      - +0.15
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - fe
-     - 231,841
-     - 2,840,349
+     - 230,654
+     - 2,832,102
      - 45 %
-     - +8.36
-     - +0.32
-     - +10.68
-     - +0.18
+     - +8.20
+     - +0.23
+     - +10.61
+     - +0.19
      - 0
      - 0
      - equivalent (mode replace, layout paired)
    * - snap
-     - 12,656 + 4 SRAM
-     - 3,948,065
+     - 12,617 + 4 SRAM
+     - 3,947,791
      - 25 %
-     - +6.35
-     - +0.33
-     - +9.83
-     - +0.16
+     - +6.80
+     - +0.25
+     - +9.98
+     - +0.20
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - ctl
-     - 41,452 + 1 SRAM
-     - 795,992
+     - 42,188 + 1 SRAM
+     - 806,135
      - 48 %
-     - +5.59
-     - +0.20
-     - +7.06
-     - +0.14
+     - +6.08
+     - +0.19
+     - +7.27
+     - +0.16
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -201,33 +211,43 @@ are the logic cells of the routed netlist, without fill and tap cells.
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - wipe
-     - 31,580 + 4 SRAM
-     - 2,425,609
+     - 31,755 + 4 SRAM
+     - 2,426,902
      - 36 %
-     - +7.05
-     - +0.31
-     - +10.04
-     - +0.15
+     - +7.17
+     - +0.16
+     - +10.21
+     - +0.10
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - cgen
-     - 2,842
-     - 42,604
-     - 49 %
-     - +9.40
-     - +0.28
-     - +11.02
-     - +0.20
+     - 7,622 + 1 SRAM
+     - 1,046,239
+     - 30 %
+     - +6.39
+     - +0.19
+     - +7.41
+     - +0.11
      - 0
      - 0
-     - equivalent (mode replace, layout paired)
+     - equivalent (mode replace, x as don't-care, layout paired)
 
 Every unit routes with no router violation and no unrouted net, meets
 setup and hold at both corners, and is proved equal to its RTL. The hold
 repair aims at 0.2 ns, and several units end below that aim while still
-positive (``mgn_det`` at +0.15 ns and ``mgn_lpa`` at +0.18 ns at the slow
-corner, and nine units between +0.12 and +0.18 ns at the fast corner).
+positive. The closest is ``mgn_trk`` at +0.01 ns at the slow corner, after
+its lanes grew by the subcarrier per tap, the start checks and the code
+jump (409,000 to 589,000 cells, and its worst setup slack fell from
++3.62 ns to +1.91 ns). ``mgn_det``, ``mgn_lpa`` and ``mgn_wipe`` end at
++0.15 and +0.16 ns at the slow corner, and most units between +0.10 and
++0.18 ns at the fast corner.
+
+The seven layouts of the BOC addition took 10, 8, 16 and 7 minutes of
+wall time (``make -j2 pnr-fe pnr-snap pnr-ctl pnr-wipe PNR_CORES=2``,
+``make -j2 pnr-lpa pnr-cgen PNR_CORES=2``, ``make pnr-trk PNR_CORES=4``
+and the second ``make pnr-lpa PNR_CORES=2``) on a machine shared with
+simulations.
 
 ``mgn_fft`` (see Equivalence) was not proved before the RAM wrappers
 reset their held write: its delay lines tie the write enable high, so synthesis
