@@ -1,7 +1,7 @@
 Layout
 ======
 
-The block is about 1.06 million cells, far more than one layout run can
+The block is about 1.25 million cells, far more than one layout run can
 take in reasonable time, so we lay it out unit by unit. Each instance of
 ``mgn_top`` (``mgn_fe`` to ``mgn_ctl``) is synthesized alone from its own
 file list and ``rtl/lib/lib.f``, then placed and routed on IHP SG13G2 by the
