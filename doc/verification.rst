@@ -1440,7 +1440,13 @@ the monitor is free were then run together, seed 1:
        ticks, and a stop that raced the next sample).
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
-       ``symbol_dumps_4_and_10_ms`` is given with the long runs below.
+       ``symbol_dumps_4_and_10_ms`` fails on its C/N0 check alone: every
+       dump of both channels, the aligned flag and the bit-sync decision
+       (``BS_MS`` 0) equal the model, and the 10 ms channel reads
+       44.55 dB-Hz for 45, but the 4 ms channel's three windows of 4 dumps
+       read 41.18, 42.15 and 39.36 dB-Hz, a mean 4.1 dB below 45 against
+       the test's 2 dB. The design and the model agree on these values.
+       Run by hand on commit ``d6ce310`` (67 s of build, 590 s of run).
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
