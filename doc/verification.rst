@@ -2632,7 +2632,15 @@ stream A at 4.092 Msps captured one-shot after a 20.46 Msps capture of
 stream B gives the tick of the first sample, the snapshot threshold from
 the model's output level, the pilot code loaded into the code memory, and
 all 18 jobs with every report and grid dump compared with the model.
-ACCEPT_RTL_RESULT
+It ran at commit ``65406ea`` (the acquisition RTL has not changed since)
+in 5,306 s of simulation after a 73 s build, with the machine shared. All
+18 reports and grid dumps equal the model's. The strongest job is the
+second half-code job of the +125 Hz bin (PSNR 12.32 dB, point 11,953), the
+right bin for a signal at +137 Hz, but the test judges the point 1.5
+points from the signal's code phase at the job start (11,951.5), outside
+the quarter chip, so the run fails. ``make acceptance-boc`` counts seed 0
+as right with the same cells, so the two judge the code phase from
+different references, and which one is right has not been settled.
 
 Netlist checks
 --------------
