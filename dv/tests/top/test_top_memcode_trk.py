@@ -79,16 +79,7 @@ async def boc11_closed_loops(tb):
     watched = [w for w, _, _ in chosen]
     await top.follow([w.channel for w in watched], top.t0 + samples - 2000)
 
-    problems = []
-    for w in watched:
-        expected = top.model_run(w).dumps
-        problems += top.compare_dumps(w, expected)
-        found, _ = top.check_loop_words(w, expected, assist)
-        problems += found
-        assert len(w.dumps) >= 20, f"channel {w.channel}: only {len(w.dumps)} dumps read"
-    top.check_problems(problems)
-    top.env.log.info(f"{sum(len(w.dumps) for w in watched)} dumps and {sum(len(w.words) - 1 for w in watched)} "
-                     "loop words equal the model")
+    top.check_closed_loops(watched, assist)
     for w in watched:
         prompt = np.mean([np.hypot(d.sums[4], d.sums[5]) for d in w.dumps[-10:]])
         side = np.mean([max(np.hypot(d.sums[0], d.sums[1]), np.hypot(d.sums[8], d.sums[9])) for d in w.dumps[-10:]])

@@ -78,16 +78,7 @@ async def closed_loops_bit_exact(tb):
     watched = [w for w, _, _ in chosen]
     await top.follow([w.channel for w in watched], top.t0 + samples - 2000)
 
-    problems = []
-    for w in watched:
-        expected = top.model_run(w).dumps
-        problems += top.compare_dumps(w, expected)
-        found, _ = top.check_loop_words(w, expected, assist)
-        problems += found
-        assert len(w.dumps) >= 20, f"channel {w.channel}: only {len(w.dumps)} dumps read"
-    top.check_problems(problems)
-    top.env.log.info(f"{sum(len(w.dumps) for w in watched)} dumps and {sum(len(w.words) - 1 for w in watched)} "
-                     "loop words equal the model")
+    top.check_closed_loops(watched, assist)
     for w in watched:
         status = await top.lpa_read(0x280 + 4 * w.channel)
         assert status & 1, f"channel {w.channel} not in phase lock (CH_STATUS {status:#x})"

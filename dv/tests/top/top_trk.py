@@ -316,6 +316,19 @@ class TrackingTop:
                               gens=gens or [(watched.start.tick, watched.gen)])
         return channel.run(self.outputs[watched.stream], epoch_ticks)
 
+    def check_closed_loops(self, watched, assist, min_dumps=20):
+        """Dumps and loop words of channels in closed loops against the model chain."""
+        problems = []
+        for w in watched:
+            expected = self.model_run(w).dumps
+            problems += self.compare_dumps(w, expected)
+            found, _ = self.check_loop_words(w, expected, assist)
+            problems += found
+            assert len(w.dumps) >= min_dumps, f"channel {w.channel}: only {len(w.dumps)} dumps read"
+        self.check_problems(problems)
+        self.env.log.info(f"{sum(len(w.dumps) for w in watched)} dumps and {sum(len(w.words) - 1 for w in watched)} "
+                          "loop words equal the model")
+
     def check_problems(self, problems, kind="mismatches"):
         for text in problems[:12]:
             self.env.log.error(text)
