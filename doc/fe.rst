@@ -162,6 +162,16 @@ modulo 5, and a stream at 2.046 Msps only on ticks that are 9 modulo 10.
 Every stream has a sample on each tick that is 9 modulo 10 unless a gap
 falls within the filter span.
 
+Both filters are symmetric, so a decimated sample is centred on an earlier
+input than the tick it carries. At 4.092 Msps a sample with tick t holds the
+signal of tick t − 6 (the CIC centre tap), and at 2.046 Msps that of tick
+t − 31 (six ticks for the CIC and five CIC outputs for the half-band). A
+code phase read from a job's cells at these rates is therefore the phase of
+the signal 6 or 31 ticks (1.2 or 1.5 samples) before the tick of the
+sample. A tracking channel on the same stream at the same rate sees the
+same delay, so a hand-off needs no correction. The delay matters only where
+a phase is compared with the signal itself, as the acceptance tests do.
+
 Output
 ~~~~~~
 

@@ -9,6 +9,8 @@ from .tickorder import wrap
 RATE_20M, RATE_4M, RATE_2M = 2, 1, 0
 CIC_TAPS = np.array([1, 3, 6, 10, 15, 18, 19, 18, 15, 10, 6, 3, 1], dtype=np.int64)
 HALF_BAND_TAPS = np.array([3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3], dtype=np.int64)
+# both filters are symmetric, so an output carries the input of its tick delayed by half its span
+GROUP_DELAY_TICKS = {RATE_20M: 0, RATE_4M: 6, RATE_2M: 6 + 5 * 5}
 
 
 def round_away(x):

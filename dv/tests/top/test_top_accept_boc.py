@@ -100,8 +100,9 @@ async def boc_search_one_seed(tb):
         tb._log.info("job %s", results[-1])
 
     best = max(results, key=lambda r: r["psnr"])
-    # sample 0 of the played ports is time 0 of the signal, and the cells hold the code phase at the job start
-    point = accept_boc.true_point(pilot, first - t0)
+    # sample 0 of the played ports is time 0 of the signal, and the cells hold the code phase at the job start,
+    # as it left the decimation filter
+    point = accept_boc.true_point(pilot, first - t0 - model_fe.GROUP_DELAY_TICKS[model_fe.RATE_4M])
     distance = accept_boc.circular_distance(best["point"], point, accept_boc.PERIOD_POINTS)
     right_bin = abs(best["carrier"] - pilot.doppler) <= accept_boc.BIN_HZ / 2 + accept_boc.EDGE_HZ
     summary = dict(seed=SIGNAL_SEED, passes=PASSES, jobs=len(results), threshold=threshold, best=best,
