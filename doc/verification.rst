@@ -1449,6 +1449,131 @@ the monitor is free were then run together, seed 1:
        the test's 2 dB. The design and the model agree on these values.
        Run by hand on commit ``d6ce310`` (67 s of build, 590 s of run).
 
+MBOC signals and fast code jumps (``test_top_mboc``, ``test_top_jump``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The MBOC tests play their signals at 20.46 Msps. A BOC(6,1) half-period
+is a twelfth of a chip, 1.67 samples at that rate, and the 4.092 Msps
+decimation filter takes away the BOC(6,1) lobes at ±6.1 MHz before any
+replica sees them. Every job and channel uses a BOC(1,1) replica
+(``BOC_K`` 2) on a seeded memory code. The CBOC codes have 255 chips. The
+TMBOC code has 231, seven groups of 33, so that the BOC(6,1) chips (0, 4,
+6 and 29 of each group) keep their places from one period to the next
+and a 1,024-point job stays within the four points per chip that
+``BOC_RATE`` allows.
+
+Where a loss can be compared, the test builds the stream a second time
+from the same noise draw with BOC(1,1) in place of the MBOC waveform and
+runs the model on it. In tracking, the model channel follows the design's
+start and loop words on both streams, so both prompts see the same code
+and carrier phases and the same noise. The loss is the ratio of the mean
+prompt powers after the pull-in, and it must lie within 0.1 dB of the
+model's figure for the same words without noise. Because the noise is
+common, it moves the figure only through its cross term with the signal
+and its power, about 0.01 dB at 57 dB-Hz over 18 dumps, and the rest of
+the tolerance covers the 4-bit port quantizer, which acts on two
+different signals. In a job the loss is taken from the peak cell above
+the mean noise cell, for TMBOC only, within the 0.3 dB that ``make
+stats-mboc`` allows. A TMBOC pilot loses its BOC(6,1) chips whatever the
+code phase, while the CBOC correlation is narrower than that of BOC(1,1),
+so a CBOC cell's loss depends on where the signal falls in its quarter
+chip.
+
+The jump tests run a channel without a subcarrier with the loops out and
+ask for each jump through ``CMD`` (``OP`` 3). After each request the
+bench reads ``JUMP_TICK``, arms a single measurement epoch past the
+jump's last sample and reads the latch. The model channel takes the
+design's words and jump ticks. Every dump must equal it, ``JUMP`` flag
+included, and every dump that holds a slewed sample must carry the flag.
+Each latch must equal the model's and also the plain sum of the start
+phase, every word over its samples and one whole chip step per jump. The
+model's slewed-sample count must equal ceil(2^32 / s) with s the slice
+bound of the BOC document (Side-peak monitor and code jump) for the word
+in force. ``CODE_FREQ`` is 32 bits, below one chip step per sample, so
+the tests run between 0.96 and 0.999 chip steps per sample. The model
+already held the third bound of the VE slice, and ``test_jump_rate.py``
+(``make model-test``) now checks it against a plain sample-by-sample
+reading of the rule, at the bound, one step past it, at 0.98, 0.995 and
+2^32 − 1, toward VL, and with a word change inside a jump (8 tests, all
+pass).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``cboc_e1_like_jobs``
+     - An E1-like CBOC signal at 55 dB-Hz per component: a data component
+       (plus sign, a data bit per period) and a pilot (minus sign, a
+       25-bit overlay) on their own codes. One job per code, 1,024
+       points, two passes over three bins. Report and grid dump
+       bit-exact, valid peaks, and both codes peak on the same point.
+     - CBOC through a BOC(1,1) job
+   * - ``tmboc_l1c_like_job``
+     - An L1C-like TMBOC pilot at 60 dB-Hz with an overlay bit per
+       period, one job of four passes over three bins. Report and grid
+       dump bit-exact, the peak on the same cell as the model's job on a
+       BOC(1,1) pilot of the same C/N0 and noise, and the peak cell
+       1.12 dB (``make stats-mboc``) below it within 0.3 dB.
+     - TMBOC through a BOC(1,1) job, loss
+   * - ``mboc_closed_loops``
+     - A channel on the pilot of an E1-like CBOC signal (57 dB-Hz per
+       component) on stream A, and one on the pilot of an L1C-like
+       signal on stream B (TMBOC pilot at 58.75 dB-Hz, BOC(1,1) data at
+       a quarter of the power in quadrature), each started 60 Hz off
+       with the loops closed, E and L 1/8 chip out, VE and VL half a
+       chip. Every dump and loop word equals the model chain, and each
+       prompt-power loss against its BOC(1,1) stream lies within 0.1 dB
+       of the model's noise-free figure.
+     - CBOC and TMBOC tracking, loss
+   * - ``jumps_near_one_step_20m``
+     - At 20.46 Msps: toward VE and VL at 0.98 chip steps per sample
+       (51 and 32 samples), toward VE at ``CODE_FREQ`` 2^32 − 2^27 and
+       2^32 − 2^27 + 1 (32 and 33 samples), toward VE at 0.995 with
+       ``CODE_FREQ`` written to 0.9 ninety samples in, and toward VL at
+       0.9. The new word must land inside the jump.
+     - Third slice bound, word change in a jump
+   * - ``jumps_near_one_step_2m``
+     - At 2.046 Msps: toward VE at 0.96 (32 samples, below the bound),
+       0.99 (100) and 0.999 (1,001, across four dumps), toward VL at
+       0.999 (32).
+     - Long jumps, decimated stream
+
+Both modules ran with seed 1 under Verilator with every bound checker
+(``coverage.py --modules <module> --skip-build --worker``, as ``make
+coverage-top`` runs each module) and in the simulator (``make
+test-top-mboc``, ``make test-top-jump``). An earlier form of
+``mboc_closed_loops`` with the CBOC channel alone (commit ``0527b40``)
+passed in both, with a loss of 0.401 dB against 0.424 dB from the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Outcome
+   * - ``test_top_mboc`` under Verilator
+     - All three pass. Both CBOC jobs peak on point 832 of bin 1 (PSNR
+       10.45 dB on the pilot, 14.42 dB on the data code). The TMBOC job
+       peaks on point 294 with a PSNR of 19.94 dB, against 20.82 dB for
+       the BOC(1,1) pilot, and its peak cell stands 1.047 dB below. In
+       closed loops 50 dumps and 50 loop words equal the model. After the
+       pull-in the CBOC prompt power stands 0.413 dB below the BOC(1,1)
+       stream's over 18 dumps, against 0.422 dB from the model without
+       noise, and the TMBOC one 1.085 dB over 20 dumps, against
+       1.118 dB. 9.57 ms of simulated time (588,000 core cycles), 87 s of
+       processor time.
+   * - ``test_top_jump`` under Verilator
+     - Both pass. At 20.46 Msps 14 dumps (7 flagged) and 6 latches equal
+       the model, with jumps of 51, 32, 32, 33, 114 and 32 samples. At
+       2.046 Msps 13 dumps (9 flagged) and 4 latches equal the model,
+       with jumps of 32, 100, 1,001 and 32 samples. 2.06 ms of simulated
+       time, 23 s of processor time.
+   * - ``make test-top-jump``, ``make test-top-mboc``
+     - Both pass with the same figures.
+
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -30,12 +30,12 @@ JOB_OFFSET = 50
 
 # losses of a pilot in a BOC(1,1) replica, from make stats-mboc
 STATS_LOSS_DB = dict(cboc=0.36, tmboc=1.12)
-# Against the model's own noise-free figure on the same stimulus and trajectory. The noise of the two runs
-# is the same, so what is left is the 4-bit port quantizer acting on two different signals, a few
-# hundredths of a dB over 16 dumps at 57 dB-Hz.
+# Against the model's noise-free figure on the same stimulus and words. Both runs share the noise, which
+# then moves the figure only through its cross term and its power, about 0.01 dB at 57 dB-Hz over 18
+# dumps. The rest covers the 4-bit port quantizer, which acts on two different signals.
 TRACKING_TOLERANCE_DB = 0.1
-# The tolerance make stats-mboc gives the same figure. A job's peak cell also carries the noise cross
-# term, scaled differently in the two runs, about 0.1 dB rms at 60 dB-Hz over four passes.
+# The tolerance make stats-mboc gives the same figure. A peak cell can lie an eighth of a chip off the
+# correlation peak, where the BOC(6,1) chips no longer cancel exactly in a BOC(1,1) replica.
 JOB_TOLERANCE_DB = 0.3
 
 
@@ -131,70 +131,108 @@ async def tmboc_l1c_like_job(tb):
         f"TMBOC loss {loss:.3f} dB in the peak cell, model {STATS_LOSS_DB['tmboc']} dB within {JOB_TOLERANCE_DB} dB"
 
 
-@cocotb.test()
-@watchdog(900_000)
-async def cboc_closed_loops(tb):
-    """A BOC(1,1) channel on the pilot of an E1-like CBOC signal (255-chip pilot and data codes, 57 dB-Hz
-    each) at 20.46 Msps, started 60 Hz off with the loops closed: every dump and loop word equals the model
-    chain. The prompt power stands the model's noise-free loss below a BOC(1,1) signal of the same C/N0
-    and noise, taken along the same code and carrier words."""
-    top = TrackingTop(tb)
-    await top.start(rate_b=trksig.RATE_4M)
-    rng = np.random.default_rng(seed() * 17 + 5)
-    code_set = top_memcode.CodeSet(base=0x0800)
-    pilot_chips, pilot_base = code_set.code(CBOC_LENGTH, seed() + 420)
-    data_chips, _ = code_set.code(CBOC_LENGTH, seed() + 421)
-    bits = rng.integers(0, 2, 64)
-    placement = dict(chip_rate=CHIP_RATE, carrier_hz=trksig.L1_HZ, doppler=float(rng.uniform(-1500, 1500)),
-                     code_phase=float(rng.uniform(0, CBOC_LENGTH)), carrier_phase=float(rng.random()))
+class MbocChannel:
+    """A BOC(1,1) channel on the pilot of an MBOC signal, with the same signal in BOC(1,1) beside it."""
 
-    def e1_signal(mboc, cn0=57.0 + 3.0):
-        return trksig.Signal(components=e1_components(pilot_chips, data_chips, bits, mboc), cn0_dbhz=cn0,
-                             **placement)
+    def __init__(self, top, rng, code_set, channel, stream, kind, length, seed_offset):
+        pilot_chips, pilot_base = code_set.code(length, seed() + seed_offset)
+        data_chips, _ = code_set.code(length, seed() + seed_offset + 1)
+        self.kind = kind
+        self.bits = rng.integers(0, 2, 64)
+        self.chips = (pilot_chips, data_chips)
+        self.placement = dict(chip_rate=CHIP_RATE, carrier_hz=trksig.L1_HZ, doppler=float(rng.uniform(-1500, 1500)),
+                              code_phase=float(rng.uniform(0, length)), carrier_phase=float(rng.random()))
+        fields = boc.memory_fields(length, pilot_base, boc_k=2)
+        config = trk.ChannelConfig(fields=fields, memory=code_set.memory, dump_ms=1, epoch_steps=0, spacing_el=32,
+                                   spacing_v=128)
+        self.watched = Watched(channel=channel, stream=stream, config=config, start=None)
+        self.coefficients = loop_coefficients(top.rates[stream], STEPS, length=length)
 
-    signal = e1_signal(True)
-    fields = boc.memory_fields(CBOC_LENGTH, pilot_base, boc_k=2)
-    config = trk.ChannelConfig(fields=fields, memory=code_set.memory, dump_ms=1, epoch_steps=0, spacing_el=32,
-                               spacing_v=128)
-    w = Watched(channel=5, stream=0, config=config, start=None)
-    assist = lpa.LoopAssist()
-    assist.coefficients[5] = loop_coefficients(top.rates[0], STEPS, length=CBOC_LENGTH)
-    await top.set_coefficients(5, assist.coefficients[5])
-    await top_memcode.load_memory(top.env, code_set.image)
-    dump_samples = CBOC_LENGTH / STEPS
-    samples = int(3_000 + 25 * dump_samples)
-    noise = rng.bit_generator.state
-    await top.play([signal], [], samples, rng)
-    await start_on(top, w, signal, 3_000, freq_error=60.0)
-    await top.follow([5], top.t0 + samples - 1_000)
-    top.check_closed_loops([w], assist, min_dumps=22)
+    def signal(self, mboc=True, cn0=60.0):
+        """E1-like (CBOC pilot and data at half the power each) or L1C-like (TMBOC pilot at three quarters,
+        BOC(1,1) data in quadrature), or the same with BOC(1,1) in place of every MBOC waveform."""
+        pilot_chips, data_chips = self.chips
+        if self.kind == "cboc":
+            components = e1_components(pilot_chips, data_chips, self.bits, mboc)
+        else:
+            pilot = trksig.Component(code=pilot_chips, share=0.75, **(dict(mboc="tmboc") if mboc else dict(boc_k=2)))
+            data = trksig.Component(code=data_chips, share=0.25, quadrature=True, boc_k=2, data=self.bits,
+                                    data_chips=len(data_chips))
+            components = [pilot, data]
+        return trksig.Signal(components=components, cn0_dbhz=cn0, **self.placement)
 
-    # stream A again from the same noise, once as played and once with BOC(1,1) in place of CBOC
-    again = np.random.default_rng()
-    again.bit_generator.state = noise
-    ports, step = trksig.port_samples([signal], samples, again, bits=4)
-    assert np.array_equal(ports.i, top.ports[0].i) and np.array_equal(ports.q, top.ports[0].q), \
-        "the replayed noise differs from the played stream"
-    again.bit_generator.state = noise
-    ports, _ = trksig.port_samples([e1_signal(False)], samples, again, bits=4, step=step)
-    reference = model_fe.run_stream(ports.i, ports.q, ports.mode, ports.valid, top.rates[0], first_tick=top.t0)
-
-    def prompt_power(stream):
+    def prompt_power(self, stream):
+        w = self.watched
         channel = trk.Channel(w.config, w.start, freq_changes=list(w.words[1:]), gens=[(w.start.tick, w.gen)])
         return np.array([d.sums[4] ** 2 + d.sums[5] ** 2 for d in channel.run(stream).dumps], dtype=np.float64)
 
-    def noise_free(mboc):
-        stream = trksig.stream_samples([e1_signal(mboc, cn0=80.0)], trksig.RATE_20M, 0, samples, rng, noise=False)
-        stream.tick = stream.tick + top.t0
-        return prompt_power(stream)
+    def losses(self, top, reference, samples, first_seq=7):
+        """The design's prompt loss against the BOC(1,1) stream, and the model's along the same words without
+        noise, over the dumps from first_seq on (the earlier ones hold the pull-in)."""
+        kept = [d for d in self.watched.dumps if d.seq >= first_seq]
+        index = [d.seq - 1 for d in kept]
+        design = np.array([d.sums[4] ** 2 + d.sums[5] ** 2 for d in kept], dtype=np.float64)
+        measured = loss_db(self.prompt_power(reference)[index].mean(), design.mean())
 
-    # the first dumps hold the pull-in
-    kept = [d for d in w.dumps if d.seq > 6]
-    index = [d.seq - 1 for d in kept]
-    design = np.array([d.sums[4] ** 2 + d.sums[5] ** 2 for d in kept], dtype=np.float64)
-    measured = loss_db(prompt_power(reference)[index].mean(), design.mean())
-    expected = loss_db(noise_free(False)[index].mean(), noise_free(True)[index].mean())
-    top.env.log.info(f"prompt power over {len(design)} dumps {measured:.3f} dB below the BOC(1,1) signal's; "
-                     f"model without noise {expected:.3f} dB, make stats-mboc {STATS_LOSS_DB['cboc']} dB")
-    assert abs(measured - expected) <= TRACKING_TOLERANCE_DB, \
-        f"CBOC loss {measured:.3f} dB, model {expected:.3f} dB within {TRACKING_TOLERANCE_DB} dB"
+        def noise_free(mboc):
+            stream = trksig.stream_samples([self.signal(mboc, cn0=80.0)], trksig.RATE_20M, 0, samples, None,
+                                           noise=False)
+            stream.tick = stream.tick + top.t0
+            return self.prompt_power(stream)[index].mean()
+
+        return measured, loss_db(noise_free(False), noise_free(True)), len(kept)
+
+
+@cocotb.test()
+@watchdog(900_000)
+async def mboc_closed_loops(tb):
+    """BOC(1,1) channels in closed loops at 20.46 Msps on the pilot of an E1-like CBOC signal (57 dB-Hz per
+    component) on stream A and of an L1C-like TMBOC signal (58.75 dB-Hz pilot) on stream B, started 60 Hz
+    off. Every dump and loop word equals the model chain, and each prompt power stands the model's
+    noise-free loss below a BOC(1,1) signal of the same C/N0 and noise, taken along the same words."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 17 + 5)
+    code_set = top_memcode.CodeSet(base=0x0800)
+    benches = [MbocChannel(top, rng, code_set, 5, 0, "cboc", CBOC_LENGTH, 420),
+               MbocChannel(top, rng, code_set, 17, 1, "tmboc", TMBOC_LENGTH, 430)]
+    assist = lpa.LoopAssist()
+    for bench in benches:
+        assist.coefficients[bench.watched.channel] = bench.coefficients
+        await top.set_coefficients(bench.watched.channel, bench.coefficients)
+    await top_memcode.load_memory(top.env, code_set.image)
+    samples = int(3_000 + 25 * CBOC_LENGTH / STEPS)
+    noise = rng.bit_generator.state
+    signals = [bench.signal() for bench in benches]
+    await top.play([signals[0]], [signals[1]], samples, rng)
+    for bench, signal, error in zip(benches, signals, (60.0, -60.0)):
+        await start_on(top, bench.watched, signal, 3_000, freq_error=error)
+    watched = [bench.watched for bench in benches]
+    await top.follow([w.channel for w in watched], top.t0 + samples - 1_000)
+    top.check_closed_loops(watched, assist, min_dumps=22)
+
+    # both streams again from the same noise, as played and then with BOC(1,1) in place of the MBOC waveforms
+    again = np.random.default_rng()
+    again.bit_generator.state = noise
+    states, steps = [], []
+    for stream, signal in enumerate(signals):
+        states.append(again.bit_generator.state)
+        ports, step = trksig.port_samples([signal], samples, again, bits=4)
+        steps.append(step)
+        assert np.array_equal(ports.i, top.ports[stream].i) and np.array_equal(ports.q, top.ports[stream].q), \
+            f"the replayed noise of stream {stream} differs from the played one"
+    problems = []
+    for bench, state, step in zip(benches, states, steps):
+        w = bench.watched
+        again.bit_generator.state = state
+        ports, _ = trksig.port_samples([bench.signal(False)], samples, again, bits=4, step=step)
+        reference = model_fe.run_stream(ports.i, ports.q, ports.mode, ports.valid, top.rates[w.stream],
+                                        first_tick=top.t0)
+        measured, expected, count = bench.losses(top, reference, samples)
+        top.env.log.info(f"{bench.kind}: prompt power over {count} dumps {measured:.3f} dB below the BOC(1,1) "
+                         f"signal's; model without noise {expected:.3f} dB, make stats-mboc "
+                         f"{STATS_LOSS_DB[bench.kind]} dB")
+        if abs(measured - expected) > TRACKING_TOLERANCE_DB:
+            problems.append(f"{bench.kind} loss {measured:.3f} dB, model {expected:.3f} dB within "
+                            f"{TRACKING_TOLERANCE_DB} dB")
+    assert not problems, "; ".join(problems)
