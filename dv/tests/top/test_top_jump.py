@@ -14,7 +14,7 @@ from top_trk import PAGE, TRK_CMD, TRK_LATCH_VALID, TRK_REG, TrackingTop
 WHOLE = 1 << 32
 STEP_LIMIT = jump.SLEW_MAX
 # an epoch well clear of the jump's last sample, and far enough ahead to be armed in time
-LATCH_DELAY_TICKS = 150
+LATCH_DELAY_SAMPLES = 150
 LATCH_PERIOD = 1 << 24
 CHANGE_AFTER_SAMPLES = 90
 
@@ -83,7 +83,7 @@ class FastChannel:
             changed = w.words[-1][0]
         # the latch sits past the longest jump the words in force allow
         longest = max(slices_per_jump(c, direction) for c in {code, w.words[-1][2]})
-        epoch = await self.arm_latch(first + (longest + LATCH_DELAY_TICKS) * self.decimation)
+        epoch = await self.arm_latch(first + (longest + LATCH_DELAY_SAMPLES) * self.decimation)
         count = await top.lpa_read("EPOCH_COUNT")
         await top.follow([w.channel], epoch + 40 * self.decimation, loops=False)
         assert await top.lpa_read("EPOCH_COUNT") == count + 1, "the latch epoch did not come"
