@@ -177,7 +177,8 @@ async def run_jumps(tb, rate, steps, sequence, seed_offset):
         await fast.jump_and_latch(direction, during)
     assert await top.trk_read(PAGE * w.channel + REFUSE) >> 8 & 0xFF == refused, "a jump was refused"
     channel = fast.check()
-    spans = [(b.tick, (b.end_tick - b.tick) // fast.decimation + 1, d) for b, (_, d) in zip(channel.jump.begun, w.jumps)]
+    spans = [(b.tick, (b.end_tick - b.tick) // fast.decimation + 1, direction)
+             for b, (_, direction) in zip(channel.jump.begun, w.jumps)]
     top.env.log.info(f"{len(w.dumps)} dumps, {sum(d.jump for d in w.dumps)} flagged, and {len(fast.latches)} "
                      f"latches equal the model; jumps (first tick, samples, direction) {spans}")
     assert len(w.dumps) >= len(sequence) * 2, f"only {len(w.dumps)} dumps read"
