@@ -89,20 +89,20 @@ module mgn_cgen_core (
   wire ovl_fetches = (ovl_last_word > 15'd1);
 
   // rings of three words, each slot empty, waiting, raised or in flight
-  reg  [31:0] code_word_q   [0:2];
-  reg  [31:0] ovl_word_q    [0:2];
-  reg  [ 1:0] code_head_q;
-  reg  [ 1:0] ovl_head_q;
-  reg  [ 2:0] code_due_q;
-  reg  [ 2:0] code_flight_q;
-  reg  [ 2:0] ovl_wait_q;
-  reg  [ 2:0] ovl_due_q;
-  reg  [ 2:0] ovl_flight_q;
-  reg  [ 2:0] code_fill_q;
-  reg  [ 2:0] ovl_fill_q;
-  reg  [ 7:0] stamp_q;
-  reg  [ 7:0] code_stamp_q  [0:2];
-  reg  [ 7:0] ovl_stamp_q   [0:2];
+  reg [31:0] code_word_q[0:2];
+  reg [31:0] ovl_word_q[0:2];
+  reg [1:0] code_head_q;
+  reg [1:0] ovl_head_q;
+  reg [2:0] code_due_q;
+  reg [2:0] code_flight_q;
+  reg [2:0] ovl_wait_q;
+  reg [2:0] ovl_due_q;
+  reg [2:0] ovl_flight_q;
+  reg [2:0] code_fill_q;
+  reg [2:0] ovl_fill_q;
+  reg [7:0] stamp_q;
+  reg [7:0] code_stamp_q[0:2];
+  reg [7:0] ovl_stamp_q[0:2];
   wire [31:0] code_word_now = `TRK_PICK3(code_word_q, code_head_q);
   wire [31:0] ovl_word_now = `TRK_PICK3(ovl_word_q, ovl_head_q);
   wire mem_busy = (code_due_q != 3'd0) || (code_flight_q != 3'd0) || (ovl_due_q != 3'd0) ||
@@ -137,23 +137,23 @@ module mgn_cgen_core (
       (code_flight_q == 3'd0) && !code_raise;
 
   // next read, the nearest code slot first, then overlay slots
-  reg        out_valid_q;
-  reg        out_live_q;
-  reg        out_ovl_q;
-  reg [ 1:0] out_slot_q;
+  reg out_valid_q;
+  reg out_live_q;
+  reg out_ovl_q;
+  reg [1:0] out_slot_q;
   reg [12:0] out_addr_q;
-  reg [ 7:0] out_stamp_q;
-  reg        tag_live_s1;
-  reg        tag_ovl_s1;
-  reg [ 1:0] tag_slot_s1;
-  reg        tag_live_s2;
-  reg        tag_ovl_s2;
-  reg [ 1:0] tag_slot_s2;
-  reg        pick_valid;
-  reg        pick_ovl;
-  reg [ 1:0] pick_slot;
+  reg [7:0] out_stamp_q;
+  reg tag_live_s1;
+  reg tag_ovl_s1;
+  reg [1:0] tag_slot_s1;
+  reg tag_live_s2;
+  reg tag_ovl_s2;
+  reg [1:0] tag_slot_s2;
+  reg pick_valid;
+  reg pick_ovl;
+  reg [1:0] pick_slot;
   reg [14:0] pick_word;
-  integer    distance;
+  integer distance;
 
   always @(*) begin
     pick_valid = 1'b0;
@@ -191,8 +191,11 @@ module mgn_cgen_core (
   wire [12:0] pick_addr = (pick_ovl ? ovl_base : mem_base) + pick_word[12:0];
   // A load raises its fetches one at a time, each as the previous one is presented.
   wire pick_fill = pick_ovl ? ovl_fill_q[pick_bit] : code_fill_q[pick_bit];
-  wire [7:0] pick_stamp = pick_fill ? stamp_q :
-      (pick_ovl ? `TRK_PICK3(ovl_stamp_q, pick_slot) : `TRK_PICK3(code_stamp_q, pick_slot));
+  wire [7:0] pick_stamp = pick_fill ? stamp_q : (pick_ovl ?
+  `TRK_PICK3(ovl_stamp_q, pick_slot)
+  :
+  `TRK_PICK3(code_stamp_q, pick_slot)
+  );
   wire take_pick = out_free && pick_valid;
   wire data_live = mem_rvalid && tag_live_s2;
   integer ring_slot;

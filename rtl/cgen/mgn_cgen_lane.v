@@ -205,15 +205,15 @@ module mgn_cgen_lane (
       {7'd0, run_ctrl[MGN_GEN_OVL_LEN_LSB+:5]};
 
   // memory words of the current slot's channel
-  reg  [31:0] code_word_q [0:RING-1];
-  reg  [31:0] ovl_word_q  [0:RING-1];
-  reg  [ 1:0] code_head_q [0:LANE_CH-1];
-  reg  [ 1:0] ovl_head_q  [0:LANE_CH-1];
-  reg  [ 1:0] code_out_q  [0:LANE_CH-1];
-  reg  [ 2:0] ovl_wait_q  [0:LANE_CH-1];
-  wire [ 1:0] run_code_head = `TRK_PICK3(code_head_q, run_slot);
-  wire [ 1:0] run_ovl_head = `TRK_PICK3(ovl_head_q, run_slot);
-  wire [ 3:0] run_ring = {run_slot, 1'b0} + {2'd0, run_slot};
+  reg [31:0] code_word_q[0:RING-1];
+  reg [31:0] ovl_word_q[0:RING-1];
+  reg [1:0] code_head_q[0:LANE_CH-1];
+  reg [1:0] ovl_head_q[0:LANE_CH-1];
+  reg [1:0] code_out_q[0:LANE_CH-1];
+  reg [2:0] ovl_wait_q[0:LANE_CH-1];
+  wire [1:0] run_code_head = `TRK_PICK3(code_head_q, run_slot);
+  wire [1:0] run_ovl_head = `TRK_PICK3(ovl_head_q, run_slot);
+  wire [3:0] run_ring = {run_slot, 1'b0} + {2'd0, run_slot};
   wire [31:0] run_code_word = code_word_q[run_ring+{2'd0, run_code_head}];
   wire [31:0] run_ovl_word = ovl_word_q[run_ring+{2'd0, run_ovl_head}];
   wire step_chip;
@@ -320,8 +320,9 @@ module mgn_cgen_lane (
   // A waiting overlay read enters the queue in its channel's turn once none of the channel's
   // code reads is out, so a channel never has more than two reads in the queue.
   wire [2:0] run_ovl_wait = `TRK_PICK3(ovl_wait_q, run_slot);
-  wire ovl_push = run_take && !code_push && (run_ovl_wait != 3'd0) &&
-      (`TRK_PICK3(code_out_q, run_slot) == 2'd0);
+  wire ovl_push = run_take && !code_push && (run_ovl_wait != 3'd0) && (
+  `TRK_PICK3(code_out_q, run_slot)
+  == 2'd0);
   wire [10:0] run_gen_period = `TRK_PICK3(gen_period_q, run_slot);
   wire [14:0] ovl_word0 = {9'd0, run_gen_period[10:5]};
   wire [14:0] ovl_word1 = word_after(ovl_word0, run_ovl_last_word);
@@ -333,7 +334,7 @@ module mgn_cgen_lane (
   wire [14:0] ovl_pick_word = ovl_pick_near ? ovl_word1 : ovl_word2;
 
   // lane queue: {stamp, overlay, channel, ring slot, address}
-  reg  [7:0] stamp_q;
+  reg [7:0] stamp_q;
   wire [QUEUE_W-1:0] queue_in = code_push ?
       {stamp_q, 1'b0, run_slot, run_code_head, run_mem_base[12:0] + enter_word2[12:0]} :
       {stamp_q, 1'b1, run_slot, ovl_pick_slot, run_ovl_base[12:0] + ovl_pick_word[12:0]};
@@ -360,25 +361,25 @@ module mgn_cgen_lane (
   );
 
   // one request at a time to the arbiter; a seek fetch once presented stays until its grant
-  reg seek_hold_q;
+  reg  seek_hold_q;
   wire present_seek = seek_hold_q || (!queue_valid && fetch_req);
-  assign mem_req      = queue_valid || fetch_req;
-  assign mem_addr     = present_seek ? fetch_addr : queue_out[12:0];
-  assign mem_seek     = present_seek;
-  assign mem_age      = present_seek ? fetch_age : stamp_q - queue_out[25:18];
-  assign queue_pop    = mem_gnt && !present_seek;
-  assign fetch_gnt    = mem_gnt && present_seek;
+  assign mem_req   = queue_valid || fetch_req;
+  assign mem_addr  = present_seek ? fetch_addr : queue_out[12:0];
+  assign mem_seek  = present_seek;
+  assign mem_age   = present_seek ? fetch_age : stamp_q - queue_out[25:18];
+  assign queue_pop = mem_gnt && !present_seek;
+  assign fetch_gnt = mem_gnt && present_seek;
 
   // returning data
-  reg       tag_seek_s1;
-  reg       tag_ovl_s1;
-  reg [1:0] tag_ch_s1;
-  reg [1:0] tag_slot_s1;
-  reg       tag_seek_s2;
-  reg       tag_ovl_s2;
-  reg [1:0] tag_ch_s2;
-  reg [1:0] tag_slot_s2;
-  wire data_channel = mem_rvalid && !tag_seek_s2;
+  reg        tag_seek_s1;
+  reg        tag_ovl_s1;
+  reg  [1:0] tag_ch_s1;
+  reg  [1:0] tag_slot_s1;
+  reg        tag_seek_s2;
+  reg        tag_ovl_s2;
+  reg  [1:0] tag_ch_s2;
+  reg  [1:0] tag_slot_s2;
+  wire       data_channel = mem_rvalid && !tag_seek_s2;
   wire [3:0] data_ring = {tag_ch_s2, 1'b0} + {2'd0, tag_ch_s2} + {2'd0, tag_slot_s2};
   assign fetch_rvalid = mem_rvalid && tag_seek_s2;
 
@@ -398,27 +399,27 @@ module mgn_cgen_lane (
         code_out_q[ring_ch]  <= 2'd0;
         ovl_wait_q[ring_ch]  <= 3'd0;
       end
-      stamp_q      <= 8'd0;
-      seek_hold_q  <= 1'b0;
-      tag_seek_s1  <= 1'b0;
-      tag_ovl_s1   <= 1'b0;
-      tag_ch_s1    <= 2'd0;
-      tag_slot_s1  <= 2'd0;
-      tag_seek_s2  <= 1'b0;
-      tag_ovl_s2   <= 1'b0;
-      tag_ch_s2    <= 2'd0;
-      tag_slot_s2  <= 2'd0;
+      stamp_q     <= 8'd0;
+      seek_hold_q <= 1'b0;
+      tag_seek_s1 <= 1'b0;
+      tag_ovl_s1  <= 1'b0;
+      tag_ch_s1   <= 2'd0;
+      tag_slot_s1 <= 2'd0;
+      tag_seek_s2 <= 1'b0;
+      tag_ovl_s2  <= 1'b0;
+      tag_ch_s2   <= 2'd0;
+      tag_slot_s2 <= 2'd0;
     end else begin
-      stamp_q      <= stamp_q + 8'd1;
-      seek_hold_q  <= present_seek && mem_req && !mem_gnt;
-      tag_seek_s1  <= present_seek;
-      tag_ovl_s1   <= queue_out[17];
-      tag_ch_s1    <= queue_out[16:15];
-      tag_slot_s1  <= queue_out[14:13];
-      tag_seek_s2  <= tag_seek_s1;
-      tag_ovl_s2   <= tag_ovl_s1;
-      tag_ch_s2    <= tag_ch_s1;
-      tag_slot_s2  <= tag_slot_s1;
+      stamp_q     <= stamp_q + 8'd1;
+      seek_hold_q <= present_seek && mem_req && !mem_gnt;
+      tag_seek_s1 <= present_seek;
+      tag_ovl_s1  <= queue_out[17];
+      tag_ch_s1   <= queue_out[16:15];
+      tag_slot_s1 <= queue_out[14:13];
+      tag_seek_s2 <= tag_seek_s1;
+      tag_ovl_s2  <= tag_ovl_s1;
+      tag_ch_s2   <= tag_ch_s1;
+      tag_slot_s2 <= tag_slot_s1;
 
       // channel read data, and the count of each channel's code reads out
       if (data_channel && tag_ovl_s2) begin
@@ -440,8 +441,8 @@ module mgn_cgen_lane (
       if (enter_code) begin
         code_head_q[run_slot] <= ring_after(run_code_head);
         if (!code_push) begin
-          code_word_q[run_ring+{2'd0, run_code_head}] <= code_word_q[run_ring+{2'd0,
-                                                                     ring_after(run_code_head)}];
+          code_word_q[run_ring+{2'd0, run_code_head}] <=
+              code_word_q[run_ring+{2'd0, ring_after(run_code_head)}];
         end
       end
       if (ovl_push) begin
@@ -452,22 +453,22 @@ module mgn_cgen_lane (
         if (run_ovl_last_word > 15'd1) begin
           ovl_wait_q[run_slot][run_ovl_head] <= 1'b1;
         end else begin
-          ovl_word_q[run_ring+{2'd0, run_ovl_head}] <= ovl_word_q[run_ring+{2'd0,
-                                                                  ring_after(run_ovl_head)}];
+          ovl_word_q[run_ring+{2'd0, run_ovl_head}] <=
+              ovl_word_q[run_ring+{2'd0, ring_after(run_ovl_head)}];
         end
       end
 
       // a finished seek loads the channel's words
       if (seek_finished) begin
-        code_word_q[seek_ring]        <= seek_out_code_words[31:0];
-        code_word_q[seek_ring+4'd1]   <= seek_out_code_words[63:32];
-        code_word_q[seek_ring+4'd2]   <= seek_out_code_words[95:64];
-        ovl_word_q[seek_ring]         <= seek_out_ovl_words[31:0];
-        ovl_word_q[seek_ring+4'd1]    <= seek_out_ovl_words[63:32];
-        ovl_word_q[seek_ring+4'd2]    <= seek_out_ovl_words[95:64];
-        code_head_q[seek_slot_q]      <= 2'd0;
-        ovl_head_q[seek_slot_q]       <= 2'd0;
-        ovl_wait_q[seek_slot_q]       <= 3'd0;
+        code_word_q[seek_ring]      <= seek_out_code_words[31:0];
+        code_word_q[seek_ring+4'd1] <= seek_out_code_words[63:32];
+        code_word_q[seek_ring+4'd2] <= seek_out_code_words[95:64];
+        ovl_word_q[seek_ring]       <= seek_out_ovl_words[31:0];
+        ovl_word_q[seek_ring+4'd1]  <= seek_out_ovl_words[63:32];
+        ovl_word_q[seek_ring+4'd2]  <= seek_out_ovl_words[95:64];
+        code_head_q[seek_slot_q]    <= 2'd0;
+        ovl_head_q[seek_slot_q]     <= 2'd0;
+        ovl_wait_q[seek_slot_q]     <= 3'd0;
       end
     end
   end

@@ -611,17 +611,17 @@ module mgn_cgen_seek (
     mem_ovl_buf_q[mem_ovl_pos_q+3'd2], mem_ovl_buf_q[mem_ovl_pos_q+3'd1], mem_ovl_now
   };
 
-  assign seek_busy          = (seek_state_q != SEEK_IDLE) || mem_busy;
-  assign seek_done          = (seek_state_q == SEEK_DONE) || mem_done;
-  assign seek_g1            = seek_g1_q;
-  assign seek_g2            = seek_g2_q;
-  assign seek_index         = mem_done ? mem_index_q : seek_index_q;
-  assign seek_g1_count      = seek_g1_count_q;
-  assign seek_slot          = mem_done ? 1'b0 : seek_slot_q;
-  assign seek_gen_period    = mem_done ? mem_period_q : seek_period_q;
-  assign seek_hist          = mem_done ? mem_hist_q : seek_hist_q;
-  assign seek_epoch         = mem_done ? rem_q : seek_epoch_at_q;
-  assign seek_prompt_index  = seek_target_q;
+  assign seek_busy = (seek_state_q != SEEK_IDLE) || mem_busy;
+  assign seek_done = (seek_state_q == SEEK_DONE) || mem_done;
+  assign seek_g1 = seek_g1_q;
+  assign seek_g2 = seek_g2_q;
+  assign seek_index = mem_done ? mem_index_q : seek_index_q;
+  assign seek_g1_count = seek_g1_count_q;
+  assign seek_slot = mem_done ? 1'b0 : seek_slot_q;
+  assign seek_gen_period = mem_done ? mem_period_q : seek_period_q;
+  assign seek_hist = mem_done ? mem_hist_q : seek_hist_q;
+  assign seek_epoch = mem_done ? rem_q : seek_epoch_at_q;
+  assign seek_prompt_index = seek_target_q;
   assign seek_prompt_period = seek_prompt_period_q;
 
   wire unused_seek = ^{
