@@ -18,6 +18,7 @@ setundef -undriven -anyseq
 ../../rtl/include/mgn_defs.vh
 ../../rtl/include/mgn_gpc_defs.vh
 ../../rtl/include/mgn_trk_defs.vh
+../../rtl/include/mgn_cmem_word.vh
 ../../rtl/cgen/mgn_cgen_step.v
 ../../rtl/cgen/mgn_cgen_core.v
 ../../rtl/cgen/mgn_cgen_arb.v

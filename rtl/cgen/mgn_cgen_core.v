@@ -46,6 +46,7 @@ module mgn_cgen_core (
 );
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_cmem_word.vh"
 
   localparam integer STAGES = 27;
   localparam integer INDEX_W = 20;
@@ -109,18 +110,12 @@ module mgn_cgen_core (
       (ovl_flight_q != 3'd0);
 
   // word numbers ahead of the current code word and overlay word, through the wrap
-  function [14:0] word_after(input [14:0] word, input [14:0] last);
-    begin
-      word_after = (word == last) ? 15'd0 : word + 15'd1;
-    end
-  endfunction
-
   wire [14:0] code_word0 = gen_index_q[19:5];
-  wire [14:0] code_word1 = word_after(code_word0, code_last_word);
-  wire [14:0] code_word2 = word_after(code_word1, code_last_word);
+  wire [14:0] code_word1 = mgn_word_after(code_word0, code_last_word);
+  wire [14:0] code_word2 = mgn_word_after(code_word1, code_last_word);
   wire [14:0] ovl_word0 = {9'd0, gen_period_q[10:5]};
-  wire [14:0] ovl_word1 = word_after(ovl_word0, ovl_last_word);
-  wire [14:0] ovl_word2 = word_after(ovl_word1, ovl_last_word);
+  wire [14:0] ovl_word1 = mgn_word_after(ovl_word0, ovl_last_word);
+  wire [14:0] ovl_word2 = mgn_word_after(ovl_word1, ovl_last_word);
 
   // ring events
   wire mem_start = !halt && mem_mode && (load || (restore && !gen_seeking_q));

@@ -51,6 +51,7 @@ module mgn_cgen_lane (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_cmem_word.vh"
 
   localparam integer LANE_CH = 3;
   localparam [1:0] SLOT_CM = 2'd1;
@@ -293,26 +294,20 @@ module mgn_cgen_lane (
   wire [20:0] epoch_inc = `TRK_PICK3(epoch_q, run_slot) + 21'd1;
   wire epoch_zero = prompt_wrap || (epoch_inc == {1'b0, run_epoch_steps});
 
-
-  // memory words ahead of the channel's generator, through the wrap
-  function [14:0] word_after(input [14:0] word, input [14:0] last);
-    begin
-      word_after = (word == last) ? 15'd0 : word + 15'd1;
-    end
-  endfunction
-
+  // next slot of a three-word ring
   function [1:0] ring_after(input [1:0] head);
     begin
       ring_after = (head == 2'd2) ? 2'd0 : head + 2'd1;
     end
   endfunction
 
+  // memory words ahead of the channel's generator, through the wrap
   wire [14:0] run_code_last_word = run_code_last[19:5];
   wire [10:0] run_ovl_last_bit = run_g1_reset[10:0] - 11'd1;
   wire [14:0] run_ovl_last_word = {9'd0, run_ovl_last_bit[10:5]};
   wire [14:0] enter_word0 = step_index[19:5];
-  wire [14:0] enter_word1 = word_after(enter_word0, run_code_last_word);
-  wire [14:0] enter_word2 = word_after(enter_word1, run_code_last_word);
+  wire [14:0] enter_word1 = mgn_word_after(enter_word0, run_code_last_word);
+  wire [14:0] enter_word2 = mgn_word_after(enter_word1, run_code_last_word);
   wire enter_code = run_step && run_memory && (step_index[4:0] == 5'd0);
   wire enter_ovl = run_step && run_ovl_fetch && step_wrap && (step_period[4:0] == 5'd0);
   wire code_push = enter_code && (run_code_last_word > 15'd1);
@@ -325,8 +320,8 @@ module mgn_cgen_lane (
   == 2'd0);
   wire [10:0] run_gen_period = `TRK_PICK3(gen_period_q, run_slot);
   wire [14:0] ovl_word0 = {9'd0, run_gen_period[10:5]};
-  wire [14:0] ovl_word1 = word_after(ovl_word0, run_ovl_last_word);
-  wire [14:0] ovl_word2 = word_after(ovl_word1, run_ovl_last_word);
+  wire [14:0] ovl_word1 = mgn_word_after(ovl_word0, run_ovl_last_word);
+  wire [14:0] ovl_word2 = mgn_word_after(ovl_word1, run_ovl_last_word);
   wire [1:0] ovl_ahead1 = ring_after(run_ovl_head);
   wire [1:0] ovl_ahead2 = ring_after(ovl_ahead1);
   wire ovl_pick_near = run_ovl_wait[ovl_ahead1];

@@ -57,6 +57,7 @@ module mgn_cgen_seek (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_cmem_word.vh"
 
   localparam [1:0] SEEK_IDLE = 2'd0;
   localparam [1:0] SEEK_WALK = 2'd1;
@@ -399,12 +400,6 @@ module mgn_cgen_seek (
   reg [4:0] rem_bits_q;
   reg mem_ovl_fetch_q;
 
-  function [14:0] word_after(input [14:0] word, input [14:0] last);
-    begin
-      word_after = (word == last) ? 15'd0 : word + 15'd1;
-    end
-  endfunction
-
   wire [14:0] mem_code_last = seek_code_last_q[19:5];
   wire [10:0] mem_ovl_last_bit = seek_g1_reset_q[10:0] - 11'd1;
   wire [14:0] mem_ovl_last = {9'd0, mem_ovl_last_bit[10:5]};
@@ -504,9 +499,9 @@ module mgn_cgen_seek (
       if (mem_take) begin
         mem_issued_q <= mem_issued_q + 4'd1;
         if (mem_fetch_code) begin
-          mem_code_word_q <= word_after(mem_code_word_q, mem_code_last);
+          mem_code_word_q <= mgn_word_after(mem_code_word_q, mem_code_last);
         end else begin
-          mem_ovl_word_q <= word_after(mem_ovl_word_q, mem_ovl_last);
+          mem_ovl_word_q <= mgn_word_after(mem_ovl_word_q, mem_ovl_last);
         end
       end
       if (fetch_rvalid) begin

@@ -185,6 +185,8 @@ localparam integer MGN_CMEM_DW = 32;
 localparam integer MGN_CMEM_OVL_MAX = 2048;
 localparam integer MGN_CMEM_OVL_W = 12;
 localparam integer MGN_CMEM_HELD = 3;
+// word number of a chip index or overlay period within its code or overlay
+localparam integer MGN_CMEM_WORD_W = 15;
 
 // code memory requesters, in round-robin order
 localparam integer MGN_CMEM_REQ_ACQ = 0;
