@@ -18,6 +18,7 @@ setundef -undriven -anyseq
 ../../rtl/include/mgn_defs.vh
 ../../rtl/include/mgn_gpc_defs.vh
 ../../rtl/include/mgn_trk_defs.vh
+../../rtl/include/mgn_boc.vh
 ../../rtl/lib/mgn_fifo_sync.v
 lib/mgn_ram_1p.v
 ../../rtl/wipe/mgn_wipe_cos.v

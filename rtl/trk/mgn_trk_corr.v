@@ -43,6 +43,7 @@ module mgn_trk_corr (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_boc.vh"
 
   localparam integer LANE_CH = 3;
   localparam integer BANKS = 2 * LANE_CH;
@@ -55,7 +56,6 @@ module mgn_trk_corr (
   reg signed [10:0] tap_sum;
   reg signed [2:0] tap_step;
   reg [2:0] tap_index;
-  reg [11:0] tap_phase;
   reg tap_negative;
   integer tap;
   wire [15:0] tap_hist_wide = {6'd0, corr_hist_s1};
@@ -73,9 +73,7 @@ module mgn_trk_corr (
       tap_sum = $signed({3'b000, corr_f8_s1}) + tap_offset;
       tap_step = tap_sum[10:8];
       tap_index = 3'd2 - tap_step;
-      tap_phase = {4'd0, tap_sum[7:0]} * {8'd0, corr_boc_k_s1} +
-          (corr_boc_cos_s1 ? 12'd128 : 12'd0);
-      tap_negative = tap_phase[MGN_BOC_PHASE_W];
+      tap_negative = mgn_boc_negative(tap_sum[7:0], corr_boc_k_s1, corr_boc_cos_s1);
       tap_rep_s1[2*tap+:2] = tap_hist_wide[2*tap_index+:2] ^ {1'b0, tap_negative};
     end
   end

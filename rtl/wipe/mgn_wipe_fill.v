@@ -96,6 +96,9 @@ module mgn_wipe_fill (
     output wire [47:0] nco_freq
 );
 
+  `include "mgn_defs.vh"
+  `include "mgn_boc.vh"
+
   localparam [3:0] FL_IDLE = 4'd0;
   localparam [3:0] FL_CODE_HALF = 4'd1;
   localparam [3:0] FL_CODE_LOAD = 4'd2;
@@ -225,9 +228,7 @@ module mgn_wipe_fill (
   wire                         block_begin;
   wire                         pipe_empty;
   wire        [           7:0] subcarrier_phi;
-  wire        [           8:0] subcarrier_phase;
   wire                         subcarrier_flip;
-  wire                         unused_phase;
 
   wire        [           7:0] sin_index;
   wire signed [           7:0] cos_value;
@@ -282,15 +283,9 @@ module mgn_wipe_fill (
   assign chip_sum = {5'd0, chip_frac_q} + {1'b0, cfg_chip_rate};
   assign block_begin = (fl_state_q == FL_NEXT) && prm_valid && half_free;
 
-  // Subcarrier sign of the code point: bit 8 of phi x K, plus half a half-period for cosine.
-  // Only bit 8 is needed, so phi x K is summed from shifted copies in nine bits.
+  // subcarrier sign of the code point
   assign subcarrier_phi = chip_frac_q[27:20];
-  assign subcarrier_phase = ({9{cfg_boc_k[0]}} & {1'b0, subcarrier_phi}) +
-      ({9{cfg_boc_k[1]}} & {subcarrier_phi, 1'b0}) +
-      ({9{cfg_boc_k[2]}} & {subcarrier_phi[6:0], 2'b0}) +
-      ({9{cfg_boc_k[3]}} & {subcarrier_phi[5:0], 3'b0}) + (cfg_boc_cos ? 9'd128 : 9'd0);
-  assign subcarrier_flip = subcarrier_phase[8];
-  assign unused_phase = ^subcarrier_phase[7:0];
+  assign subcarrier_flip = mgn_boc_negative(subcarrier_phi, cfg_boc_k, cfg_boc_cos);
 
   // block control
   always @(posedge clk or negedge rst_n) begin
