@@ -2,7 +2,8 @@
 // generator from the initial states, four chips per clock, keeping the last
 // five replica values and the epoch step count, until the generator stands
 // three chips past the prompt's start position. Near index 0 it starts one
-// code period early so that the late taps see the end of the previous period.
+// code period early, two for a code of one chip, so that the late taps see
+// the end of the previous period.
 // The channel's generator registers are copied in at the start, so the step
 // chain runs from the engine's own flops only. A memory code needs no walk:
 // the engine fetches the five code words and five overlay words from two
@@ -80,8 +81,8 @@ module mgn_cgen_seek (
   reg [TRK_EPOCH_W-1:0] seek_epoch_at_q;
   reg [19:0] seek_target_q;
   reg [10:0] seek_prompt_period_q;
-  reg seek_wrap_needed_q;
-  reg seek_wrapped_q;
+  reg [1:0] seek_wraps_needed_q;
+  reg [1:0] seek_wraps_q;
   reg seek_pilot_q;
   reg [1:0] seek_slot_sel_q;
 
@@ -113,7 +114,7 @@ module mgn_cgen_seek (
   wire [11*(RATE+1)-1:0] chain_period;
   wire [10*(RATE+1)-1:0] chain_hist;
   wire [TRK_EPOCH_W*(RATE+1)-1:0] chain_epoch;
-  wire [RATE:0] chain_wrapped;
+  wire [2*(RATE+1)-1:0] chain_wraps;
   wire [RATE-1:0] chain_arrive;
   wire [RATE-1:0] chain_pair;
 
@@ -125,7 +126,7 @@ module mgn_cgen_seek (
   assign chain_period[0+:11]         = seek_period_q;
   assign chain_hist[0+:10]           = seek_hist_q;
   assign chain_epoch[0+:TRK_EPOCH_W] = seek_epoch_q;
-  assign chain_wrapped[0]            = seek_wrapped_q;
+  assign chain_wraps[0+:2]           = seek_wraps_q;
 
   genvar link;
   generate
@@ -181,9 +182,10 @@ module mgn_cgen_seek (
       assign chain_hist[(link+1)*10+:10] = {chain_hist[link*10+:8], step_replica};
       assign chain_epoch[(link+1)*TRK_EPOCH_W+:TRK_EPOCH_W] = step_zero ? {TRK_EPOCH_W{1'b0}} :
           epoch_inc;
-      assign chain_wrapped[link+1] = chain_wrapped[link] || step_wrap;
+      assign chain_wraps[(link+1)*2+:2] = (chain_wraps[link*2+:2] == 2'd2) ? 2'd2 :
+          chain_wraps[link*2+:2] + {1'b0, step_wrap};
       assign chain_arrive[link] = (chain_index[link*20+:20] == seek_target_q) && !chain_slot[link] &&
-          (chain_wrapped[link] || !seek_wrap_needed_q);
+          (chain_wraps[link*2+:2] >= seek_wraps_needed_q);
     end
   endgenerate
 
@@ -215,7 +217,7 @@ module mgn_cgen_seek (
   reg     [           10:0] walk_period;
   reg     [            9:0] walk_hist;
   reg     [TRK_EPOCH_W-1:0] walk_epoch;
-  reg                       walk_wrapped;
+  reg     [            1:0] walk_wraps;
   reg     [TRK_EPOCH_W-1:0] walk_epoch_at;
   integer                   pick_link;
 
@@ -228,7 +230,7 @@ module mgn_cgen_seek (
     walk_period   = chain_period[0+:11];
     walk_hist     = chain_hist[0+:10];
     walk_epoch    = chain_epoch[0+:TRK_EPOCH_W];
-    walk_wrapped  = chain_wrapped[0];
+    walk_wraps    = chain_wraps[0+:2];
     walk_epoch_at = chain_epoch[0+:TRK_EPOCH_W];
     for (pick_link = 1; pick_link <= RATE; pick_link = pick_link + 1) begin
       if (walk_link == pick_link[2:0]) begin
@@ -240,7 +242,7 @@ module mgn_cgen_seek (
         walk_period   = chain_period[pick_link*11+:11];
         walk_hist     = chain_hist[pick_link*10+:10];
         walk_epoch    = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
-        walk_wrapped  = chain_wrapped[pick_link];
+        walk_wraps    = chain_wraps[pick_link*2+:2];
       end
       if (walk_arrive_link == pick_link[2:0]) begin
         walk_epoch_at = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
@@ -252,10 +254,19 @@ module mgn_cgen_seek (
   wire start_memory = (cfg_mode == MGN_GEN_MEM);
   wire start_pair = (cfg_mode == MGN_GEN_CMCL) && (cfg_l2c_sel == 2'd0);
   wire [19:0] start_target = (seek_chip > cfg_code_last) ? 20'd0 : seek_chip;
+
+  // The two positions before the prompt lie in the previous code period when the prompt is near index
+  // 0, and two periods back for a code of one chip, so the walk starts that many periods early.
   wire start_wrap_needed = start_pair ? (start_target == 20'd0) : (start_target < 20'd2);
+  wire start_one_chip = !start_pair && (cfg_code_last == 20'd0);
+  wire [1:0] start_wraps = start_wrap_needed ? (start_one_chip ? 2'd2 : 2'd1) : 2'd0;
   wire [11:0] start_ovl_last = cfg_ovl_len - 12'd1;
   wire [10:0] start_period_back = (seek_period == 11'd0) ?
       ((cfg_ovl_len == 12'd0) ? 11'd0 : start_ovl_last[10:0]) : seek_period - 11'd1;
+  wire [10:0] start_period_two_back = (start_period_back == 11'd0) ?
+      ((cfg_ovl_len == 12'd0) ? 11'd0 : start_ovl_last[10:0]) : start_period_back - 11'd1;
+  wire [10:0] start_period = (start_wraps == 2'd2) ? start_period_two_back :
+      ((start_wraps == 2'd1) ? start_period_back : seek_period);
 
   wire walk_step = (seek_state_q == SEEK_WALK) ||
       (seek_state_q == SEEK_TAIL && seek_tail_q != 2'd0);
@@ -275,8 +286,8 @@ module mgn_cgen_seek (
       seek_epoch_at_q      <= {TRK_EPOCH_W{1'b0}};
       seek_target_q        <= 20'd0;
       seek_prompt_period_q <= 11'd0;
-      seek_wrap_needed_q   <= 1'b0;
-      seek_wrapped_q       <= 1'b0;
+      seek_wraps_needed_q  <= 2'd0;
+      seek_wraps_q         <= 2'd0;
       seek_pilot_q         <= 1'b0;
       seek_slot_sel_q      <= 2'd0;
       seek_mode_q          <= 2'd0;
@@ -304,13 +315,13 @@ module mgn_cgen_seek (
       seek_index_q         <= 20'd0;
       seek_g1_count_q      <= 20'd0;
       seek_slot_q          <= 1'b0;
-      seek_period_q        <= start_wrap_needed ? start_period_back : seek_period;
+      seek_period_q        <= start_period;
       seek_hist_q          <= 10'd0;
       seek_epoch_q         <= {TRK_EPOCH_W{1'b0}};
       seek_target_q        <= start_target;
       seek_prompt_period_q <= seek_period;
-      seek_wrap_needed_q   <= start_wrap_needed;
-      seek_wrapped_q       <= 1'b0;
+      seek_wraps_needed_q  <= start_wraps;
+      seek_wraps_q         <= 2'd0;
       seek_pilot_q         <= seek_pilot;
       seek_slot_sel_q      <= seek_slot_sel;
       seek_mode_q          <= cfg_mode;
@@ -338,7 +349,7 @@ module mgn_cgen_seek (
         seek_slot_q     <= walk_slot;
         seek_period_q   <= walk_period;
         seek_epoch_q    <= walk_epoch;
-        seek_wrapped_q  <= walk_wrapped;
+        seek_wraps_q    <= walk_wraps;
       end
 
       case (seek_state_q)
@@ -375,10 +386,9 @@ module mgn_cgen_seek (
 
   wire start_ovl_fetch = cfg_ovl_mem && cfg_ovl_en;
 
-  // The walk starts two positions before the prompt, in the previous code period near index 0.
-  wire [19:0] start_back = start_target + cfg_code_last - 20'd1;
+  // The walk starts two positions before the prompt, which is index 0 for a code of one chip.
+  wire [19:0] start_back = start_one_chip ? 20'd0 : start_target + cfg_code_last - 20'd1;
   wire [19:0] start_index = start_wrap_needed ? start_back : start_target - 20'd2;
-  wire [10:0] start_period = start_wrap_needed ? start_period_back : seek_period;
 
   reg [2:0] mem_state_q;
   reg [3:0] mem_issued_q;
