@@ -243,6 +243,11 @@ hold three overlay words instead of two for the same reason as the code
 words: a one-bit last overlay word would otherwise leave a single code
 period for the fetch.
 
+The word after a word is the next word number, or word 0 after the last
+word of the code or overlay. The acquisition core, the lane slices and the
+seek engine all take it from one function, ``mgn_word_after`` in the
+include ``mgn_cmem_word.vh``, so the three cannot drift apart.
+
 A load in mode 3 is a jump: the index takes the target at once and the
 unit fetches the three code words and the three overlay words, one at a
 time, as the previous one is presented. ``ready`` rises after the last one
@@ -264,7 +269,12 @@ words and (with a memory overlay) five overlay words from the position two
 chips before the prompt, the epoch count as the start chip modulo
 ``EPOCH_STEPS`` by a 20-cycle shift-and-subtract, then five single steps
 through the fetched words. This leaves the generator three chips past the
-prompt with the five replica values, as the shift-register seek does. A
+prompt with the five replica values, as the shift-register seek does. The
+position two chips before the prompt is in the previous code period when
+the prompt is at index 0 or 1, and two periods back for a code of one chip
+(``GEN_LEN`` 0), where it is index 0 with ``START_PERIOD`` − 2 modulo the
+overlay length. Both seeks therefore place every code length from one chip
+exactly. A
 seek with ten fetches takes about 10 × 11 + 7 cycles when the memory is
 busy, and about 20 cycles when it is idle (the remainder sets the floor).
 A seek cancelled while fetches are out stays busy until they are back.
@@ -308,8 +318,16 @@ seeks, overlays, the CL rollover at 767,250 chips and the register window.
 The slot tests check ``cgen_acq_slot`` in every mode and with every
 ``SLOT_KEEP`` (also right after a job that stopped in a CL slot), the seek
 cycles with both codes, a mark and restore across the CL rollover, and a
-run-on through the rollover against the Python codes. ``make test-cgen``
-passes all twelve tests on both seeds.
+run-on through the rollover against the Python codes.
+
+The lane bench (``make test-cgen_lane``) runs ``mgn_cgen_lane`` with its
+seek engine and a code memory that grants after random waits. It seeks
+Gold, single-register, both-L2C-code and memory codes of 1 to 8 chips to
+every start chip, with register or memory overlays and the pilot wipe, and
+longer codes of 9 to 100 chips to chips near the period ends. After the
+seek and after every run step it compares the prompt index, slot and
+overlay period, the five replica values and the epoch flag with positions
+taken from the Python codes (``GenRef`` and ``MemRef``).
 
 Checker
 -------
