@@ -153,7 +153,7 @@ class LaneBench:
             await FallingEdge(dut.clk)
         dut.cfg_wr_en.value = 0
         self.epoch_steps[slot] = epoch_steps
-        dut.cfg_epoch_steps.value = sum(steps << (20 * lane) for lane, steps in enumerate(self.epoch_steps))
+        dut.cfg_epoch_steps.value = sum(steps << (20 * channel) for channel, steps in enumerate(self.epoch_steps))
 
     async def seek(self, slot, chip, period, pilot):
         dut = self.dut
@@ -177,11 +177,6 @@ class LaneBench:
         await FallingEdge(dut.clk)
         dut.run_take.value = 0
         dut.run_step.value = 0
-
-    def observe(self, slot):
-        dut = self.dut
-        dut.run_slot.value = slot
-        return dut
 
 
 async def read_prompt(bench, slot):
@@ -243,8 +238,7 @@ async def seek_short_register_codes(dut):
     for length in range(1, 9):
         for mode in (MODE_GOLD, MODE_SINGLE, MODE_CMCL):
             ovl_len = rng.choice((0, rng.randint(2, 20)))
-            code, words = register_code(rng, mode, length, ovl_len)
-            bench.words.update(words)
+            code, _ = register_code(rng, mode, length, ovl_len)
             for target in range(length):
                 period = rng.randrange(ovl_len) if ovl_len else 0
                 await seek_and_run(bench, code, rng.randrange(3), target, period, rng.randint(0, 1),
