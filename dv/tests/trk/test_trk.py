@@ -1096,6 +1096,52 @@ async def boc_memory_code(dut):
     scenario.check_latches()
 
 
+def tiny_plan(channel, rng, start_tick, length, steps):
+    """A shift-register code cut to a few chips, with a five-bit overlay and the pilot wipe, dumps of about 20
+    chips. VL sits 1.5 chips late, so it also reads the position two before the prompt."""
+    rate_hz = RATE_HZ[trksig.RATE_20M]
+    overlay = tuple(int(b) for b in rng.integers(0, 2, 5))
+    fields = short_fields(127, overlay=overlay)
+    fields["gen_len"] = length - 1
+    signal = short_signal(fields, steps * rate_hz, rng, overlay=overlay)
+    s = trk.start_for(signal, start_tick, rate_hz)
+    s.code_freq = code_rate_word(steps)
+    period = int(np.floor(signal.code_chips([start_tick])[0] / length)) % len(overlay)
+    config = trk.ChannelConfig(fields=fields, pilot_wipe=True, dump_ms=20 // length, spacing_el=128, spacing_v=384,
+                               start_period=period)
+    return Plan(channel=channel, stream=0, config=config, start=s, gens=[(0, 1)]), signal
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def tiny_codes(dut):
+    """Codes of 1, 2, 3 and 5 chips with register overlays, and memory codes of 1 and 2 chips with memory
+    overlays of 7 and 33 bits: the seek places the prompt and the taps before it in the periods before,
+    dumps and latches equal the model."""
+    env, rng, scenario = await open_scenario(dut, "tiny_codes", 17, 0, 12_000)
+    signals = []
+    for channel, length in ((0, 1), (4, 2), (8, 3), (12, 5)):
+        plan, signal = tiny_plan(channel, rng, 900 + int(rng.integers(0, 200)), length, 0.05)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    for channel, length, overlay_len, base, overlay_base in ((16, 1, 7, 0x100, 0x40), (20, 2, 33, 0x1F00, 0x1FF0)):
+        plan, signal, words = memory_plan(channel, rng, 900 + int(rng.integers(0, 200)), False, length=length,
+                                          overlay_len=overlay_len, base=base, overlay_base=overlay_base, steps=0.05)
+        plan.config.dump_ms = 20 // length
+        await load_memory(env, words)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    channels = [plan.channel for plan in scenario.plans]
+    await scenario.epoch(8_009, channels)
+    await scenario.finish()
+    scenario.check_dumps(minimum=5)
+    scenario.check_latches()
+
+
 @cocotb.test()
 @watchdog(60_000)
 async def memory_refusals(dut):
