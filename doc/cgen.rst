@@ -327,7 +327,10 @@ every start chip, with register or memory overlays and the pilot wipe, and
 longer codes of 9 to 100 chips to chips near the period ends. After the
 seek and after every run step it compares the prompt index, slot and
 overlay period, the five replica values and the epoch flag with positions
-taken from the Python codes (``GenRef`` and ``MemRef``).
+taken from the Python codes (``GenRef`` and ``MemRef``). On the seek
+without the two-period start it failed at one chip in both kinds and
+passed at every other length. ``make test-cgen`` passes its 16 tests and
+``make test-cgen_lane`` its three on both seeds.
 
 Checker
 -------
