@@ -2,7 +2,8 @@
 // generator from the initial states, four chips per clock, keeping the last
 // five replica values and the epoch step count, until the generator stands
 // three chips past the prompt's start position. Near index 0 it starts one
-// code period early so that the late taps see the end of the previous period.
+// code period early, two for a code of one chip, so that the late taps see
+// the end of the previous period.
 // The channel's generator registers are copied in at the start, so the step
 // chain runs from the engine's own flops only. A memory code needs no walk:
 // the engine fetches the five code words and five overlay words from two
@@ -57,6 +58,7 @@ module mgn_cgen_seek (
 
   `include "mgn_defs.vh"
   `include "mgn_trk_defs.vh"
+  `include "mgn_cmem_word.vh"
 
   localparam [1:0] SEEK_IDLE = 2'd0;
   localparam [1:0] SEEK_WALK = 2'd1;
@@ -79,8 +81,8 @@ module mgn_cgen_seek (
   reg [TRK_EPOCH_W-1:0] seek_epoch_at_q;
   reg [19:0] seek_target_q;
   reg [10:0] seek_prompt_period_q;
-  reg seek_wrap_needed_q;
-  reg seek_wrapped_q;
+  reg [1:0] seek_wraps_needed_q;
+  reg [1:0] seek_wraps_q;
   reg seek_pilot_q;
   reg [1:0] seek_slot_sel_q;
 
@@ -112,7 +114,7 @@ module mgn_cgen_seek (
   wire [11*(RATE+1)-1:0] chain_period;
   wire [10*(RATE+1)-1:0] chain_hist;
   wire [TRK_EPOCH_W*(RATE+1)-1:0] chain_epoch;
-  wire [RATE:0] chain_wrapped;
+  wire [2*(RATE+1)-1:0] chain_wraps;
   wire [RATE-1:0] chain_arrive;
   wire [RATE-1:0] chain_pair;
 
@@ -124,7 +126,7 @@ module mgn_cgen_seek (
   assign chain_period[0+:11]         = seek_period_q;
   assign chain_hist[0+:10]           = seek_hist_q;
   assign chain_epoch[0+:TRK_EPOCH_W] = seek_epoch_q;
-  assign chain_wrapped[0]            = seek_wrapped_q;
+  assign chain_wraps[0+:2]           = seek_wraps_q;
 
   genvar link;
   generate
@@ -180,9 +182,10 @@ module mgn_cgen_seek (
       assign chain_hist[(link+1)*10+:10] = {chain_hist[link*10+:8], step_replica};
       assign chain_epoch[(link+1)*TRK_EPOCH_W+:TRK_EPOCH_W] = step_zero ? {TRK_EPOCH_W{1'b0}} :
           epoch_inc;
-      assign chain_wrapped[link+1] = chain_wrapped[link] || step_wrap;
+      assign chain_wraps[(link+1)*2+:2] = (chain_wraps[link*2+:2] == 2'd2) ? 2'd2 :
+          chain_wraps[link*2+:2] + {1'b0, step_wrap};
       assign chain_arrive[link] = (chain_index[link*20+:20] == seek_target_q) && !chain_slot[link] &&
-          (chain_wrapped[link] || !seek_wrap_needed_q);
+          (chain_wraps[link*2+:2] >= seek_wraps_needed_q);
     end
   endgenerate
 
@@ -214,7 +217,7 @@ module mgn_cgen_seek (
   reg     [           10:0] walk_period;
   reg     [            9:0] walk_hist;
   reg     [TRK_EPOCH_W-1:0] walk_epoch;
-  reg                       walk_wrapped;
+  reg     [            1:0] walk_wraps;
   reg     [TRK_EPOCH_W-1:0] walk_epoch_at;
   integer                   pick_link;
 
@@ -227,7 +230,7 @@ module mgn_cgen_seek (
     walk_period   = chain_period[0+:11];
     walk_hist     = chain_hist[0+:10];
     walk_epoch    = chain_epoch[0+:TRK_EPOCH_W];
-    walk_wrapped  = chain_wrapped[0];
+    walk_wraps    = chain_wraps[0+:2];
     walk_epoch_at = chain_epoch[0+:TRK_EPOCH_W];
     for (pick_link = 1; pick_link <= RATE; pick_link = pick_link + 1) begin
       if (walk_link == pick_link[2:0]) begin
@@ -239,7 +242,7 @@ module mgn_cgen_seek (
         walk_period   = chain_period[pick_link*11+:11];
         walk_hist     = chain_hist[pick_link*10+:10];
         walk_epoch    = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
-        walk_wrapped  = chain_wrapped[pick_link];
+        walk_wraps    = chain_wraps[pick_link*2+:2];
       end
       if (walk_arrive_link == pick_link[2:0]) begin
         walk_epoch_at = chain_epoch[pick_link*TRK_EPOCH_W+:TRK_EPOCH_W];
@@ -251,10 +254,19 @@ module mgn_cgen_seek (
   wire start_memory = (cfg_mode == MGN_GEN_MEM);
   wire start_pair = (cfg_mode == MGN_GEN_CMCL) && (cfg_l2c_sel == 2'd0);
   wire [19:0] start_target = (seek_chip > cfg_code_last) ? 20'd0 : seek_chip;
+
+  // The two positions before the prompt lie in the previous code period when the prompt is near index
+  // 0, and two periods back for a code of one chip, so the walk starts that many periods early.
   wire start_wrap_needed = start_pair ? (start_target == 20'd0) : (start_target < 20'd2);
+  wire start_one_chip = !start_pair && (cfg_code_last == 20'd0);
+  wire [1:0] start_wraps = start_wrap_needed ? (start_one_chip ? 2'd2 : 2'd1) : 2'd0;
   wire [11:0] start_ovl_last = cfg_ovl_len - 12'd1;
   wire [10:0] start_period_back = (seek_period == 11'd0) ?
       ((cfg_ovl_len == 12'd0) ? 11'd0 : start_ovl_last[10:0]) : seek_period - 11'd1;
+  wire [10:0] start_period_two_back = (start_period_back == 11'd0) ?
+      ((cfg_ovl_len == 12'd0) ? 11'd0 : start_ovl_last[10:0]) : start_period_back - 11'd1;
+  wire [10:0] start_period = (start_wraps == 2'd2) ? start_period_two_back :
+      ((start_wraps == 2'd1) ? start_period_back : seek_period);
 
   wire walk_step = (seek_state_q == SEEK_WALK) ||
       (seek_state_q == SEEK_TAIL && seek_tail_q != 2'd0);
@@ -274,8 +286,8 @@ module mgn_cgen_seek (
       seek_epoch_at_q      <= {TRK_EPOCH_W{1'b0}};
       seek_target_q        <= 20'd0;
       seek_prompt_period_q <= 11'd0;
-      seek_wrap_needed_q   <= 1'b0;
-      seek_wrapped_q       <= 1'b0;
+      seek_wraps_needed_q  <= 2'd0;
+      seek_wraps_q         <= 2'd0;
       seek_pilot_q         <= 1'b0;
       seek_slot_sel_q      <= 2'd0;
       seek_mode_q          <= 2'd0;
@@ -303,13 +315,13 @@ module mgn_cgen_seek (
       seek_index_q         <= 20'd0;
       seek_g1_count_q      <= 20'd0;
       seek_slot_q          <= 1'b0;
-      seek_period_q        <= start_wrap_needed ? start_period_back : seek_period;
+      seek_period_q        <= start_period;
       seek_hist_q          <= 10'd0;
       seek_epoch_q         <= {TRK_EPOCH_W{1'b0}};
       seek_target_q        <= start_target;
       seek_prompt_period_q <= seek_period;
-      seek_wrap_needed_q   <= start_wrap_needed;
-      seek_wrapped_q       <= 1'b0;
+      seek_wraps_needed_q  <= start_wraps;
+      seek_wraps_q         <= 2'd0;
       seek_pilot_q         <= seek_pilot;
       seek_slot_sel_q      <= seek_slot_sel;
       seek_mode_q          <= cfg_mode;
@@ -337,7 +349,7 @@ module mgn_cgen_seek (
         seek_slot_q     <= walk_slot;
         seek_period_q   <= walk_period;
         seek_epoch_q    <= walk_epoch;
-        seek_wrapped_q  <= walk_wrapped;
+        seek_wraps_q    <= walk_wraps;
       end
 
       case (seek_state_q)
@@ -374,10 +386,9 @@ module mgn_cgen_seek (
 
   wire start_ovl_fetch = cfg_ovl_mem && cfg_ovl_en;
 
-  // The walk starts two positions before the prompt, in the previous code period near index 0.
-  wire [19:0] start_back = start_target + cfg_code_last - 20'd1;
+  // The walk starts two positions before the prompt, which is index 0 for a code of one chip.
+  wire [19:0] start_back = start_one_chip ? 20'd0 : start_target + cfg_code_last - 20'd1;
   wire [19:0] start_index = start_wrap_needed ? start_back : start_target - 20'd2;
-  wire [10:0] start_period = start_wrap_needed ? start_period_back : seek_period;
 
   reg [2:0] mem_state_q;
   reg [3:0] mem_issued_q;
@@ -398,12 +409,6 @@ module mgn_cgen_seek (
   reg [TRK_EPOCH_W-1:0] rem_q;
   reg [4:0] rem_bits_q;
   reg mem_ovl_fetch_q;
-
-  function [14:0] word_after(input [14:0] word, input [14:0] last);
-    begin
-      word_after = (word == last) ? 15'd0 : word + 15'd1;
-    end
-  endfunction
 
   wire [14:0] mem_code_last = seek_code_last_q[19:5];
   wire [10:0] mem_ovl_last_bit = seek_g1_reset_q[10:0] - 11'd1;
@@ -504,9 +509,9 @@ module mgn_cgen_seek (
       if (mem_take) begin
         mem_issued_q <= mem_issued_q + 4'd1;
         if (mem_fetch_code) begin
-          mem_code_word_q <= word_after(mem_code_word_q, mem_code_last);
+          mem_code_word_q <= mgn_word_after(mem_code_word_q, mem_code_last);
         end else begin
-          mem_ovl_word_q <= word_after(mem_ovl_word_q, mem_ovl_last);
+          mem_ovl_word_q <= mgn_word_after(mem_ovl_word_q, mem_ovl_last);
         end
       end
       if (fetch_rvalid) begin
@@ -611,17 +616,17 @@ module mgn_cgen_seek (
     mem_ovl_buf_q[mem_ovl_pos_q+3'd2], mem_ovl_buf_q[mem_ovl_pos_q+3'd1], mem_ovl_now
   };
 
-  assign seek_busy          = (seek_state_q != SEEK_IDLE) || mem_busy;
-  assign seek_done          = (seek_state_q == SEEK_DONE) || mem_done;
-  assign seek_g1            = seek_g1_q;
-  assign seek_g2            = seek_g2_q;
-  assign seek_index         = mem_done ? mem_index_q : seek_index_q;
-  assign seek_g1_count      = seek_g1_count_q;
-  assign seek_slot          = mem_done ? 1'b0 : seek_slot_q;
-  assign seek_gen_period    = mem_done ? mem_period_q : seek_period_q;
-  assign seek_hist          = mem_done ? mem_hist_q : seek_hist_q;
-  assign seek_epoch         = mem_done ? rem_q : seek_epoch_at_q;
-  assign seek_prompt_index  = seek_target_q;
+  assign seek_busy = (seek_state_q != SEEK_IDLE) || mem_busy;
+  assign seek_done = (seek_state_q == SEEK_DONE) || mem_done;
+  assign seek_g1 = seek_g1_q;
+  assign seek_g2 = seek_g2_q;
+  assign seek_index = mem_done ? mem_index_q : seek_index_q;
+  assign seek_g1_count = seek_g1_count_q;
+  assign seek_slot = mem_done ? 1'b0 : seek_slot_q;
+  assign seek_gen_period = mem_done ? mem_period_q : seek_period_q;
+  assign seek_hist = mem_done ? mem_hist_q : seek_hist_q;
+  assign seek_epoch = mem_done ? rem_q : seek_epoch_at_q;
+  assign seek_prompt_index = seek_target_q;
   assign seek_prompt_period = seek_prompt_period_q;
 
   wire unused_seek = ^{
