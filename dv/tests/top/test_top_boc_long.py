@@ -1,8 +1,11 @@
 """The longer BOC tracking tests: a main-peak channel through 20 windows and the 4 and 10 ms symbol dumps
 (make test-top-boc-long, by hand)."""
+import math
+
 import cocotb
 import numpy as np
 
+import cn0_symbol
 from mgn_watchdog import watchdog
 from mgn_model import lpa, trksig
 from test_top_boc import (CH_STATUS, SPM_STATUS, BocChannel, check_chain, check_events, follow_jumps, seed,
@@ -46,7 +49,9 @@ async def main_peak_no_jump(tb):
 async def symbol_dumps_4_and_10_ms(tb):
     """Channels whose code period is one symbol: 4 ms (EPOCH_MS 4) and 10 ms (EPOCH_MS 10) dumps, one code
     period each, every dump aligned and equal to the model, BITSYNC set from the first dump with BS_MS 0,
-    and the C/N0 of the 4-dump windows equal to the model, their mean within 2 dB of the signal's 45 dB-Hz."""
+    and the C/N0 of the 4-dump windows equal to the model. Their mean is judged against the C/N0 at the
+    correlators, which the model gives for these signals, and the model's windows of 32 dumps against the
+    loop-assist document's limit."""
     top = TrackingTop(tb)
     await top.start(rate_a=trksig.RATE_2M, rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 11 + 6)
@@ -91,9 +96,30 @@ async def symbol_dumps_4_and_10_ms(tb):
         assert status >> 16 == st.cn0, f"channel {w.channel}: CN0 {status >> 16:#x}, model {st.cn0:#x}"
         top.env.log.info(f"channel {w.channel}: {len(w.dumps)} dumps of {ms} ms equal the model, C/N0 windows "
                          f"{[round(x, 2) for x in windows]} dB-Hz")
-        readings.append((w.channel, windows))
-    # both channels are checked before the C/N0 range is judged
-    for channel, windows in readings:
-        assert windows and abs(np.mean(windows) - 45.0) < 2.0, f"channel {channel}: C/N0 windows {windows} dB-Hz for 45"
+        readings.append((bench, ms, windows))
+
+    # C/N0 at the correlators
+    # Both channels are checked before the C/N0 is judged. The reference comes from model runs of the same
+    # signals with fresh noise, because the two 255-chip codes cross-correlate at about the noise level and the
+    # channels start on the code before the decimation filter's delay, so the correlators see well under 45 dB-Hz.
+    signals = [b.signal for b in benches]
+    problems = []
+    for bench, ms, windows in readings:
+        channel = bench.watched.channel
+        reference = cn0_symbol.reference(signals, channel, ms, bench.watched.config, bench.signal, seed=seed())
+        correlators = reference["correlators"]
+        long_mean = float(np.mean(reference["long"]))
+        mean = float(np.mean(windows)) if windows else math.nan
+        expected = correlators + cn0_symbol.window_bias_db(4)
+        limit = 3.0 * cn0_symbol.window_spread_db(4) / math.sqrt(max(len(windows), 1))
+        top.env.log.info(f"channel {channel}: C/N0 at the correlators {correlators:.2f} dB-Hz, 4-dump windows "
+                         f"{mean:.2f} (expected {expected:.2f} ± {limit:.2f}, {mean - 45.0:+.2f} from the signal's "
+                         f"45 dB-Hz), model windows of 32 dumps {long_mean:.2f} over {len(reference['long'])}")
+        if not windows or abs(mean - expected) > limit:
+            problems.append(f"channel {channel}: C/N0 windows {windows} dB-Hz, expected {expected:.2f} ± {limit:.2f}")
+        if not reference["long"] or abs(long_mean - correlators) > 1.0:
+            problems.append(f"channel {channel}: model windows of 32 dumps {long_mean:.2f} dB-Hz for "
+                            f"{correlators:.2f} at the correlators")
+    assert not problems, "; ".join(problems)
     events = await top.lpa_read("BITSYNC_EVT")
     assert events & 0xC == 0xC, f"BITSYNC_EVT {events:#x}"
