@@ -103,6 +103,38 @@ floor(((f >> 24) + δ_t) / 256) chip steps from the prompt, and its φ is
 ((f >> 24) + δ_t) mod 256, so VE, E, P, L and VL each see the subcarrier at
 their own delay.
 
+Loss in the decimation filters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decimation filters of the front end (:doc:`fe`) pass the centre of the
+band and cut its edges, and a BOC(1,1) signal keeps most of its power in
+the main lobes near ±1.023 MHz. A replica on the filtered code therefore
+sees less C/N0 than the signal has at the ports. The table gives this loss
+for a 1.023 Mcps code against 20.46 Msps, computed from the model's filter
+taps with an unfiltered replica at the filters' group delay (``make
+stats-cn0-symbol``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Stream rate
+     - BPSK
+     - BOC(1,1)
+   * - 4.092 Msps
+     - −0.54 dB
+     - −1.92 dB
+   * - 2.046 Msps
+     - −1.40 dB
+     - −6.64 dB
+
+BOC(1,1) channels should therefore run at 4.092 or 20.46 Msps. A code much
+slower than the stream rate loses nothing in the filters, and the 4-bit
+port quantization and the front end's rounding cost it about 0.1 dB on the
+model (same target). The C/N0 at the correlators, which the loop assist's
+accuracy refers to (:doc:`lpa`, C/N0), is the C/N0 of the signal less
+these losses.
+
 Checks
 ------
 

@@ -298,6 +298,21 @@ C/N0 at the correlators from 30 to 55 dB-Hz with 1 ms dumps and from 25 to
 1 ms the estimate reads high, by up to +3 dB at 25 dB-Hz. CN0 does not
 saturate anywhere from 25 to 55 dB-Hz at any dump length from 1 to 20 ms.
 
+The C/N0 at the correlators lies below the C/N0 of the signal by the
+losses ahead of the correlators, which are the decimation filters' (see
+:doc:`boc`, Loss in the decimation filters), the quantization's and those
+of the replica's code and carrier errors. Other signals on the stream add
+their cross-correlation with the replica to the prompt, which the estimate
+counts as noise, so it lowers the C/N0 at the correlators as noise does.
+
+Shorter windows read high and scatter more, because the noise term of the
+ratio has only 2(W − 1) degrees of freedom. With Gaussian noise at a high
+SNR per dump, a window reads on average 10 × log10(W / (W − 1)) + 4.34 ×
+(ln(W − 1) − ψ(W − 1)) dB above the C/N0 at the correlators, with a
+standard deviation of 4.34 × √ψ′(W − 1) dB (ψ is the digamma function).
+That is +2.01 dB and 2.73 dB for W = 4, and +0.21 dB and 0.79 dB for
+W = 32.
+
 Bit sync
 --------
 
