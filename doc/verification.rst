@@ -1178,8 +1178,18 @@ window's last sample.
      - Two channels whose 255-chip code periods last 4 and 10 ms, with
        ``EPOCH_MS`` 4 and 10 and ``CN_LOG2W`` 2. Every dump is one epoch
        with the aligned flag and equals the model, ``BITSYNC`` is set
-       with ``BS_MS`` 0, the design's CN0 equals the model's, and the
-       mean of the windows is within 2 dB of 45 dB-Hz.
+       with ``BS_MS`` 0 and the design's CN0 equals the model's. The mean
+       of each channel's windows of 4 dumps must lie within three
+       standard deviations (2.73 dB over the root of the window count)
+       of the C/N0 at the correlators plus the window's bias of
+       +2.01 dB, both from the loop-assist document (C/N0). The C/N0 at
+       the correlators comes from twelve model runs of 0.35 s of the
+       same signals with fresh noise, as the power of each run's mean
+       prompt over the prompt's complex spread (the channels run open
+       loop on exact words), and the model's windows of 32 dumps
+       on those runs must be within 1 dB of it, the limit that document
+       gives. The distance of the mean from 45 dB-Hz, which the first
+       form of the test held to 2 dB, is logged only.
      - symbol-length dumps
 
 The stop test must place the stop between the jump's request and the
@@ -1448,6 +1458,78 @@ the monitor is free were then run together, seed 1:
        read 41.18, 42.15 and 39.36 dB-Hz, a mean 4.1 dB below 45 against
        the test's 2 dB. The design and the model agree on these values.
        Run by hand on commit ``d6ce310`` (67 s of build, 590 s of run).
+
+The low C/N0 of the 4 ms channel comes from the stimulus and the test's
+expectation, not from the estimator. ``make stats-cn0-symbol
+STATS_ARGS="--runs 6 --seconds 0.7"`` (two processes, 13 minutes) replays
+the test's signals on the model for seeds 1 to 6 and measures the C/N0 at
+the correlators over six runs of 0.7 s with fresh noise, with both signals
+on the stream, with each alone, and with each alone and its start taken
+behind the decimation filters' group delay (31 ticks at 2.046 Msps). The
+test's own 55 ms of seed 1, replayed with the first tick at 0, give the
+windows of the first run to the tenth (41.6, 42.4 and 39.2 dB-Hz). For seed 1
+the reading splits as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Cause
+     - Seed 1, 4 ms
+     - Seeds 1 to 6, 4 ms (10 ms)
+   * - 4-bit ports, front end and rounding
+     - +0.01 dB
+     - −0.08 dB (−0.16 dB)
+   * - Start on the code ahead of the filters' delay (0.097 chip at
+       63.75 kchip/s, 0.039 chip at 25.5 kchip/s)
+     - −0.85 dB
+     - −0.74 dB (−0.25 dB)
+   * - Cross-correlation of the other channel's 255-chip code
+     - −3.18 dB
+     - −1.94 dB (−2.01 dB)
+   * - C/N0 at the correlators against 45 dB-Hz
+     - −4.02 dB
+     - −2.76 dB (−2.42 dB)
+   * - Bias of a window of 4 dumps (theory; model runs)
+     - +2.01 dB; +1.94 dB
+     - +2.01 dB; +1.94 to +2.76 dB (+1.48 to +2.13 dB)
+   * - Three windows against their expectation (1.58 dB standard
+       deviation)
+     - −1.94 dB
+     - −2.47 to +1.84 dB (one window, −4.90 to +1.43 dB)
+
+The two codes are random 255-chip codes at 63.75 and 25.5 kchip/s on one
+stream, so each one's cross-correlation with the other's replica is about
+as strong as the noise of a dump. Real E1-B and L1C data codes have 4,092
+and 10,230 chips at 1.023 Mcps, so their cross-correlation stays far below
+the noise. The remaining
+candidates take nothing from this test. Both channels run under
+``OVERRIDE`` on exact carrier and code words, so no loop settles and no
+carrier error turns I into Q. The codes carry no data, so the sign of S3
+never changes. Each signal has one component, and neither has a
+subcarrier, so the decimation filters' BOC loss (BOC signals and memory
+codes, Loss in the decimation filters) does not apply. No prompt value of
+the test's windows saturates at the window's shift, because every window
+starts with a prompt above 32,767 (shift 2). The model runs do saturate
+in 145 to 294 prompt values of the 4 ms channel per seed, when a window
+starts below 32,768, and the clipped values raise the reading rather
+than lower it. The windows of 32 dumps read +0.02 to +0.35 dB above the
+C/N0 at the correlators with both signals and +0.07 to +0.42 dB with each
+alone, on every seed and channel, within the loop-assist document's
+±1 dB. The test now
+judges against the C/N0 at the correlators (see the test table above),
+and its old limit of 2 dB around 45 dB-Hz, which had no figure behind it,
+is only logged.
+
+``make test-top-boc-long`` then ran by hand on commit ``5c77283`` (59 s of
+build, 443 s of run), and both tests pass. ``main_peak_no_jump`` gave 320
+dumps without an event, as before. In ``symbol_dumps_4_and_10_ms`` every
+dump again equals the model, and the windows read as in the last run
+(41.18, 42.15 and 39.36 dB-Hz at 4 ms, 44.55 dB-Hz at 10 ms). The model put
+the C/N0 at the correlators at 40.91 and 43.69 dB-Hz, so the 4 ms mean of
+40.89 dB-Hz lies 2.03 dB under its expected 42.92 ± 4.73 dB and the 10 ms
+window 1.15 dB under 45.70 ± 8.19 dB. The model's windows of 32 dumps read
+41.32 dB-Hz (24 windows) and 43.85 dB-Hz (12 windows), within 1 dB.
 
 Confirmation and interference results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
