@@ -44,7 +44,7 @@ def channel_config(channel, ms, code):
     return trk.ChannelConfig(fields=fields, memory=memory, dump_ms=1, epoch_ms=ms, spacing_el=32, spacing_v=128)
 
 
-def test_signals(seed, cn0_dbhz=45.0):
+def bench_signals(seed, cn0_dbhz=45.0):
     """The signals of symbol_dumps_4_and_10_ms for a seed, drawn in the bench's order, and its generator after them."""
     rng = np.random.default_rng(seed * 11 + 6)
     made = []
@@ -65,8 +65,8 @@ def channel_dumps(stream, config, signal, start_tick=START_TICK, delay_ticks=0):
 
 
 def estimates(channel, dumps, ms, log2w):
-    """The loop assist's CN0 in dB-Hz of every closed window (open loop, as with OVERRIDE), and the number of
-    prompt values that saturated at the window's shift."""
+    """CN0 in dB-Hz of every window the model's loop assist closes under OVERRIDE, and the count of prompt
+    values clipped at their window's shift."""
     settings = lpa.Settings(cn_log2w=log2w)
     assist = lpa.LoopAssist(settings)
     assist.override = 1 << channel
@@ -113,13 +113,13 @@ def trial(task):
     """One seed of the test: its own 55 ms stimulus read as the test reads it, and the reference for each channel
     with both signals on the stream, each alone, and each alone with the start on the filtered code."""
     seed, runs, seconds = task
-    made, rng = test_signals(seed)
+    made, rng = bench_signals(seed)
     everything = [m[3] for m in made]
     ports, _ = trksig.port_samples(everything, int(0.055 * trksig.TICK_HZ), rng, bits=4)
     stream = fe.run_stream(ports.i, ports.q, ports.mode, ports.valid, RATE)
     rows = []
     for channel, ms, config, signal in made:
-        test_windows, _ = estimates(channel, channel_dumps(stream, config, signal, start_tick=1009), ms, 2)
+        test_windows, _ = estimates(channel, channel_dumps(stream, config, signal), ms, 2)
         row = dict(seed=seed, ms=ms, test=test_windows)
         for name, signals, delay in (("both", everything, 0), ("alone", [signal], 0),
                                      ("filtered code", [signal], fe.GROUP_DELAY_TICKS[RATE])):

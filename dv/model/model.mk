@@ -28,8 +28,8 @@ stats-cn0:
 	python3 $(MODEL_DIR)/cn0_study.py --jobs $(MODEL_JOBS) $(STATS_ARGS)
 
 # C/N0 of symbol_dumps_4_and_10_ms's channels on the model: the C/N0 at the correlators with and without the other
-# channel's code, windows of 4 and 32 dumps against it, and the decimation filters' loss (by hand, about 8 minutes
-# on two processes)
+# channel's code, windows of 4 and 32 dumps against it, and the decimation filters' loss (by hand, about 13
+# minutes on two processes)
 .PHONY: stats-cn0-symbol
 stats-cn0-symbol:
 	python3 $(MODEL_DIR)/cn0_symbol.py --jobs $(MODEL_JOBS) $(STATS_ARGS)
