@@ -1467,8 +1467,8 @@ the correlators over six runs of 0.7 s with fresh noise, with both signals
 on the stream, with each alone, and with each alone and its start taken
 behind the decimation filters' group delay (31 ticks at 2.046 Msps). The
 test's own 55 ms of seed 1, replayed with the first tick at 0, give the
-windows of the first run to the tenth (41.6, 42.4 and 39.2 dB-Hz). For seed 1
-the reading splits as follows.
+windows of the first run to the tenth (41.6, 42.4 and 39.2 dB-Hz). For
+seed 1 the reading splits as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1502,24 +1502,22 @@ The two codes are random 255-chip codes at 63.75 and 25.5 kchip/s on one
 stream, so each one's cross-correlation with the other's replica is about
 as strong as the noise of a dump. Real E1-B and L1C data codes have 4,092
 and 10,230 chips at 1.023 Mcps, so their cross-correlation stays far below
-the noise. The remaining
-candidates take nothing from this test. Both channels run under
-``OVERRIDE`` on exact carrier and code words, so no loop settles and no
-carrier error turns I into Q. The codes carry no data, so the sign of S3
-never changes. Each signal has one component, and neither has a
-subcarrier, so the decimation filters' BOC loss (BOC signals and memory
-codes, Loss in the decimation filters) does not apply. No prompt value of
-the test's windows saturates at the window's shift, because every window
-starts with a prompt above 32,767 (shift 2). The model runs do saturate
-in 145 to 294 prompt values of the 4 ms channel per seed, when a window
-starts below 32,768, and the clipped values raise the reading rather
-than lower it. The windows of 32 dumps read +0.02 to +0.35 dB above the
-C/N0 at the correlators with both signals and +0.07 to +0.42 dB with each
-alone, on every seed and channel, within the loop-assist document's
-±1 dB. The test now
-judges against the C/N0 at the correlators (see the test table above),
-and its old limit of 2 dB around 45 dB-Hz, which had no figure behind it,
-is only logged.
+the noise. The remaining candidates take nothing from this test. Both
+channels run under ``OVERRIDE`` on exact carrier and code words, so no
+loop settles and no carrier error turns I into Q. The codes carry no data,
+so the sign of S3 never changes. Each signal has one component, and
+neither has a subcarrier, so the decimation filters' BOC loss (BOC signals
+and memory codes, Loss in the decimation filters) does not apply. In the
+replay no prompt value of the test's windows saturates at the window's
+shift, because every window starts with a prompt I above 32,767 (shift 2).
+The model runs do saturate in 145 to 294 prompt values of the 4 ms channel
+per seed, when a window starts below 32,768, and the clipped values raise
+the reading rather than lower it. The windows of 32 dumps read +0.02 to
++0.35 dB above the C/N0 at the correlators with both signals and +0.07 to
++0.42 dB with each alone, on every seed and channel, within the
+loop-assist document's ±1 dB. The test now judges against the C/N0 at the
+correlators (see the test table above), and its old limit of 2 dB around
+45 dB-Hz, which had no figure behind it, is only logged.
 
 ``make test-top-boc-long`` then ran by hand on commit ``5c77283`` (59 s of
 build, 443 s of run), and both tests pass. ``main_peak_no_jump`` gave 320
