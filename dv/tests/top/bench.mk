@@ -15,7 +15,7 @@ top_TIMEOUT := 3000
 # A group runs test_top_<group>, with dashes as underscores, unless top_GROUP_<group> names its module.
 # New modules go into TOP_GROUPS, longest first, so that the coverage run does not end on a long one.
 TOP_GROUPS := icm-gaps icm-sweeps icm-tones icm-restart gpcdd mcdd boc trk memcode-trk trk-cn0 tick-wrap segmented memcode review \
-              jobs corners perf frontend errors scaling l2c queue
+              jobs corners perf frontend errors scaling l2c memcode-load handoff-refusals queue
 top_GROUP_icm-sweeps := test_top_icm
 top_GROUP_gpcdd := test_top_gpc
 top_group_module = $(or $(top_GROUP_$(1)),test_top_$(subst -,_,$(1)))

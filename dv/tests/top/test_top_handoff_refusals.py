@@ -55,9 +55,9 @@ async def program(top, channel, fields, code_freq, memory):
 
 async def channel_state(top, channel):
     base = PAGE * channel
+    words = (await top.trk_read(base + TRK_REG["CARR_FREQ"]), await top.trk_read(base + TRK_REG["CODE_FREQ"]))
     return dict(status=await top.trk_read(base + TRK_REG["STATUS"]), refuse=await top.trk_read(base + REFUSE),
-                words=(await top.trk_read(base + TRK_REG["CARR_FREQ"]), await top.trk_read(base + TRK_REG["CODE_FREQ"])),
-                running=(await top.trk_read(TRK_RUNNING)) >> channel & 1)
+                words=words, running=(await top.trk_read(TRK_RUNNING)) >> channel & 1)
 
 
 async def clear_events(top, channel):
@@ -150,7 +150,7 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
 
     # the next hand-off, into the channel refused last, at the limits the refusals stepped past
     channel = refused[-1][0]
-    fields = dict(boc.memory_fields(LENGTH, CODE_BASE, OVERLAY_BASE, 25, boc_k=9))
+    fields = boc.memory_fields(LENGTH, CODE_BASE, OVERLAY_BASE, 25, boc_k=9)
     config = await program(top, channel, fields, 1 << 30, memory_codes.memory)
     assert trk.refusal(config, 1 << 30) == boc.CHANNEL_BOC_RATE, "a firmware start should be refused here"
     before = await channel_state(top, channel)
@@ -173,7 +173,8 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
     assert until < top.t0 + samples - 1000, "the play ends before the dumps of the new run"
     await top.follow([channel], until, loops=False)
     after = await channel_state(top, channel)
-    assert after["refuse"] == before["refuse"], f"REFUSE {before['refuse']:#x} to {after['refuse']:#x} on a taken hand-off"
+    assert after["refuse"] == before["refuse"], \
+        f"REFUSE {before['refuse']:#x} to {after['refuse']:#x} on a taken hand-off"
     assert not after["status"] & STATUS_REFUSED, f"STATUS {after['status']:#x}"
     assert len(new.dumps) >= 4, f"{len(new.dumps)} dumps"
     top.check_problems(top.compare_dumps(new, top.model_run(new).dumps))
