@@ -1391,6 +1391,125 @@ hundred cycles, and the 24 seeks ran on an idle memory. The test shows the
 bounds at this load only, and the bound checkers assert them at every
 access of every run.
 
+Code memory under load and refused hand-offs (``test_top_memcode_load``, ``test_top_handoff_refusals``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_memcode_load`` makes the code memory's requesters collide on
+purpose. All 24 channels track one 97-chip memory code (32 × 3 + 1) with a
+65-bit memory overlay, with the same code word (0.97 chip steps a sample)
+and the same start words and tick. Every channel therefore leaves a word
+on the same sample, the three channels of a lane raise their reads in
+three consecutive cycles, and at the code wrap each channel raises two
+reads one sample apart (it enters the one-chip last word and then word 0).
+Every lane then holds six reads at once, which is the most that three
+running channels can queue. The bench writes the start words once and the
+24 ``START`` commands back to back, so the lanes' seek engines also run
+together.
+
+The slot-2 channels (one per lane) are held under ``OVERRIDE`` and are
+stopped and restarted together twelve times. The restart words put them
+back in lockstep with the others, so each lane's seek engine fetches while
+the lane's two running channels raise their four wrap reads, which is the
+pattern that makes a seek fetch wait longest. The restarts sweep the
+``START`` commands from 160 cycles before the wrap to 60 cycles after it in
+steps of 20 cycles, because the bench knows the wrap only to within the
+front end's latency. The other 16 channels run their carrier loops with
+the code loop gains at zero, so their code words stay exact and they keep
+in lockstep too. Two memory-code jobs run beside them, each on a 97-chip
+code with 42 periods in a 4,096-point code block (0.995 chip steps a
+point), so the acquisition generator reads every 32 points and twice in a
+row at each of its 42 wraps. A bench task reads the 11 code words back to
+back through ``MEM_DATA`` and loads eight free words, over and over, from
+the channel start to the last restart. ``MEM_WAIT`` is read and cleared
+after the 24 starts, after a steady stretch with the first job, after each
+restart and at the end.
+
+``test_top_handoff_refusals`` takes a report of a PCND job on stream A at
+20.46 Msps and hands its peak off into channels whose page fails the start
+checks of the tracking document (Start checks and refusals). The model
+(``trk.refusal`` on the hand-off's code word from ``lpa.handoff``) gives
+the expected reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``every_requester_at_once``
+     - All 24 channels, twelve restarts, two jobs and the ``MEM_DATA``
+       task as above. Every dump of every run and every loop word equal
+       the model chain (restarted runs are told apart by generation and
+       tick), both job reports and grid dumps equal the model, every word
+       read back is the word loaded, every ``MEM_WAIT`` reading is within
+       24, 72, 72 and 11 cycles and every field is nonzero somewhere, and
+       every ``MEM_DATA`` answer takes at most 15 wait states (the unit
+       answers within 13 cycles of the register bus request, and the APB
+       side adds two to every unit answer, as the control unit document
+       gives under Register access). A read of the code generator's
+       ``STATUS`` must take 3 wait states, which anchors that sum.
+     - Arbiter bounds at full load (B4), 32q + 1 codes in channels and a
+       job
+   * - ``handoffs_refused_by_memory_and_subcarrier``
+     - Seven refused hand-offs: ``MEM_RANGE`` one word past word 8,191,
+       ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
+       ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
+       8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
+       that a firmware start would pass. Each ends with ``RESULT``
+       ``CH_CONFIG`` for the right channel, ``HO_ERR`` without
+       ``HO_DONE``, hand-off words equal to the model, and past the start
+       tick the channel is ``IDLE``, not running, without a dump, with its
+       generation and frequency words, ``REFUSED`` in its status and the
+       unit's interrupt status, the model's ``REFUSE`` reason and one more
+       refusal count. The next hand-off, into the channel refused last with
+       its code in the memory's top four words, a 25-bit memory overlay and
+       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
+       2^30 would be refused), is taken, leaves ``REFUSE`` as it was and
+       runs with four dumps equal to the model.
+     - Hand-off refusals 3, 4 and 5, ``RESULT`` 8
+
+Both modules ran under Verilator with every bound checker, as workers of
+``make coverage-top`` (``make coverage-top-run-<module>``), seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Outcome
+   * - ``every_requester_at_once``
+     - Passes. 192 dumps and 192 loop words of the 16 looped channels, 8
+       and 32 dumps of the first and last runs of the restarted channels,
+       both jobs and 1,024 loaded words equal. Highest ``MEM_WAIT`` 21, 53,
+       38 and 11 cycles (acquisition, lane channel reads, seek fetches,
+       APB) against bounds of 24, 72, 72 and 11. The longest ``MEM_DATA``
+       answer took 15 wait states. The first job read beside the steady
+       stretch and the second during the last two restarts. 1.6 ms of
+       simulation in 21 s of CPU time.
+   * - ``handoffs_refused_by_memory_and_subcarrier``
+     - Passes. Seven refusals with reasons 3, 3, 4, 4, 4, 4 and 5, then
+       the taken hand-off with four dumps equal. 1.46 ms of simulation in
+       15 s of CPU time.
+
+The APB field reaches its bound. The other fields stay below theirs for
+reasons that follow from the arbiter. Their bounds assume that every one
+of the ten requesters asks in every cycle, but the acquisition generator
+has a read out only around its word changes and the APB port is idle in
+the setup cycle of each access, so in the collisions a lane is granted
+every eight or nine cycles instead of ten. The acquisition's 21 cycles
+are one short of the 22 that the code generator document derives for a
+read behind another of its own, and the bound of 24 keeps two cycles
+more. The lane channel bound counts six reads ahead of a read, but three
+running channels queue six reads in all, five ahead of the last one, and a
+seek fetch can only be ahead of them when one of the three channels is
+seeking and raises no reads. About 57 cycles is the most a channel read
+can wait here, and 53 were seen. A seek fetch waits for the four wrap
+reads of the lane's two running channels, about 52 cycles at ten cycles a
+grant. The sweep saw 38 at three of its twelve offsets (from 80 cycles
+before the wrap to the wrap) and never more, so there the grants also came
+faster than the bound allows for.
+
 BOC tracking and the side-peak monitor (``test_top_boc``, ``test_top_boc_long``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
