@@ -1407,13 +1407,15 @@ running channels can queue. The bench writes the start words once and the
 together.
 
 The slot-2 channels (one per lane) are held under ``OVERRIDE`` and are
-stopped and restarted together twelve times. The restart words put them
-back in lockstep with the others, so each lane's seek engine fetches while
-the lane's two running channels raise their four wrap reads, which is the
-pattern that makes a seek fetch wait longest. The restarts sweep the
-``START`` commands from 160 cycles before the wrap to 60 cycles after it in
-steps of 20 cycles, because the bench knows the wrap only to within the
-front end's latency. The other 16 channels run their carrier loops with
+stopped and restarted together nine times. The restart words put them
+back in lockstep with the others. Each restart falls on a code wrap at
+which the overlay also enters a new word (overlay periods 0, 32 and 64),
+so the lane's two running channels raise two code reads each and, once
+those are back, an overlay read each. A seek fetch raised at the start of
+that burst waits for all six, which is the pattern that makes it wait
+longest. The restarts sweep the ``START`` commands from 120 cycles before
+the wrap to 40 cycles after it in steps of 20 cycles, because the bench
+knows the wrap only to within the front end's latency. The other 16 channels run their carrier loops with
 the code loop gains at zero, so their code words stay exact and they keep
 in lockstep too. Two memory-code jobs run beside them, each on a 97-chip
 code with 42 periods in a 4,096-point code block (0.995 chip steps a
@@ -1438,7 +1440,7 @@ the expected reason.
      - Checks
      - Covers
    * - ``every_requester_at_once``
-     - All 24 channels, twelve restarts, two jobs and the ``MEM_DATA``
+     - All 24 channels, nine restarts, two jobs and the ``MEM_DATA``
        task as above. Every dump of every run and every loop word equal
        the model chain (restarted runs are told apart by generation and
        tick), both job reports and grid dumps equal the model, every word
@@ -1479,14 +1481,14 @@ Both modules ran under Verilator with every bound checker, as workers of
    * - Test
      - Outcome
    * - ``every_requester_at_once``
-     - Passes. 192 dumps and 192 loop words of the 16 looped channels, 8
-       and 32 dumps of the first and last runs of the restarted channels,
-       both jobs and 1,024 loaded words equal. Highest ``MEM_WAIT`` 21, 53,
-       38 and 11 cycles (acquisition, lane channel reads, seek fetches,
-       APB) against bounds of 24, 72, 72 and 11. The longest ``MEM_DATA``
-       answer took 15 wait states. The first job read beside the steady
-       stretch and the second during the last two restarts. 1.6 ms of
-       simulation in 21 s of CPU time.
+     - Passes. 304 dumps and 304 loop words of the 16 looped channels, 104
+       dumps of the ten runs of the restarted channels, both jobs and
+       1,024 loaded words equal. Highest ``MEM_WAIT`` 21, 53, 54 and 11
+       cycles (acquisition, lane channel reads, seek fetches, APB) against
+       bounds of 24, 72, 72 and 11. The longest of 4,978 ``MEM_DATA``
+       answers took 15 wait states. The first job read during the steady
+       stretch and the second during the fifth restart. 2.2 ms of
+       simulation in 30 s of CPU time.
    * - ``handoffs_refused_by_memory_and_subcarrier``
      - Passes. Seven refusals with reasons 3, 3, 4, 4, 4, 4 and 5, then
        the taken hand-off with four dumps equal. 1.46 ms of simulation in
@@ -1501,14 +1503,15 @@ every eight or nine cycles instead of ten. The acquisition's 21 cycles
 are one short of the 22 that the code generator document derives for a
 read behind another of its own, and the bound of 24 keeps two cycles
 more. The lane channel bound counts six reads ahead of a read, but three
-running channels queue six reads in all, five ahead of the last one, and a
-seek fetch can only be ahead of them when one of the three channels is
-seeking and raises no reads. About 57 cycles is the most a channel read
-can wait here, and 53 were seen. A seek fetch waits for the four wrap
-reads of the lane's two running channels, about 52 cycles at ten cycles a
-grant. The sweep saw 38 at three of its twelve offsets (from 80 cycles
-before the wrap to the wrap) and never more, so there the grants also came
-faster than the bound allows for.
+running channels queue six code reads in all, five ahead of the last one,
+and a seek fetch can only be ahead of them when one of the three channels
+is seeking and raises no reads. About 57 cycles is the most a channel read
+can wait here (six grants ten cycles apart and the data, less the five
+cycles between the first read and the last), and 53 were seen. A seek
+fetch waits for six reads, at most about 62 cycles at ten cycles a grant,
+and 54 were seen at three of the nine offsets (between 120 and 20 cycles
+before the wrap). Restarts at plain code wraps, where the running channels raise
+no overlay reads, gave at most 38 cycles in an earlier form of the test.
 
 BOC tracking and the side-peak monitor (``test_top_boc``, ``test_top_boc_long``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -162,8 +162,9 @@ def compare_runs(top, channel, runs):
 async def every_requester_at_once(tb):
     """All 24 channels on one 97-chip memory code (32 x 3 + 1) with a 65-bit memory overlay, one start tick
     and one code word of 0.97 chip steps a sample, so every channel leaves a word on the same sample and, at
-    the code wrap, raises two reads one sample apart. The eight slot-2 channels are restarted together twelve
-    times, in lockstep with the others, so every lane's seek engine fetches while its other channels wrap.
+    the code wrap, raises two reads one sample apart. The eight slot-2 channels are restarted together nine
+    times, in lockstep with the others, at wraps where the overlay enters a new word too, so every lane's seek
+    engine fetches while its other channels raise code and overlay reads.
     Two memory-code jobs read through their wraps beside them and MEM_DATA reads and loads run back to back.
 
     Every dump, loop word, job report and job dump equals the model, every word read back is the one loaded,
@@ -192,7 +193,7 @@ async def every_requester_at_once(tb):
     signal = trksig.memory_code(chips, boc_k=0, overlay=overlay, chip_rate=STEPS * rate_hz, cn0_dbhz=58.0,
                                 doppler=rng.uniform(-2000, 2000), code_phase=rng.uniform(0, LENGTH),
                                 carrier_phase=rng.random())
-    samples = 29_000
+    samples = 44_000
     await top.play([signal], [], samples, rng)
 
     # every page first, then one set of command words and 24 starts back to back
@@ -247,13 +248,20 @@ async def every_requester_at_once(tb):
     await top.env.cycles(6_000)
     await read_and_clear_waits(top, "steady, a job and MEM_DATA", seen)
 
-    # restarts of the slot-2 channels around twelve code wraps of the others, at offsets from the wrap
+    # Restarts of the slot-2 channels at code wraps where the overlay also enters a new word. There the
+    # lane's two running channels raise two code reads each and then an overlay read, and a seek fetch
+    # waits for all six.
     runs = {c: [watched[c]] for c in held}
-    offsets = tuple(range(-160, 80, 20))
-    wraps = wrap_ticks(start, top.now_tick() + 1_200, top.now_tick() + 1_200 + 1_000 * len(offsets))
+    offsets = tuple(range(-120, 60, 20))
+    wraps = []
+    for wrap in wrap_ticks(start, top.now_tick() + 1_200, top.now_tick() + 1_200 + 4_000 * len(offsets)):
+        new_word = (period + position(start, wrap - start.tick)[2]) % OVERLAY_BITS % 32 == 0
+        if new_word and (not wraps or wrap - wraps[-1] >= 1_000):
+            wraps.append(wrap)
+    assert len(wraps) >= len(offsets) and wraps[len(offsets) - 1] < end - 6_000, "too few overlay word changes"
     await push_job(0xD2, DUMP_BASE + 0x20000)
     for k, offset in enumerate(offsets):
-        wrap = wraps[len(wraps) * k // len(offsets)]
+        wrap = wraps[k]
         await top.wait_tick(wrap - 400)
         stop = trk.Start(tick=(top.now_tick() - 100) % 2**48, chip=0, code_phase=0, carr_phase=0, carr_freq=0,
                          code_freq=0)
