@@ -1430,7 +1430,8 @@ restart and at the end.
 20.46 Msps and hands its peak off into channels whose page fails the start
 checks of the tracking document (Start checks and refusals). The model
 (``trk.refusal`` on the hand-off's code word from ``lpa.handoff``) gives
-the expected reason.
+the expected reason of the memory and subcarrier checks, and the tracking
+document gives reasons 1 and 2.
 
 .. list-table::
    :header-rows: 1
@@ -1454,7 +1455,10 @@ the expected reason.
      - Arbiter bounds at full load (B4), 32q + 1 codes in channels and a
        job
    * - ``handoffs_refused_by_memory_and_subcarrier``
-     - Seven refused hand-offs: ``MEM_RANGE`` one word past word 8,191,
+     - Eight refused hand-offs. A channel in mode 2 with both L2C codes
+       and a memory overlay ends with ``RESULT`` ``MODE`` and reason 2
+       (``BOTH_CODES``), which comes ahead of the memory checks. The others
+       are ``MEM_RANGE`` one word past word 8,191,
        ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
        ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
        8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
@@ -1467,9 +1471,11 @@ the expected reason.
        refusal count. The next hand-off, into the channel refused last with
        its code in the memory's top four words, a 25-bit memory overlay and
        ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
-       2^30 would be refused), is taken, leaves ``REFUSE`` as it was and
-       runs with four dumps equal to the model.
-     - Hand-off refusals 3, 4 and 5, ``RESULT`` 8
+       2^30 would be refused), is taken and leaves ``REFUSE`` as it was.
+       One more hand-off into it while it runs ends with ``BUSY_CH`` and
+       reason 1, keeps the channel running with its generation, and every
+       dump of the run equals the model.
+     - Hand-off refusals 1 to 5, ``RESULT`` 2, 7 and 8
 
 Both modules ran under Verilator with every bound checker, as workers of
 ``make coverage-top`` (``make coverage-top-run-<module>``), seed 1.
@@ -1490,9 +1496,9 @@ Both modules ran under Verilator with every bound checker, as workers of
        stretch and the second during the fifth restart. 2.2 ms of
        simulation in 30 s of CPU time.
    * - ``handoffs_refused_by_memory_and_subcarrier``
-     - Passes. Seven refusals with reasons 3, 3, 4, 4, 4, 4 and 5, then
-       the taken hand-off with four dumps equal. 1.46 ms of simulation in
-       15 s of CPU time.
+     - Passes. Eight refusals with reasons 2, 3, 3, 4, 4, 4, 4 and 5, the
+       taken hand-off, the ``BUSY`` refusal and five dumps equal. 1.66 ms
+       of simulation in 17 s of CPU time.
 
 The APB field reaches its bound. The other fields stay below theirs for
 reasons that follow from the arbiter. Their bounds assume that every one

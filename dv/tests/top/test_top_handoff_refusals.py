@@ -22,7 +22,7 @@ LAST_WORD = boc.MEM_WORDS - 1
 
 
 def cases():
-    """(name, channel, generator fields, CODE_FREQ register) of the refused hand-offs.
+    """(name, channel, generator fields, L2C_SEL, CODE_FREQ register) of the refused hand-offs.
 
     The BOC case's register word would pass a firmware start, so only the hand-off's own code word can
     refuse it.
@@ -30,21 +30,25 @@ def cases():
     memory = boc.memory_fields(LENGTH, CODE_BASE, boc_k=0)
     overlay = dict(memory, ovl_en=1, ovl_mem=1, g2_taps=OVERLAY_BASE, g1_reset=25)
     past = CODE_BASE + 1
-    shift_register = dict(model_cgen.test127_fields(), ovl_en=1, ovl_mem=1, g2_taps=OVERLAY_BASE, g1_reset=25)
+    test127 = model_cgen.test127_fields()
+    shift_register = dict(test127, ovl_en=1, ovl_mem=1, g2_taps=OVERLAY_BASE, g1_reset=25)
+    both = dict(shift_register, gen_mode=2, g2_len=test127.get("g1_len", 7), g2_init=1)
     return [
-        ("MEM_RANGE, code past word 8191", 5, dict(memory, g1_taps=past), 1 << 28),
-        ("MEM_RANGE ahead of BOC_RATE", 9, dict(memory, g1_taps=past, boc_k=15), 1 << 27),
-        ("MEM_OVL outside mode 3", 13, shift_register, 1 << 28),
-        ("MEM_OVL length 0", 17, dict(overlay, g1_reset=0), 1 << 28),
-        ("MEM_OVL length 2049", 21, dict(overlay, g1_reset=2049), 1 << 28),
+        ("BOTH_CODES ahead of MEM_OVL", 11, both, model_cgen.L2C_BOTH, 1 << 28),
+        ("MEM_RANGE, code past word 8191", 5, dict(memory, g1_taps=past), 0, 1 << 28),
+        ("MEM_RANGE ahead of BOC_RATE", 9, dict(memory, g1_taps=past, boc_k=15), 0, 1 << 27),
+        ("MEM_OVL outside mode 3", 13, shift_register, 0, 1 << 28),
+        ("MEM_OVL length 0", 17, dict(overlay, g1_reset=0), 0, 1 << 28),
+        ("MEM_OVL length 2049", 21, dict(overlay, g1_reset=2049), 0, 1 << 28),
         ("MEM_OVL 2048 bits past word 8191", 23, dict(overlay, g2_taps=LAST_WORD + 1 - 2047 // 32, g1_reset=2048),
-         1 << 28),
-        ("BOC_RATE, K 15", 2, dict(memory, boc_k=15), 1 << 27),
+         0, 1 << 28),
+        ("BOC_RATE, K 15", 2, dict(memory, boc_k=15), 0, 1 << 27),
     ]
 
 
-async def program(top, channel, fields, code_freq, memory):
-    config = trk.ChannelConfig(fields=fields, dump_ms=1, epoch_steps=0, spacing_el=64, spacing_v=28, memory=memory)
+async def program(top, channel, fields, code_freq, memory, l2c_sel=0):
+    config = trk.ChannelConfig(fields=fields, l2c_sel=l2c_sel, dump_ms=1, epoch_steps=0, spacing_el=64, spacing_v=28,
+                               memory=memory)
     base = PAGE * channel
     for name, value in config.register_writes(0):
         await top.trk_write(base + TRK_PAGE_OFFSETS[name], value)
@@ -72,8 +76,10 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
     """A PCND job finds a test-code signal on stream A at 20.46 Msps. Hand-offs from its peak into channels
     whose memory or subcarrier settings fail the start checks end with RESULT CH_CONFIG and HO_ERR, leave
     the channel idle with its words and generation, and write the model's REFUSE reason and one more count.
+    A channel set to both L2C codes is refused with MODE and reason BOTH_CODES ahead of its memory overlay.
     The next hand-off, into the last refused channel set up at the memory's top word with BOC_K 9 (which a
-    firmware start with its CODE_FREQ register would refuse), is taken and its dumps equal the model."""
+    firmware start with its CODE_FREQ register would refuse), is taken, and one more into it while it runs
+    is refused as BUSY. The run's dumps equal the model throughout."""
     top = TrackingTop(tb)
     await top.start(rate_b=trksig.RATE_20M)
     rng = np.random.default_rng(seed() * 7 + 71)
@@ -106,9 +112,9 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
 
     problems = []
     refused = []
-    for name, channel, fields, register in cases():
+    for name, channel, fields, l2c_sel, register in cases():
         label = f"{name} (channel {channel})"
-        config = await program(top, channel, fields, register, memory_codes.memory)
+        config = await program(top, channel, fields, register, memory_codes.memory, l2c_sel)
         if name.startswith("BOC_RATE"):
             assert trk.refusal(config, register) == 0, f"{label}: a firmware start would be refused as well"
         before = await channel_state(top, channel)
@@ -117,7 +123,10 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
         words = await top.handoff_words()
         events = await top.lpa_read("IRQ_STATUS")
         model = lpa.handoff(fields_job, report.ref_tick, peak.point, peak.carrier, words["tick"], ratio)
-        expected = trk.refusal(config, model.code_freq)
+        # a channel set to both L2C codes is refused ahead of the memory and subcarrier checks
+        both = fields.get("gen_mode", 0) == 2 and l2c_sel == model_cgen.L2C_BOTH
+        expected = boc.CHANNEL_BOTH_CODES if both else trk.refusal(config, model.code_freq)
+        result = lpa.MODE if both else CH_CONFIG
         assert expected, f"{label}: the model starts this channel"
         refused.append((channel, expected))
 
@@ -127,8 +136,8 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
         loaded = (words["chip"], words["code_phase"], words["code_freq"], words["carr_freq"])
         if loaded != (model.chip, model.code_phase, model.code_freq, model.carr_freq):
             problems.append(f"{label}: hand-off words {loaded}, model {model}")
-        if status & 1 or status >> 4 & 0xF != CH_CONFIG or status >> 8 & 0x1F != channel:
-            problems.append(f"{label}: HO_STATUS {status:#x}, expected RESULT {CH_CONFIG} for channel {channel}")
+        if status & 1 or status >> 4 & 0xF != result or status >> 8 & 0x1F != channel:
+            problems.append(f"{label}: HO_STATUS {status:#x}, expected RESULT {result} for channel {channel}")
         if not events & LPA_IRQ_HO_ERR or events & LPA_IRQ_HO_DONE:
             problems.append(f"{label}: IRQ_STATUS {events:#x}, expected HO_ERR alone")
         if after["refuse"] & 0xF != expected:
@@ -146,7 +155,7 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
         if (await top.trk_read(TRK_DUMP_READY)) >> channel & 1:
             problems.append(f"{label}: a dump is ready")
     top.check_problems(problems, "problems")
-    top.env.log.info(f"{len(refused)} hand-offs refused with CH_CONFIG, (channel, REFUSE reason): {refused}")
+    top.env.log.info(f"{len(refused)} hand-offs refused, (channel, REFUSE reason): {refused}")
 
     # the next hand-off, into the channel refused last, at the limits the refusals stepped past
     channel = refused[-1][0]
@@ -169,15 +178,32 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
     new.words = [(new.start.tick, new.start.carr_freq, new.start.code_freq)]
     top.watched[channel] = new
     period = round(LENGTH / codes.CA_CHIP_RATE * trksig.TICK_HZ)
-    until = got["tick"] + 5 * period
+    until = got["tick"] + 6 * period
     assert until < top.t0 + samples - 1000, "the play ends before the dumps of the new run"
-    await top.follow([channel], until, loops=False)
+    await top.follow([channel], got["tick"] + 2 * period, loops=False)
     after = await channel_state(top, channel)
     assert after["refuse"] == before["refuse"], \
         f"REFUSE {before['refuse']:#x} to {after['refuse']:#x} on a taken hand-off"
     assert not after["status"] & STATUS_REFUSED, f"STATUS {after['status']:#x}"
-    assert len(new.dumps) >= 4, f"{len(new.dumps)} dumps"
+
+    # a hand-off into the running channel is refused as BUSY and leaves the run as it was
+    before = after
+    await clear_events(top, channel)
+    status = await top.handoff(channel)
+    events = await top.lpa_read("IRQ_STATUS")
+    after = await channel_state(top, channel)
+    assert status >> 4 & 0xF == lpa.BUSY_CH and status >> 8 & 0x1F == channel, f"HO_STATUS {status:#x}"
+    assert events & LPA_IRQ_HO_ERR and not events & LPA_IRQ_HO_DONE, f"IRQ_STATUS {events:#x}"
+    count = (before["refuse"] >> 8 & 0xFF) + 1
+    assert after["refuse"] & 0xF == boc.CHANNEL_BUSY and after["refuse"] >> 8 & 0xFF == count, \
+        f"REFUSE {before['refuse']:#x} to {after['refuse']:#x}"
+    assert after["running"] and after["status"] & STATUS_REFUSED, f"STATUS {after['status']:#x}"
+    assert after["status"] >> 12 & 0xF == new.gen, f"generation {after['status'] >> 12 & 0xF}, run {new.gen}"
+    await top.follow([channel], until, loops=False)
+
+    assert len(new.dumps) >= 5, f"{len(new.dumps)} dumps"
     top.check_problems(top.compare_dumps(new, top.model_run(new).dumps))
     running = await top.trk_read(TRK_RUNNING)
     assert running == 1 << channel, f"RUNNING {running:#x}, only channel {channel} was handed off"
-    top.env.log.info(f"hand-off into channel {channel} taken, {len(new.dumps)} dumps equal the model")
+    top.env.log.info(f"hand-off into channel {channel} taken, a second one refused as BUSY, {len(new.dumps)} dumps "
+                     "equal the model")
