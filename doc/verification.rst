@@ -1478,7 +1478,11 @@ document gives reasons 1 and 2.
      - Hand-off refusals 1 to 5, ``RESULT`` 2, 7 and 8
 
 Both modules ran under Verilator with every bound checker, as workers of
-``make coverage-top`` (``make coverage-top-run-<module>``), seed 1.
+``make coverage-top`` (``make coverage-top-run-<module>``), seed 1, and
+passed with the figures below. They also passed in the simulator with
+``make test-top-memcode-load`` (55 s of CPU time) and ``make
+test-top-handoff-refusals`` (30 s), with the same ``MEM_WAIT`` and
+``MEM_DATA`` figures.
 
 .. list-table::
    :header-rows: 1
@@ -1505,7 +1509,8 @@ reasons that follow from the arbiter. Their bounds assume that every one
 of the ten requesters asks in every cycle, but the acquisition generator
 has a read out only around its word changes and the APB port is idle in
 the setup cycle of each access, so in the collisions a lane is granted
-every eight or nine cycles instead of ten. The acquisition's 21 cycles
+about every nine cycles instead of ten (53 cycles for the sixth read of a
+lane). The acquisition's 21 cycles
 are one short of the 22 that the code generator document derives for a
 read behind another of its own, and the bound of 24 keeps two cycles
 more. The lane channel bound counts six reads ahead of a read, but three
