@@ -263,11 +263,11 @@ async def every_requester_at_once(tb):
     for k, offset in enumerate(offsets):
         wrap = wraps[k]
         await top.wait_tick(wrap - 400)
-        stop = trk.Start(tick=(top.now_tick() - 100) % 2**48, chip=0, code_phase=0, carr_phase=0, carr_freq=0,
-                         code_freq=0)
+        # a stop tick already passed stops the channel at its next sample
+        stop_tick = (top.now_tick() - 100) % 2**48
         traffic.paused = True
-        await top.trk_write(TRK_CMD_TICK_LO, stop.tick & 0xFFFFFFFF)
-        await top.trk_write(TRK_CMD_TICK_HI, stop.tick >> 32)
+        await top.trk_write(TRK_CMD_TICK_LO, stop_tick & 0xFFFFFFFF)
+        await top.trk_write(TRK_CMD_TICK_HI, stop_tick >> 32)
         for channel in held:
             await top.trk_write(TRK_CMD, channel | OP_STOP << 8)
         again = wrap + 300
@@ -328,7 +328,7 @@ async def every_requester_at_once(tb):
     highest = [max(w[k] for w in seen.values()) for k in range(4)]
     top.env.log.info("highest MEM_WAIT: %s, bounds %s", dict(zip(top_memcode.WAIT_FIELDS, highest)),
                      dict(zip(top_memcode.WAIT_FIELDS, top_memcode.WAIT_BOUNDS)))
-    for phase, waits in seen.items():
+    for waits in seen.values():
         top_memcode.check_waits(waits)
     assert all(highest), f"a requester class saw no wait: {highest}"
 
