@@ -1365,7 +1365,10 @@ give the model generation 2, as ``test_top_boc`` does. Nothing else
 differed, since with the fix every dump equals the model. The APB check
 of the two memory traffic tests also allowed only 11 wait states on
 ``MEM_DATA``, while the code generator registers give 13 cycles from the
-request, that is 12 wait states. It now allows 12.
+request, which the check took as 12 wait states. It allowed 12 until the
+load test (``test_top_memcode_load``) saw 15. The control document's
+register access table charges d + 2 wait states for a unit answer after d
+cycles, so 13 cycles allow 15, and the check now allows 15.
 
 With both fixes all five tests pass in all three runs, with the same
 figures.
@@ -1400,6 +1403,139 @@ Note that these waits are far below the bounds. The channels step 0.2 to
 hundred cycles, and the 24 seeks ran on an idle memory. The test shows the
 bounds at this load only, and the bound checkers assert them at every
 access of every run.
+
+Code memory under load and refused hand-offs (``test_top_memcode_load``, ``test_top_handoff_refusals``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_top_memcode_load`` makes the code memory's requesters collide on
+purpose. All 24 channels track one 97-chip memory code (32 × 3 + 1) with a
+65-bit memory overlay, with the same code word (0.97 chip steps a sample)
+and the same start words and tick. Every channel therefore leaves a word
+on the same sample, the three channels of a lane raise their reads in
+three consecutive cycles, and at the code wrap each channel raises two
+reads one sample apart (it enters the one-chip last word and then word 0).
+Every lane then holds six reads at once, which is the most that three
+running channels can queue. The bench writes the start words once and the
+24 ``START`` commands back to back, so the lanes' seek engines also run
+together.
+
+The slot-2 channels (one per lane) are held under ``OVERRIDE`` and are
+stopped and restarted together nine times. The restart words put them
+back in lockstep with the others. Each restart falls on a code wrap at
+which the overlay also enters a new word (overlay periods 0, 32 and 64),
+so the lane's two running channels raise two code reads each and, once
+those are back, an overlay read each. A seek fetch raised at the start of
+that burst waits for all six, which is the pattern that makes it wait
+longest. The restarts sweep the ``START`` commands from 120 cycles before
+the wrap to 40 cycles after it in steps of 20 cycles, because the bench
+knows the wrap only to within the front end's latency. The other 16 channels run their carrier loops with
+the code loop gains at zero, so their code words stay exact and they keep
+in lockstep too. Two memory-code jobs run beside them, each on a 97-chip
+code with 42 periods in a 4,096-point code block (0.995 chip steps a
+point), so the acquisition generator reads every 32 points and twice in a
+row at each of its 42 wraps. A bench task reads the 11 code words back to
+back through ``MEM_DATA`` and loads eight free words, over and over, from
+the channel start to the last restart. ``MEM_WAIT`` is read and cleared
+after the 24 starts, after a steady stretch with the first job, after each
+restart and at the end.
+
+``test_top_handoff_refusals`` takes a report of a PCND job on stream A at
+20.46 Msps and hands its peak off into channels whose page fails the start
+checks of the tracking document (Start checks and refusals). The model
+(``trk.refusal`` on the hand-off's code word from ``lpa.handoff``) gives
+the expected reason of the memory and subcarrier checks, and the tracking
+document gives reasons 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``every_requester_at_once``
+     - All 24 channels, nine restarts, two jobs and the ``MEM_DATA``
+       task as above. Every dump of every run and every loop word equal
+       the model chain (restarted runs are told apart by generation and
+       tick), both job reports and grid dumps equal the model, every word
+       read back is the word loaded, every ``MEM_WAIT`` reading is within
+       24, 72, 72 and 11 cycles and every field is nonzero somewhere, and
+       every ``MEM_DATA`` answer takes at most 15 wait states (the unit
+       answers within 13 cycles of the register bus request, and the APB
+       side adds two to every unit answer, as the control unit document
+       gives under Register access). A read of the code generator's
+       ``STATUS`` must take 3 wait states, which anchors that sum.
+     - Arbiter bounds at full load (B4), 32q + 1 codes in channels and a
+       job
+   * - ``handoffs_refused_by_memory_and_subcarrier``
+     - Eight refused hand-offs. A channel in mode 2 with both L2C codes
+       and a memory overlay ends with ``RESULT`` ``MODE`` and reason 2
+       (``BOTH_CODES``), which comes ahead of the memory checks. The others
+       are ``MEM_RANGE`` one word past word 8,191,
+       ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
+       ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
+       8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
+       that a firmware start would pass. Each ends with ``RESULT``
+       ``CH_CONFIG`` for the right channel, ``HO_ERR`` without
+       ``HO_DONE``, hand-off words equal to the model, and past the start
+       tick the channel is ``IDLE``, not running, without a dump, with its
+       generation and frequency words, ``REFUSED`` in its status and the
+       unit's interrupt status, the model's ``REFUSE`` reason and one more
+       refusal count. The next hand-off, into the channel refused last with
+       its code in the memory's top four words, a 25-bit memory overlay and
+       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
+       2^30 would be refused), is taken and leaves ``REFUSE`` as it was.
+       One more hand-off into it while it runs ends with ``BUSY_CH`` and
+       reason 1, keeps the channel running with its generation, and every
+       dump of the run equals the model.
+     - Hand-off refusals 1 to 5, ``RESULT`` 2, 7 and 8
+
+Both modules ran under Verilator with every bound checker, as workers of
+``make coverage-top`` (``make coverage-top-run-<module>``), seed 1, and
+passed with the figures below. They also passed in the simulator with
+``make test-top-memcode-load`` (55 s of CPU time) and ``make
+test-top-handoff-refusals`` (30 s), with the same ``MEM_WAIT`` and
+``MEM_DATA`` figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Outcome
+   * - ``every_requester_at_once``
+     - Passes. 304 dumps and 304 loop words of the 16 looped channels, 104
+       dumps of the ten runs of the restarted channels, both jobs and
+       1,024 loaded words equal. Highest ``MEM_WAIT`` 21, 53, 54 and 11
+       cycles (acquisition, lane channel reads, seek fetches, APB) against
+       bounds of 24, 72, 72 and 11. The longest of 4,978 ``MEM_DATA``
+       answers took 15 wait states. The first job read during the steady
+       stretch and the second during the fifth restart. 2.2 ms of
+       simulation in 30 s of CPU time.
+   * - ``handoffs_refused_by_memory_and_subcarrier``
+     - Passes. Eight refusals with reasons 2, 3, 3, 4, 4, 4, 4 and 5, the
+       taken hand-off, the ``BUSY`` refusal and five dumps equal. 1.66 ms
+       of simulation in 17 s of CPU time.
+
+The APB field reaches its bound. The other fields stay below theirs for
+reasons that follow from the arbiter. Their bounds assume that every one
+of the ten requesters asks in every cycle, but the acquisition generator
+has a read out only around its word changes and the APB port is idle in
+the setup cycle of each access, so in the collisions a lane is granted
+about every nine cycles instead of ten (53 cycles for the sixth read of a
+lane). The acquisition's 21 cycles
+are one short of the 22 that the code generator document derives for a
+read behind another of its own, and the bound of 24 keeps two cycles
+more. The lane channel bound counts six reads ahead of a read, but three
+running channels queue six code reads in all, five ahead of the last one,
+and a seek fetch can only be ahead of them when one of the three channels
+is seeking and raises no reads. About 57 cycles is the most a channel read
+can wait here (six grants ten cycles apart and the data, less the five
+cycles between the first read and the last), and 53 were seen. A seek
+fetch waits for six reads, at most about 62 cycles at ten cycles a grant,
+and 54 were seen at three of the nine offsets (between 120 and 20 cycles
+before the wrap). Restarts at plain code wraps, where the running channels raise
+no overlay reads, gave at most 38 cycles in an earlier form of the test.
 
 BOC tracking and the side-peak monitor (``test_top_boc``, ``test_top_boc_long``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

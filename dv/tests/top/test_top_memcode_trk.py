@@ -209,8 +209,8 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     waits = await top_memcode.read_waits(top.env)
     top.env.log.info("MEM_WAIT: %s; longest MEM_DATA answer %d wait states", dict(zip(top_memcode.WAIT_FIELDS, waits)),
                      max(apb_waits))
-    # MEM_DATA is answered within 13 cycles of the request, so at most 12 wait states
-    assert max(apb_waits) <= 12, f"MEM_DATA answered after {max(apb_waits)} wait states"
+    # MEM_DATA is answered within 13 cycles, and a unit answer after d cycles costs d + 2 wait states
+    assert max(apb_waits) <= 15, f"MEM_DATA answered after {max(apb_waits)} wait states"
     return waits
 
 
