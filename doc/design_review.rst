@@ -306,8 +306,11 @@ rows below give each failing case and the test or run that covers it.
        steps. Memory codes are refused above one chip step per point. The
        worst wait per requester is stated (:doc:`boc`, Code memory access)
        and asserted.
-     - ``test_top_memcode_trk.all_channels_in_memory_mode`` (``MEM_WAIT``
-       against the bounds), ``mem_codes`` of ``make test-cgen`` (a
+     - ``test_top_memcode_load.every_requester_at_once`` (all 24 channels
+       crossing a word on one sample, lockstep seeks, two memory-code jobs
+       and back-to-back APB traffic, ``MEM_WAIT`` against the bounds),
+       ``test_top_memcode_trk.all_channels_in_memory_mode``,
+       ``mem_codes`` of ``make test-cgen`` (a
        97-chip code, 32 × 3 + 1), ``test_top_memcode.memory_push_refusals``,
        ``test_top_memcode_trk.channel_start_refusals``, the arbiter proof
        ``cgen_arb`` of ``make formal``, the code memory checker
