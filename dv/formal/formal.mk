@@ -12,18 +12,22 @@ SNAP_JOBS  := $(foreach rate,$(SNAP_RATES),$(foreach part,$(SNAP_PARTS),snap_rep
 FORMAL_JOBS  := $(SNAP_JOBS) \
                 ctl_order:prove ctl_order:abort_wait ctl_order:reach_report ctl_order:reach_flight \
                 lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover \
-                cgen_arb:prove
+                cgen_arb:prove \
+                trk_jump:prove trk_jump:cover lpa_spm:prove lpa_spm:judge lpa_spm:cover
 # progress within a bound: the control unit's report, dispatch and queue
-# wait, and each chain unit's abort and done
+# wait, each chain unit's abort and done, and the length of a code jump
 FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \
                 cgen_prog:abort wipe_prog:abort fft_prog:abort det_prog:abort pk_prog:abort \
-                gpc_prog:abort gpc_prog:follow
+                gpc_prog:abort gpc_prog:follow trk_jump:progress
 FORMAL_JOBS += $(FORMAL_PROGRESS_JOBS)
 # by hand: the replay covers at 4.092 and 2.046 Msps, 8.5 minutes of processor time each
 FORMAL_HAND_JOBS := snap_replay:cover_4m snap_replay:cover_2m
 # by hand: the done bounds of det and the smallest GPCDD job, which gave no answer,
 # and of pk, proved once in 5 minutes but not on every ordering of the model
 FORMAL_HAND_JOBS += gpc_prog:done pk_prog:done det_prog:done
+# by hand, and failing: a monitor waiting for its jump ignores the dump that
+# follows a dropped JUMP dump (see the formal proofs document, Side-peak monitor)
+FORMAL_HAND_JOBS += lpa_spm:lost_wait
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
 # A reach job asserts that its witness trace cannot happen, so it must fail
