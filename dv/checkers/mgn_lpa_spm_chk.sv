@@ -22,7 +22,11 @@ module mgn_lpa_spm_chk (
     input logic        lpa_jump_valid,
     input logic [ 4:0] lpa_jump_ch,
     input logic [ 3:0] lpa_jump_gen,
-    input logic        event_side_peak
+    input logic        lpa_jump_dir,
+    input logic        event_side_peak,
+    input logic        head_jump,
+    input logic [23:0] await_q,
+    input logic [239:0] status_spm
 );
 
   localparam logic [2:0] Idle = 3'd0;
@@ -30,6 +34,7 @@ module mgn_lpa_spm_chk (
   localparam logic [2:0] Compare = 3'd5;
   localparam logic [36:0] SumMax = 37'd136902082560;
   localparam int unsigned RequestCycles = 25;
+  localparam logic [7:0] HoldCycles = 8'd20;
 
   // generation moves of each channel since its counted dump left the queue
   logic [23:0] gen_moved_q;
@@ -112,6 +117,77 @@ module mgn_lpa_spm_chk (
   assert property (lpa_jump_valid |=> !lpa_jump_valid)
   else $error("mgn_lpa_spm: jump request longer than one cycle");
 
+  // cycles and requests since the last counted dump
+  logic [7:0] since_pop_q;
+  logic [1:0] requests_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pop_q <= '0;
+      requests_q  <= '0;
+    end else if (head_pop && head_counts) begin
+      since_pop_q <= 8'd1;
+      requests_q  <= 2'd0;
+    end else begin
+      if (since_pop_q != 8'hFF) since_pop_q <= since_pop_q + 8'd1;
+      if (lpa_jump_valid && requests_q != 2'd3) requests_q <= requests_q + 2'd1;
+    end
+  end
+
+  // The engine waits while the monitor is busy, so the hold must end in time.
+  hold_bounded :
+  assert property (state != Idle |-> since_pop_q <= HoldCycles)
+  else $error("mgn_lpa_spm: busy %0d cycles after its dump, above %0d", since_pop_q, HoldCycles);
+
+  request_on_time :
+  assert property (lpa_jump_valid |-> since_pop_q == HoldCycles)
+  else $error("mgn_lpa_spm: jump request %0d cycles after its dump", since_pop_q);
+
+  one_request_per_window :
+  assert property (requests_q <= 2'd1)
+  else $error("mgn_lpa_spm: two jump requests for one window end");
+
+  // Channels waiting for their jump, kept here from the requests and the
+  // dumps that leave the queue.
+  logic [23:0] waiting_q;
+  logic [23:0][3:0] wait_gen_q;
+  logic [23:0][7:0] events_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q  <= '0;
+      wait_gen_q <= '0;
+      events_q   <= '0;
+    end else begin
+      if (head_pop && (head_jump || head_gen != wait_gen_q[head_ch])) waiting_q[head_ch] <= 1'b0;
+      if (lpa_jump_valid) begin
+        waiting_q[lpa_jump_ch]  <= 1'b1;
+        wait_gen_q[lpa_jump_ch] <= lpa_jump_gen;
+      end
+      if (event_side_peak && events_q[ch] != 8'hFF) events_q[ch] <= events_q[ch] + 8'd1;
+    end
+  end
+
+  no_judgement_while_waiting :
+  assert property (head_pop && head_counts |-> !(waiting_q[head_ch] && !head_jump &&
+                                                 head_gen == wait_gen_q[head_ch]))
+  else $error("mgn_lpa_spm: dump of channel %0d counted while it waits for its jump", head_ch);
+
+  wait_matches_requests :
+  assert property (await_q == (waiting_q | (lpa_jump_valid ? (24'd1 << lpa_jump_ch) : 24'd0)))
+  else $error("mgn_lpa_spm: waiting channels %06h, expected %06h", await_q, waiting_q);
+
+  // SPM_STATUS against the events and requests
+  status_counts_events :
+  assert property (status_spm[ch*10+:8] == ((event_side_peak && events_q[ch] != 8'hFF) ?
+                                             events_q[ch] + 8'd1 : events_q[ch]))
+  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d counts %0d events", ch, status_spm[ch*10+:8]);
+
+  status_direction_of_request :
+  assert property (lpa_jump_valid |-> status_spm[lpa_jump_ch*10+8] == lpa_jump_dir &&
+                                      !status_spm[lpa_jump_ch*10+9])
+  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d differs from its request", lpa_jump_ch);
+
   cover_jump :
   cover property (lpa_jump_valid);
 
@@ -142,5 +218,9 @@ bind mgn_lpa_spm mgn_lpa_spm_chk u_mgn_lpa_spm_chk (
     .lpa_jump_valid (lpa_jump_valid),
     .lpa_jump_ch    (lpa_jump_ch),
     .lpa_jump_gen   (lpa_jump_gen),
-    .event_side_peak(event_side_peak)
+    .lpa_jump_dir   (lpa_jump_dir),
+    .event_side_peak(event_side_peak),
+    .head_jump      (head_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP]),
+    .await_q        (spm_await_q),
+    .status_spm     (status_spm)
 );

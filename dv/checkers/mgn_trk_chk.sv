@@ -192,7 +192,13 @@ module mgn_trk_lane_chk (
     input logic        refused_valid,
     input logic [ 1:0] refused_slot,
     input logic        jump_refused,
-    input logic [ 1:0] jump_slot
+    input logic [ 1:0] jump_slot,
+    input logic [ 2:0] jump_busy,
+    input logic        s0_slewed,
+    input logic        s0_new_dump,
+    input logic        s0_window,
+    input logic        s0_close,
+    input logic        s0_jump_flag
 );
 
   localparam logic [1:0] RUN = 2'd3;
@@ -231,6 +237,30 @@ module mgn_trk_lane_chk (
   seek_for_seeking_channel :
   assert property (seek_busy |-> state[seek_slot*2+:2] == 2'd1)
   else $error("mgn_trk_lane: seek engine busy for slot %0d, which is not seeking", seek_slot);
+
+  // a jump is pending or under way only while its channel runs
+  jump_only_in_run :
+  assert property ((jump_busy[0] -> state[1:0] == RUN) && (jump_busy[1] -> state[3:2] == RUN) &&
+                   (jump_busy[2] -> state[5:4] == RUN))
+  else $error("mgn_trk_lane: code jump on a channel that does not run");
+
+  // slewed samples summed into the open dump of each slot
+  logic [2:0] dump_slewed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dump_slewed <= '0;
+    end else begin
+      if (s0_take && s0_new_dump) dump_slewed[lane_slot] <= s0_slewed;
+      else if (s0_take && s0_window && s0_slewed) dump_slewed[lane_slot] <= 1'b1;
+      if (start_valid) dump_slewed[start_slot] <= 1'b0;
+    end
+  end
+
+  dump_flag_iff_slewed :
+  assert property (s0_take && s0_close |-> s0_jump_flag == dump_slewed[lane_slot])
+  else $error("mgn_trk_lane: slot %0d dump JUMP flag %0d, slewed samples %0d", lane_slot,
+              s0_jump_flag, dump_slewed[lane_slot]);
 
   // NCO phases move only with a sample of their own channel or a start
   // The phases are indexed out of module-level arrays because Verilator takes
@@ -369,7 +399,13 @@ bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
     .refused_valid(refused_valid),
     .refused_slot (refused_slot),
     .jump_refused (jump_refused),
-    .jump_slot    (jump_slot)
+    .jump_slot    (jump_slot),
+    .jump_busy    (u_jump.pend_q | u_jump.active_q),
+    .s0_slewed    (s0_slewed),
+    .s0_new_dump  (s0_new_dump),
+    .s0_window    (s0_window),
+    .s0_close     (s0_close),
+    .s0_jump_flag (s0_meta[TRK_META_FLAGS_LSB+TRK_FLAG_JUMP])
 );
 
 module mgn_trk_jump_chk (
@@ -385,7 +421,15 @@ module mgn_trk_jump_chk (
     input logic [31:0] step_code_freq,
     input logic [32:0] step_slice,
     input logic [32:0] step_rest_next,
-    input logic [33:0] step_sum
+    input logic [33:0] step_sum,
+    input logic [32:0] step_headroom,
+    input logic        req_ok,
+    input logic        req_refused,
+    input logic [ 1:0] req_slot,
+    input logic [ 2:0] cancel,
+    input logic [ 2:0] pend,
+    input logic [ 2:0] active,
+    input logic [ 2:0] dir
 );
 
   default clocking @(posedge clk);
@@ -435,6 +479,72 @@ module mgn_trk_jump_chk (
   assert property (step_take |-> step_sum < (34'd1 << 33))
   else $error("mgn_trk_jump: code step of %0d", step_sum);
 
+  // Per slot: cycles since the request was taken, samples of the jump so
+  // far, its half-period, and whether a slice was cut below 2^27 by CODE_FREQ.
+  logic [2:0][2:0] age;
+  logic [2:0][5:0] samples;
+  logic [2:0][33:0] target;
+  logic [2:0] cut;
+
+  wire [33:0] step_target = step_start ? half_period(step_boc_k) : target[step_slot];
+  wire [5:0] step_samples = (step_start ? 6'd0 : samples[step_slot]) + 6'd1;
+  wire step_cut = (step_start ? 1'b0 : cut[step_slot]) || step_headroom < SLEW_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age     <= '0;
+      samples <= '0;
+      target  <= '0;
+      cut     <= '0;
+    end else begin
+      for (int slot = 0; slot < 3; slot++) begin
+        if (age[slot] != 3'd7) age[slot] <= age[slot] + 3'd1;
+      end
+      if (req_ok) age[req_slot] <= 3'd1;
+      if (step_on) begin
+        samples[step_slot] <= step_samples;
+        target[step_slot]  <= step_target;
+        cut[step_slot]     <= step_cut;
+      end
+    end
+  end
+
+  one_jump_per_channel :
+  assert property ((pend & active) == 3'b000)
+  else $error("mgn_trk_jump: a jump pending and one under way on one channel");
+
+  jump_begins_after_delay :
+  assert property (step_start |-> age[step_slot] >= 3'd4)
+  else $error("mgn_trk_jump: slot %0d jump began %0d cycles after its request", step_slot,
+              age[step_slot]);
+
+  jump_begins_at_first_sample :
+  assert property (step_take && pend[step_slot] && age[step_slot] >= 3'd4 |-> step_start)
+  else $error("mgn_trk_jump: slot %0d took a sample without beginning its jump", step_slot);
+
+  // A jump of full slices takes ceil(J / 2^27) samples, 16 for BOC(1,1).
+  jump_samples_bounded :
+  assert property (step_on && !step_cut |->
+                   step_samples <= 6'((step_target + 34'h0_07FF_FFFF) >> 27) &&
+                   (step_rest_next == 33'd0) == (step_samples == 6'((step_target + 34'h0_07FF_FFFF) >> 27)))
+  else $error("mgn_trk_jump: slot %0d jump at sample %0d of a half-period %0d", step_slot,
+              step_samples, step_target);
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < 3; ch = ch + 1) begin : g_ch
+      cancel_before_begin :
+      assert property (cancel[ch] && pend[ch] && !(step_start && step_slot == ch) |=>
+                       !pend[ch] && !active[ch])
+      else $error("mgn_trk_jump: slot %0d jump survived its cancel", ch);
+
+      refused_changes_nothing :
+      assert property (req_refused && req_slot == ch |=> dir[ch] == $past(dir[ch]) &&
+                       (!pend[ch] || $past(pend[ch])))
+      else $error("mgn_trk_jump: slot %0d refused request changed the jump", ch);
+    end
+  endgenerate
+
   step_matches_words :
   assert property (step_take |-> step_sum == (step_late ?
       {2'd0, step_code} + {2'd0, step_code_freq} - {1'd0, step_slice} :
@@ -456,5 +566,13 @@ bind mgn_trk_jump mgn_trk_jump_chk u_mgn_trk_jump_chk (
     .step_code_freq(step_code_freq),
     .step_slice    (step_slice),
     .step_rest_next(step_rest_next),
-    .step_sum      (step_sum)
+    .step_sum      (step_sum),
+    .step_headroom (step_headroom),
+    .req_ok        (req_ok),
+    .req_refused   (req_refused),
+    .req_slot      (req_slot),
+    .cancel        (cancel),
+    .pend          (pend_q),
+    .active        (active_q),
+    .dir           (dir_q)
 );
