@@ -16,6 +16,14 @@ reaches rarely:
   in order and with the right lost mark,
 * the loop-assist engine makes at most one NCO update per dump, for the
   dump's own channel and generation,
+* a code jump begins only where its rule allows, moves the code phase by
+  exactly one half-period in slices of the stated size, flags each dump
+  that holds a slewed sample and never writes ``CODE_FREQ``, and a refused
+  request changes nothing,
+* the side-peak monitor ignores the dumps of a channel that waits for its
+  jump, sends at most one request per window end, toward the winning side
+  and never under override, keeps ``SPM_STATUS`` with its events, and
+  holds the engine for at most 20 cycles per dump,
 * a finished run gets its report, and a queued job its start, within a
   fixed number of cycles when the slave answers in time, and every chain
   unit goes idle within a few cycles of an abort.
@@ -132,6 +140,52 @@ so ``make -j4 formal`` runs them side by side.
      - 24 cycles
      - reached at cycles 20 and 2
      - 145 s
+   * - ``trk_jump:prove``
+     - Code jump order, length, begin, ``JUMP_TICK``, dump flag and
+       ``CODE_FREQ`` (18 assertions, 7 helpers)
+     - smtbmc, Bitwuzla
+     - k-induction, k = 3
+     - proved
+     - 57 s (56 s)
+   * - ``trk_jump:progress``
+     - A jump of whole slices ends at its ceil(J / 2^27)-th sample
+     - smtbmc, Bitwuzla
+     - k-induction, k = 3
+     - proved
+     - 6 s (4 s)
+   * - ``trk_jump:cover``
+     - A jump toward VE ends, a jump is cancelled, a request is refused
+       during a jump, a dump carries the ``JUMP`` flag
+     - smtbmc, Bitwuzla
+     - 30 cycles
+     - reached at cycles 15, 7, 5 and 12
+     - 8 s (6 s)
+   * - ``lpa_spm:prove``
+     - Side-peak monitor counting, wait, requests, ``SPM_STATUS`` and hold
+       (11 assertions, 12 helpers)
+     - smtbmc, Bitwuzla
+     - k-induction, k = 3
+     - proved
+     - 3 s (2 s)
+   * - ``lpa_spm:cover``
+     - A request, an event under override, a dump ignored while its
+       channel waits
+     - smtbmc, Bitwuzla
+     - 24 cycles
+     - reached at cycles 22, 22 and 23
+     - 70 s (68 s)
+   * - ``lpa_spm:judge`` (by hand)
+     - The window-end decision against the margin rule
+     - smtbmc, Bitwuzla
+     - k-induction, k = 2
+     - no answer
+     - stopped after 15 min
+   * - ``lpa_spm:lost_wait`` (by hand)
+     - A waiting monitor ends its wait at a dump with the lost mark
+     - smtbmc, Bitwuzla
+     - 30 cycles
+     - fails at step 23 (a fault)
+     - 70 s (68 s)
 
 Times are wall clock from single runs on the shared 8-core machine while
 its load average stood between 25 and 35 (about 22 for the snapshot jobs,
@@ -788,6 +842,241 @@ state within 300 cycles of each pop), because a bounded search over the
 sequence with its CORDIC and divider waits would have to run to several
 hundred cycles.
 
+Code jump
+---------
+
+Harness
+~~~~~~~
+
+``mgn_trk_jump_formal`` takes the smallest piece of a lane that holds the
+jump rules: ``mgn_trk_jump`` with the lane's page words (``mgn_trk_page``,
+which holds ``CODE_FREQ``, ``REFUSE`` and ``JUMP_TICK``) and its epoch and
+dump logic (``mgn_trk_epoch``, which sets the ``JUMP`` flag). The jump
+unit reads ``CODE_FREQ`` of the slot from the page, as in the lane. The
+rest of the lane is replaced by a small model in the harness: the slot
+turn (0, 1, 2 from reset), a state per channel, the generations and the
+lane's wiring of ``cancel`` (a start, or a stop of a channel that is not
+idle) and ``clear`` (a channel leaving for ``IDLE`` in its slot cycle).
+The model keeps the lane's rules and leaves every choice within them free:
+
+* a start reaches only an idle channel, and a stop arms the channel,
+* a channel changes state only in its own slot cycle, from ``SEEK`` to any
+  state, from ``ARMED`` to ``RUN``, and to ``IDLE`` from ``ARMED`` or
+  ``RUN`` only after a stop,
+* a channel takes a sample only into ``RUN``, and in ``RUN`` takes one or
+  not in any slot cycle,
+* generations move with a start, a taken stop and a free bump (an
+  ``OVERRIDE`` change).
+
+Requests (slot, direction), starts, hand-offs, stops, bumps, ``BOC_K``, the
+code phase, ticks, epoch starts, register writes, loop-assist and hand-off
+frequency words and refusals of starts are all free. The lane checker
+holds the same rules on the real lane (``jump_only_in_run``, below).
+
+A second copy of ``mgn_trk_jump`` sees the same inputs but never a refused
+request, and the harness keeps its own record per channel: the cycles
+since the request was taken, its direction, whether it is still to begin,
+the half-period computed as (2^33 + k) / 2k (2^32 for k = 0) from ``BOC_K``
+at the first sample, and the phase moved and samples taken since. The
+phase moved by a sample is read from the unit's output as the code step
+less ``CODE_FREQ``, so the record does not depend on the unit's slice.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``refused_by_rule``
+     - A request is refused exactly when its channel is not in ``RUN`` or
+       has a jump pending or under way
+   * - ``refused_changes_nothing``
+     - The unit's whole state and its outputs equal those of the copy that
+       never saw the refused request
+   * - ``one_jump_per_channel``, ``jump_only_in_run``
+     - A channel never has a jump pending and one under way, and has
+       neither outside ``RUN``
+   * - ``slews_only_when_asked``, ``slews_only_in_jump``, ``begun_jump_slews``
+     - A jump begins only from a request that no start, stop, hand-off or
+       exit from ``RUN`` has cancelled since, and a sample is slewed only
+       by a jump that has begun and not ended
+   * - ``pending_matches``
+     - The pending and active flags of the unit equal the record
+   * - ``plain_step_outside_jump``
+     - A sample outside a jump moves the code phase by ``CODE_FREQ`` alone
+   * - ``slice_by_step_rule``, ``slice_bounded``
+     - Each slewed sample moves the phase by s(n) = min(R, 2^27, 2^32 −
+       F) toward VE or min(R, 2^27, F) toward VL, with F the ``CODE_FREQ``
+       of that sample and R the rest of the half-period (:doc:`boc`, Side-peak
+       monitor and code jump)
+   * - ``never_past_half_period``, ``half_period_kept``
+     - A jump ends with the sample that brings the phase moved to J, its
+       half-period at the first sample, and never moves past it. Only an
+       exit from ``RUN`` ends it earlier, so a generation change does not.
+   * - ``begins_after_delay``, ``begins_at_first_sample``
+     - A jump begins only at a sample taken four or more cycles after its
+       request, and always at the first such sample of its channel
+   * - ``jump_tick_of_first_sample``
+     - ``JUMP_TICK`` holds the low 32 bits of the tick of the first sample
+       of the last jump
+   * - ``dump_flag_iff_slewed``
+     - A closing dump carries the ``JUMP`` flag exactly when one of its
+       samples was slewed, so the flag marks each such dump once and does
+       not carry into the next
+   * - ``code_freq_by_write_only``
+     - ``CODE_FREQ`` changes only with a register write, a loop-assist
+       update or a hand-off, never with a jump or a refusal
+   * - ``samples_within_bound``, ``ends_at_bound`` (``progress`` only)
+     - A jump whose slices can all be whole (``CODE_FREQ`` at or below 2^32
+       − 2^27 toward VE, at or above 2^27 toward VL) ends at exactly its
+       ceil(J / 2^27)-th sample: 16 for BOC(1,1), 32 at most
+
+``trk_jump:prove`` closes by k-induction at k = 3 with seven helpers that
+tie the unit's rest, direction and wait count and the epoch logic's flag to
+the record. ``trk_jump:progress`` adds the assumption of whole slices and
+one helper (the phase moved is 2^27 times the samples taken). With a
+sample at every turn of the channel, the slot turn then puts the last
+sample 3 × (ceil(J / 2^27) − 1) cycles after the first, 45 cycles for
+BOC(1,1). ``trk_jump:cover``
+reaches a jump toward VE that ends, a cancelled jump, a request refused
+during a jump and a dump with the ``JUMP`` flag.
+
+Under other ``CODE_FREQ`` values a slice can be smaller, and toward VL at a
+``CODE_FREQ`` of 0 the jump never ends (:doc:`trk`, Code jumps), so the
+bound holds only under the assumption. The sby scripts of this harness and
+the monitor's map every ROM after ``prep`` (``memory_map -rom-only``). The
+half-period table becomes a ROM, whose words the induction step otherwise
+treats as free state, and the first run failed there on a table word that
+no reset could give.
+
+Not proved
+~~~~~~~~~~
+
+* The lane's own wiring of ``cancel``, ``clear`` and the running check,
+  and the lane's state machine, which the harness models. The lane checker
+  holds ``jump_only_in_run`` and ``dump_flag_iff_slewed`` on the real lane,
+  and ``mgn_trk_jump_chk`` holds the begin rule, cancel and refusal rules
+  and the sample bound (see `Checker correspondence`_).
+* The choice in ``mgn_trk`` between a loop-assist and a firmware request
+  and the drop of a request with a stale generation. These are bound
+  assertions and bench tests only (``code_jump``, ``jump_cancelled_by_stop``,
+  ``jump_across_generation_change``).
+* That a dump which holds slewed samples reaches the loop assist. A dump
+  that the queue drops takes its flag with it (see `A fault`_).
+
+Side-peak monitor
+-----------------
+
+Harness
+~~~~~~~
+
+``mgn_lpa_spm_formal`` instantiates ``mgn_lpa_spm`` at its real size (24
+channels) with the free-data stand-in for its window RAM, so every window
+the monitor reads back (sums, count, shift and generation) is arbitrary.
+The queue head (any dump of a channel below 24, the lost mark, flags and
+sums included), the tracking unit's generations, ``SPM_CFG`` and
+``OVERRIDE`` are free. One assumption ties the harness to ``mgn_lpa``: a
+dump leaves the queue only while the monitor is ready, because ``mgn_lpa``
+holds the engine with ``engine_hold`` = ``HOLD`` | ~``spm_ready`` and the
+engine pops only with its hold clear (``pop_when_idle`` of
+``lpa_engine:prove``).
+
+The harness keeps the rule of :doc:`lpa` (Window) on its own: which channels
+wait for their jump and on which generation, taken from the requests the
+monitor sends and the dumps that leave the queue, and from these which dump
+must be counted. It also records the channel, generation and margin of the
+dump in hand, the cycles since it left the queue, the requests since, and
+what ``SPM_STATUS`` must hold after each event.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``counts_by_rule``, ``no_judgement_while_waiting``
+     - The monitor starts on a dump exactly when the rule counts it: not
+       stale, ``ON`` set, a BOC dump, no gap and no ``JUMP`` flag, and not a
+       dump of the generation its channel waits on. No window of a waiting
+       channel is judged on such a dump.
+   * - ``wait_matches_record``
+     - A channel waits from its request until the first dump of the
+       channel with the ``JUMP`` flag or of another generation leaves the
+       queue, and stops waiting in the next cycle
+   * - ``event_after_judgement``, ``one_request_per_window``
+     - An event or request follows only a window end, with at most one
+       request per counted dump
+   * - ``event_when_side_wins``, ``request_unless_override``
+     - A window end raises the event exactly when a side wins, and sends a
+       request exactly when a side wins and the channel's ``OVERRIDE`` bit
+       is clear
+   * - ``request_toward_winner``
+     - The request carries the winning side, the channel and the
+       generation of the dump that closed the window
+   * - ``status_matches_events``
+     - Every channel's ``SPM_STATUS`` holds the count of its events (held
+       at 255), the side of its last event and the ``OVERRIDE`` bit at that
+       event
+   * - ``hold_bounded``, ``request_on_time``
+     - The monitor is ready again, and so releases ``engine_hold``, at
+       most 20 cycles after the dump it took left the queue, and a request
+       leaves exactly 20 cycles after it
+   * - ``judged_by_rule`` (``judge`` only)
+     - At a window end the monitor's VE, VL and choice signals equal the
+       rule 256 × S > (256 + M) × S_P of :doc:`lpa` (Comparison and jump),
+       with M the ``MARGIN`` taken with the dump and the larger sum, VE on
+       a tie, when both sides win
+
+``lpa_spm:prove`` closes by k-induction at k = 3 with 12 helpers that tie
+the sequence state and step to the cycles since the pop and the dump in
+hand to the record. It takes the window-end decision as the monitor makes
+it, and ``lpa_spm:judge`` holds that decision to the rule. The judge job
+follows the margin product through its eight shift-and-add steps with one
+helper per step, and a lemma states that eight such steps give (256 + M) ×
+S for every 8-bit M and 37-bit S. ``lpa_spm:cover`` reaches a request, an
+event under override and a dump ignored while its channel waits.
+
+A dump of a waiting channel is ignored for as long as the channel's dumps
+carry its generation and no ``JUMP`` flag, so the wait has no bound in
+cycles. What the design gives is a bound in dumps: the wait ends with the
+first dump that carries the flag or another generation. A stop, start or
+hand-off that cancels the jump brings a new generation, so the wait ends
+with the first dump after it. A jump that goes ahead flags the dump that
+holds its first slewed sample (``dump_flag_iff_slewed`` of ``trk_jump``).
+
+A fault
+~~~~~~~
+
+``lpa_spm:lost_wait`` asserts that a waiting monitor never ignores a dump
+that carries the lost mark. It fails, and is a hand target for that
+reason (``make formal-lpa_spm-lost_wait``, which breaks
+``lost_dump_ends_wait`` at step 23 of a bounded search). If the queue drops the dump that carries the
+``JUMP`` flag, for example under ``HOLD``, the next dump of the channel
+has the lost mark but no flag and the request's generation. The monitor
+ignores it and every later dump of that generation, so it judges the
+channel again only after a stop, start, hand-off or ``OVERRIDE`` change.
+Ending the wait at the lost mark instead would let a dump that was queued
+before the jump (after an earlier drop) open a window and ask for a second
+jump, which the wait exists to prevent, so the change is not made in the
+monitor alone. A dump that the queue drops would have to pass its
+``JUMP`` flag on to the next one, as it passes the lost mark.
+
+Not proved
+~~~~~~~~~~
+
+* The squares, the window shift and the sums themselves. The window RAM is
+  free, so the proofs hold for any sums, and the lpa bench compares them
+  with the model (``side_peak_random``, ``side_peak_margin_limit``).
+* That a request reaches ``mgn_trk`` and that its jump is flagged in a
+  dump that reaches the monitor. The two proofs meet only through the
+  ``JUMP`` flag.
+
 Tracking unit
 -------------
 
@@ -798,7 +1087,8 @@ their NCOs, five correlators each and code generator slices, and no RTL
 parameter reduces the number of channels or lanes, so the unit cannot be
 taken at a small size. A harness around one lane (``mgn_trk_lane``) would
 need a model of the shared seek engine and the code generator slices, and
-is not written.
+is not written. The jump path of a lane is proved on its own (see
+`Code jump`_).
 
 Progress within a bound
 -----------------------
@@ -1181,6 +1471,22 @@ the replay cover fail.
      - ``ctl_drain:prove`` fails (``inv_work``)
    * - The abort count of ``mgn_gpc`` one higher
      - ``gpc_prog:abort`` fails in the induction step
+   * - A code jump waits one cycle less after its request
+     - ``trk_jump:prove`` fails (``inv_wait`` in the induction step)
+   * - A stop or start no longer cancels a pending jump
+     - ``trk_jump:prove`` fails (``pending_matches`` in the induction
+       step)
+   * - One half-period table word one below its rounded value (``BOC_K``
+       6)
+     - ``trk_jump:prove`` fails (``inv_rest`` in the induction step)
+   * - The largest slice halved to 2^26
+     - ``trk_jump:progress`` fails (``slice_by_step_rule`` in the
+       induction step)
+   * - The side-peak monitor no longer waits after its request
+     - ``lpa_spm:prove`` fails (``wait_matches_record`` in the induction
+       step)
+   * - A request also under override
+     - ``lpa_spm:prove`` fails (``request_unless_override``)
 
 Checker correspondence
 ----------------------
@@ -1206,6 +1512,22 @@ the proved properties of the same names. The checker's ``a_flight_max``
 does not count an address that is still offered. The checker tells report
 bursts by the writer's own tag (``u_axi.aw_report_q``), while the harness
 takes the kind from ``ctl_wr_start_report``.
+
+The code jump and side-peak monitor rules have twins under their proof
+names. ``mgn_trk_jump_chk`` (in ``dv/checkers/mgn_trk_chk.sv``) holds
+``one_jump_per_channel``, ``jump_begins_after_delay``,
+``jump_begins_at_first_sample``, ``cancel_before_begin``,
+``refused_changes_nothing`` (the direction is kept and no jump becomes
+pending) and ``jump_samples_bounded``, which checks the ceil(J / 2^27)
+samples of every jump whose slices were all whole. ``mgn_trk_lane_chk``
+holds ``jump_only_in_run`` and ``dump_flag_iff_slewed`` on the real lane,
+which covers the lane wiring that the jump harness models.
+``mgn_lpa_spm_chk`` holds ``hold_bounded`` (20 cycles), ``request_on_time``,
+``one_request_per_window``, ``no_judgement_while_waiting``, a
+``wait_matches_requests`` that keeps its own record of the waiting
+channels, and ``status_counts_events`` and ``status_direction_of_request``
+for ``SPM_STATUS``. ``make test-trk`` (21 tests) and ``make test-lpa`` (17
+tests) pass with them, seed 1.
 
 ``mgn_ctl_abort_chk``, at the end of ``mgn_ctl_chk.sv``, holds
 ``abort_wait_bounded`` at the real abort wait of 65,536 cycles.

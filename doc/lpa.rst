@@ -426,6 +426,15 @@ after another. A request that ``mgn_trk`` drops or refuses ends the wait
 through the generation that the stop, start or hand-off behind it brings.
 Core reset ends every wait.
 
+The wait ends in the cycle after the dump that ends it leaves the queue,
+so its bound is counted in dumps, not cycles. Note that a dump the queue
+drops takes its ``JUMP`` flag with it. If the dump that holds the jump is
+dropped (under ``HOLD``, for example), the next dump of c carries the lost
+mark and the request's generation but no flag, and the monitor ignores c
+until a stop, start, hand-off or ``OVERRIDE`` change brings a new
+generation. Firmware that lets the queue overflow can end such a wait by
+setting and clearing ``OVERRIDE``.
+
 Powers
 ~~~~~~
 
@@ -489,7 +498,8 @@ the single-port RAM wrapper, squares the six values on its own 16x16
 multiplier (one square a cycle, each added two cycles later), forms
 (256 + M) × S_P by eight shift-and-add steps and writes the window back. A
 request leaves 20 cycles after the dump left the queue, and a dump that
-closes no window is done after 12. The engine needs about 90 cycles for
+closes no window is done after 12. The monitor therefore holds the engine
+(``engine_hold``) for at most 20 cycles after each dump it counts. The engine needs about 90 cycles for
 every dump, under ``OVERRIDE`` too, so the monitor is free long before the
 next dump leaves the queue. The engine also takes the next dump only while
 the monitor is free, which guards the monitor's count if that margin ever
