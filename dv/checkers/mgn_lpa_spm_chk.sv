@@ -137,11 +137,11 @@ module mgn_lpa_spm_chk (
   // The engine waits while the monitor is busy, so the hold must end in time.
   hold_bounded :
   assert property (state != Idle |-> since_pop_q <= HoldCycles)
-  else $error("mgn_lpa_spm: busy %0d cycles after its dump, above %0d", since_pop_q, HoldCycles);
+  else $error("mgn_lpa_spm: busy %0d cycles after its dump, above %0d", $sampled(since_pop_q), HoldCycles);
 
   request_on_time :
   assert property (lpa_jump_valid |-> since_pop_q == HoldCycles)
-  else $error("mgn_lpa_spm: jump request %0d cycles after its dump", since_pop_q);
+  else $error("mgn_lpa_spm: jump request %0d cycles after its dump", $sampled(since_pop_q));
 
   one_request_per_window :
   assert property (requests_q <= 2'd1)
@@ -171,22 +171,23 @@ module mgn_lpa_spm_chk (
   no_judgement_while_waiting :
   assert property (head_pop && head_counts |-> !(waiting_q[head_ch] && !head_jump &&
                                                  head_gen == wait_gen_q[head_ch]))
-  else $error("mgn_lpa_spm: dump of channel %0d counted while it waits for its jump", head_ch);
+  else $error("mgn_lpa_spm: dump of channel %0d counted while it waits for its jump", $sampled(head_ch));
 
   wait_matches_requests :
   assert property (await_q == (waiting_q | (lpa_jump_valid ? (24'd1 << lpa_jump_ch) : 24'd0)))
-  else $error("mgn_lpa_spm: waiting channels %06h, expected %06h", await_q, waiting_q);
+  else $error("mgn_lpa_spm: waiting channels %06h, expected %06h", $sampled(await_q), $sampled(waiting_q));
 
   // SPM_STATUS against the events and requests
   status_counts_events :
   assert property (status_spm[ch*10+:8] == ((event_side_peak && events_q[ch] != 8'hFF) ?
                                              events_q[ch] + 8'd1 : events_q[ch]))
-  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d counts %0d events", ch, status_spm[ch*10+:8]);
+  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d counts %0d events", $sampled(ch),
+              $sampled(status_spm[ch*10+:8]));
 
   status_direction_of_request :
   assert property (lpa_jump_valid |-> status_spm[lpa_jump_ch*10+8] == lpa_jump_dir &&
                                       !status_spm[lpa_jump_ch*10+9])
-  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d differs from its request", lpa_jump_ch);
+  else $error("mgn_lpa_spm: SPM_STATUS of channel %0d differs from its request", $sampled(lpa_jump_ch));
 
   cover_jump :
   cover property (lpa_jump_valid);

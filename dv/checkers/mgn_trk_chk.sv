@@ -259,8 +259,8 @@ module mgn_trk_lane_chk (
 
   dump_flag_iff_slewed :
   assert property (s0_take && s0_close |-> s0_jump_flag == dump_slewed[lane_slot])
-  else $error("mgn_trk_lane: slot %0d dump JUMP flag %0d, slewed samples %0d", lane_slot,
-              s0_jump_flag, dump_slewed[lane_slot]);
+  else $error("mgn_trk_lane: slot %0d dump JUMP flag %0d, slewed samples %0d", $sampled(lane_slot),
+              $sampled(s0_jump_flag), $sampled(dump_slewed[lane_slot]));
 
   // NCO phases move only with a sample of their own channel or a start
   // The phases are indexed out of module-level arrays because Verilator takes
@@ -515,20 +515,20 @@ module mgn_trk_jump_chk (
 
   jump_begins_after_delay :
   assert property (step_start |-> age[step_slot] >= 3'd4)
-  else $error("mgn_trk_jump: slot %0d jump began %0d cycles after its request", step_slot,
-              age[step_slot]);
+  else $error("mgn_trk_jump: slot %0d jump began %0d cycles after its request", $sampled(step_slot),
+              $sampled(age[step_slot]));
 
   jump_begins_at_first_sample :
   assert property (step_take && pend[step_slot] && age[step_slot] >= 3'd4 |-> step_start)
-  else $error("mgn_trk_jump: slot %0d took a sample without beginning its jump", step_slot);
+  else $error("mgn_trk_jump: slot %0d took a sample without beginning its jump", $sampled(step_slot));
 
   // A jump of full slices takes ceil(J / 2^27) samples, 16 for BOC(1,1).
   jump_samples_bounded :
   assert property (step_on && !step_cut |->
                    step_samples <= 6'((step_target + 34'h0_07FF_FFFF) >> 27) &&
                    (step_rest_next == 33'd0) == (step_samples == 6'((step_target + 34'h0_07FF_FFFF) >> 27)))
-  else $error("mgn_trk_jump: slot %0d jump at sample %0d of a half-period %0d", step_slot,
-              step_samples, step_target);
+  else $error("mgn_trk_jump: slot %0d jump at sample %0d of a half-period %0d", $sampled(step_slot),
+              $sampled(step_samples), $sampled(step_target));
 
   genvar ch;
   generate
