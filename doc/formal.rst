@@ -175,11 +175,12 @@ so ``make -j4 formal`` runs them side by side.
      - reached at cycles 22, 22 and 23
      - 70 s (68 s)
    * - ``lpa_spm:judge`` (by hand)
-     - The window-end decision against the margin rule
+     - The window-end decision against the margin rule (one assertion,
+       one lemma, 9 helpers of its own)
      - smtbmc, Bitwuzla
      - k-induction, k = 2
-     - no answer
-     - stopped after 15 min
+     - proved
+     - 612 s (585 s)
    * - ``lpa_spm:lost_wait`` (by hand)
      - A waiting monitor ends its wait at a dump with the lost mark
      - smtbmc, Bitwuzla
@@ -1036,11 +1037,19 @@ Properties
 ``lpa_spm:prove`` closes by k-induction at k = 3 with 12 helpers that tie
 the sequence state and step to the cycles since the pop and the dump in
 hand to the record. It takes the window-end decision as the monitor makes
-it, and ``lpa_spm:judge`` holds that decision to the rule. The judge job
-follows the margin product through its eight shift-and-add steps with one
-helper per step, and a lemma states that eight such steps give (256 + M) ×
-S for every 8-bit M and 37-bit S. ``lpa_spm:cover`` reaches a request, an
-event under override and a dump ignored while its channel waits.
+it. ``lpa_spm:judge`` holds that decision to the rule. It follows the
+margin product through its eight shift-and-add steps with one helper per
+step, takes ``counts_by_rule`` as an assumption, and a lemma states that
+eight such steps give (256 + M) × S for every 8-bit M and 37-bit S. It
+closes by k-induction at k = 2, but only after 10 minutes of processor
+time, so it runs by hand (``make formal-lpa_spm-judge``). Runs stopped
+after one to five minutes (Yices and Boolector at k = 2, Bitwuzla at
+k = 3 and a bounded search of 24 cycles) gave no answer, and abc pdr
+refused the model because of undefined bits. The lpa bench also checks
+the decision against the model, with sums exactly on the margin and one
+unit past it (``side_peak_margin_limit``). ``lpa_spm:cover`` reaches a
+request, an event under override and a dump ignored while its channel
+waits.
 
 A dump of a waiting channel is ignored for as long as the channel's dumps
 carry its generation and no ``JUMP`` flag, so the wait has no bound in

@@ -858,7 +858,12 @@ follows only a winning window end, never under override, with the window's
 generation and the channel's current one unless it moved after the dump
 left the queue, that the window sums never wrap and stay below
 255 × 2^29, that a counted dump finds the monitor idle and is done within
-25 cycles, and that a request always comes with its event.
+25 cycles, and that a request always comes with its event. It also holds
+the proved rules of the monitor (:doc:`formal`, Side-peak monitor): the
+engine hold of at most 20 cycles, a request exactly 20 cycles after its
+dump and at most one per window end, no dump counted while its channel
+waits on that generation, the waiting channels against its own record of
+requests and dumps, and ``SPM_STATUS`` against the events and requests.
 
 Results
 ~~~~~~~

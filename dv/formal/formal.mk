@@ -25,8 +25,9 @@ FORMAL_HAND_JOBS := snap_replay:cover_4m snap_replay:cover_2m
 # by hand: the done bounds of det and the smallest GPCDD job, which gave no answer,
 # and of pk, proved once in 5 minutes but not on every ordering of the model
 FORMAL_HAND_JOBS += gpc_prog:done pk_prog:done det_prog:done
-# by hand: the side-peak comparison against its rule, which gave no answer, and
-# the monitor's wait after a dropped JUMP dump, which fails on a known fault
+# by hand: the side-peak comparison against its rule, proved in 10 minutes of
+# processor time, and the monitor's wait after a dropped JUMP dump, which fails
+# on a known fault
 FORMAL_HAND_JOBS += lpa_spm:judge lpa_spm:lost_wait
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
