@@ -1535,8 +1535,15 @@ which covers the lane wiring that the jump harness models.
 ``one_request_per_window``, ``no_judgement_while_waiting``, a
 ``wait_matches_requests`` that keeps its own record of the waiting
 channels, and ``status_counts_events`` and ``status_direction_of_request``
-for ``SPM_STATUS``. ``make test-trk`` (21 tests) and ``make test-lpa`` (17
-tests) pass with them, seed 1.
+for ``SPM_STATUS``. ``make test-trk`` (21 tests), ``make
+test-trk-verilator`` (21 tests) and ``make test-lpa`` (17 tests) pass with
+them, seed 1. To see that the benches reach them, we ran copies of the
+checkers with one rule made stricter. ``hold_bounded`` at 19 cycles
+failed in ``side_peak_wins``. Under Verilator, ``jump_samples_bounded``
+with one sample less failed at sample 16 of a BOC(1,1) jump,
+``jump_begins_after_delay`` with no begin allowed failed on a jump that
+began 6 cycles after its request, and ``dump_flag_iff_slewed`` with the
+flag forbidden failed in ``code_jump``.
 
 ``mgn_ctl_abort_chk``, at the end of ``mgn_ctl_chk.sv``, holds
 ``abort_wait_bounded`` at the real abort wait of 65,536 cycles.
