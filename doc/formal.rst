@@ -1025,9 +1025,9 @@ Properties
        at 255), the side of its last event and the ``OVERRIDE`` bit at that
        event
    * - ``hold_bounded``, ``request_on_time``
-     - The monitor is ready again, and so releases ``engine_hold``, at
-       most 20 cycles after the dump it took left the queue, and a request
-       leaves exactly 20 cycles after it
+     - The monitor stays busy, and so holds ``engine_hold``, for at most
+       20 cycles after the dump it took left the queue, and a request
+       leaves exactly 20 cycles after that dump
    * - ``judged_by_rule`` (``judge`` only)
      - At a window end the monitor's VE, VL and choice signals equal the
        rule 256 × S > (256 + M) × S_P of :doc:`lpa` (Comparison and jump),
