@@ -191,7 +191,8 @@ so ``make -j4 formal`` runs them side by side.
 Times are wall clock from single runs on the shared 8-core machine while
 its load average stood between 25 and 35 (about 22 for the snapshot jobs,
 run two at a time), with the processor time of the solvers in brackets
-where it was recorded. On an idle machine a job takes
+where it was recorded. The code jump and side-peak monitor rows were
+measured at a load average of about 7. On an idle machine a job takes
 about its processor time.
 
 Snapshot replay
