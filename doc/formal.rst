@@ -1066,9 +1066,10 @@ A fault
 ``lpa_spm:lost_wait`` asserts that a waiting monitor never ignores a dump
 that carries the lost mark. It fails, and is a hand target for that
 reason (``make formal-lpa_spm-lost_wait``, which breaks
-``lost_dump_ends_wait`` at step 23 of a bounded search). If the queue drops the dump that carries the
-``JUMP`` flag, for example under ``HOLD``, the next dump of the channel
-has the lost mark but no flag and the request's generation. The monitor
+``lost_dump_ends_wait`` at step 23 of a bounded search). If the queue
+drops the dump that carries the ``JUMP`` flag, for example under
+``HOLD``, the next dump of the channel has the lost mark but no flag and
+the request's generation. The monitor
 ignores it and every later dump of that generation, so it judges the
 channel again only after a stop, start, hand-off or ``OVERRIDE`` change.
 Ending the wait at the lost mark instead would let a dump that was queued
