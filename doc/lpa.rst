@@ -33,7 +33,9 @@ channel's flag. The next dump of that channel that enters the queue carries
 a lost mark in its entry and clears the flag (if it is dropped too, the flag
 just stays set). We mark the next dump that enters rather than the next one
 the engine takes, because dumps of the channel queued before the drop are
-still ahead of the gap. Core reset clears the flags.
+still ahead of the gap. Core reset clears the flags. A dropped dump with
+the ``JUMP`` flag (flag [4]) also passes that flag on to the same next dump,
+for the side-peak monitor (see Side-peak monitor).
 
 Setting ``HOLD`` in ``CTRL`` stops the engine from taking dumps, and a dump
 already taken is finished. The dumps then pile up, 32 fit and the 33rd is
@@ -442,13 +444,15 @@ through the generation that the stop, start or hand-off behind it brings.
 Core reset ends every wait.
 
 The wait ends in the cycle after the dump that ends it leaves the queue,
-so its bound is counted in dumps, not cycles. Note that a dump the queue
-drops takes its ``JUMP`` flag with it. If the dump that holds the jump is
-dropped (under ``HOLD``, for example), the next dump of c carries the lost
-mark and the request's generation but no flag, and the monitor ignores c
-until a stop, start, hand-off or ``OVERRIDE`` change brings a new
-generation. Firmware that lets the queue overflow can end such a wait by
-setting and clearing ``OVERRIDE``.
+so its bound is counted in dumps, not cycles. A dump that the queue drops
+would take its ``JUMP`` flag with it, and a monitor waiting for that jump
+would then ignore the channel until a stop, start, hand-off or
+``OVERRIDE`` change. So the queue keeps a *jump* flag per channel beside
+the lost flag. A dropped dump with the ``JUMP`` flag sets it, and the next
+dump of that channel that enters the queue carries the ``JUMP`` flag as
+well as the lost mark, and clears it. That dump was made after the dropped
+one, so it comes after the jump began, and the wait ends there. Core reset
+clears the jump flags.
 
 Powers
 ~~~~~~

@@ -15,6 +15,9 @@ module mgn_lpa_chk (
     input logic        queue_drop,
     input logic [23:0] queue_lost,
     input logic        queue_wr_lost,
+    input logic [23:0] queue_lost_jump,
+    input logic        queue_in_jump,
+    input logic        queue_wr_jump,
     input logic        cfg_hold,
     input logic        eng_lost,
     input logic        eng_fll,
@@ -97,6 +100,20 @@ module mgn_lpa_chk (
   push_clears_mark :
   assert property (trk_dump_valid && !queue_drop |=> !queue_lost[$past(trk_dump_ch)])
   else $error("mgn_lpa: lost flag of channel %0d kept after its next dump", $past(trk_dump_ch));
+
+  // a dropped dump's JUMP flag moves on to the channel's next queued dump
+  drop_keeps_jump :
+  assert property (queue_drop && queue_in_jump |=> queue_lost_jump[$past(trk_dump_ch)])
+  else $error("mgn_lpa: dropped jump dump of channel %0d left no jump mark", $past(trk_dump_ch));
+
+  push_carries_jump :
+  assert property (trk_dump_valid && !queue_drop |->
+                   queue_wr_jump == (queue_in_jump | queue_lost_jump[trk_dump_ch]))
+  else $error("mgn_lpa: queued dump of channel %0d without its carried JUMP flag", trk_dump_ch);
+
+  push_clears_jump :
+  assert property (trk_dump_valid && !queue_drop |=> !queue_lost_jump[$past(trk_dump_ch)])
+  else $error("mgn_lpa: jump mark of channel %0d kept after its next dump", $past(trk_dump_ch));
 
   mark_set_only_by_drop :
   assert property ((queue_lost & ~$past(queue_lost)) == ($past(queue_drop) ?
@@ -202,6 +219,9 @@ bind mgn_lpa mgn_lpa_chk u_mgn_lpa_chk (
     .queue_drop       (queue_drop),
     .queue_lost       (u_queue.queue_lost_q),
     .queue_wr_lost    (u_queue.queue_wr_data[409]),
+    .queue_lost_jump  (u_queue.queue_lost_jump_q),
+    .queue_in_jump    (u_queue.queue_in_jump),
+    .queue_wr_jump    (u_queue.queue_wr_data[18]),
     .cfg_hold         (cfg_hold),
     .eng_lost         (u_engine.eng_lost_q),
     .eng_fll          (u_engine.eng_state_q == 5'd6),

@@ -2,6 +2,8 @@
 // when full. One RAM read is in flight at a time, which is far faster than
 // the engine drains the queue. A channel that lost a dump to a full queue
 // marks its next queued dump, so the engine knows that dump follows a gap.
+// A dropped dump's JUMP flag also moves on to that next dump, because a
+// side-peak monitor that waits for its jump would otherwise never see it.
 module mgn_lpa_queue (
     input  wire         clk,
     input  wire         rst_n,
@@ -27,6 +29,7 @@ module mgn_lpa_queue (
   reg                     queue_head_valid_q;
   reg  [  LPA_DUMP_W-1:0] queue_head_q;
   reg  [MGN_CHANNELS-1:0] queue_lost_q;
+  reg  [MGN_CHANNELS-1:0] queue_lost_jump_q;
 
   wire [  LPA_DUMP_W-1:0] queue_rd_data;
   wire                    queue_full;
@@ -36,6 +39,9 @@ module mgn_lpa_queue (
   wire                    queue_read_back;
   wire [    MGN_CH_W-1:0] queue_in_ch;
   wire [            31:0] queue_lost_wide;
+  wire [            31:0] queue_lost_jump_wide;
+  wire                    queue_in_jump;
+  reg  [  LPA_DUMP_W-1:0] queue_in_marked;
   wire [  LPA_DUMP_W-1:0] queue_wr_data;
 
   assign queue_full = (queue_count_q == LPA_QUEUE_DEPTH[LPA_QUEUE_AW:0]);
@@ -48,9 +54,15 @@ module mgn_lpa_queue (
   // lost-dump marks
   assign queue_in_ch = in_data[LPA_DUMP_CH_LSB+:MGN_CH_W];
   assign queue_lost_wide = {{(32 - MGN_CHANNELS) {1'b0}}, queue_lost_q};
-  assign queue_wr_data = {
-    in_data[LPA_DUMP_LOST] | queue_lost_wide[queue_in_ch], in_data[LPA_DUMP_LOST-1:0]
-  };
+  assign queue_lost_jump_wide = {{(32 - MGN_CHANNELS) {1'b0}}, queue_lost_jump_q};
+  assign queue_in_jump = in_data[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP];
+
+  always @(*) begin
+    queue_in_marked = in_data;
+    queue_in_marked[LPA_DUMP_LOST] = in_data[LPA_DUMP_LOST] | queue_lost_wide[queue_in_ch];
+    queue_in_marked[LPA_DUMP_FLAGS_LSB+LPA_FLAG_JUMP] = queue_in_jump | queue_lost_jump_wide[queue_in_ch];
+  end
+  assign queue_wr_data = queue_in_marked;
 
   assign drop = in_valid & queue_full;
   assign head_valid = queue_head_valid_q;
@@ -85,11 +97,18 @@ module mgn_lpa_queue (
       queue_head_valid_q <= 1'b0;
       queue_head_q       <= {LPA_DUMP_W{1'b0}};
       queue_lost_q       <= {MGN_CHANNELS{1'b0}};
+      queue_lost_jump_q  <= {MGN_CHANNELS{1'b0}};
     end else begin
       if (drop) begin
         queue_lost_q[queue_in_ch] <= 1'b1;
       end else if (queue_push) begin
         queue_lost_q[queue_in_ch] <= 1'b0;
+      end
+
+      if (drop && queue_in_jump) begin
+        queue_lost_jump_q[queue_in_ch] <= 1'b1;
+      end else if (queue_push) begin
+        queue_lost_jump_q[queue_in_ch] <= 1'b0;
       end
 
       if (queue_push) begin
