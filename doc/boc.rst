@@ -163,14 +163,22 @@ refusal table:
        floor((``OVL_MLEN`` − 1) / 32) above 8,191
    * - 24
      - ``BOC_RATE``
-     - ``BOC_K`` × ``CHIP_RATE`` above 2^27 (fewer than two points per
-       subcarrier half-period)
+     - ``BOC_K`` × ``CHIP_RATE`` above 2^27 + 2^16 (fewer than about
+       1.999 points per subcarrier half-period)
 
 ``GEN_MODE`` 3 is no longer a ``GEN`` refusal. A channel start or hand-off
 applies the same memory rules to the channel's registers (``MEM_RANGE``
 and ``MEM_OVL``) and refuses a BOC channel whose ``BOC_K`` × ``CODE_FREQ``
-is above 2^31 (fewer than two samples per half-period), each with its own
-reason in the channel's ``REFUSE`` register. The rate rule of memory codes
+is above 2^31 + 2^20, each with its own reason in the channel's ``REFUSE``
+register.
+
+Both rate limits sit 2^-11 above two points or samples per subcarrier
+half-period. BOC(1,1) at 4.092 Msps runs at exactly two, so a limit of two
+would refuse every job or channel whose code rate carries a positive code
+Doppler, and every hand-off of a signal with a positive Doppler. The
+margin admits code Doppler up to about 500 chips/s at 1.023 Mcps, far
+beyond that of any receiver's dynamics, and the subcarrier at 1.999 samples
+per half-period is sampled as well as at two. The rate rule of memory codes
 needs no check at a start, because ``CODE_FREQ`` is below one chip step per
 sample by its width.
 

@@ -86,7 +86,7 @@ compares and two 16-bit sums, and they are made in the first cycle with
 the other field ranges. ``BOC_RATE`` needs ``BOC_K`` × ``CHIP_RATE``, a
 36-bit value that we build from four shifted copies of ``CHIP_RATE``
 rather than a multiplier. The sum is registered in the first cycle and
-compared with 2^27 in the second, next to the bins × points product, so
+compared with 2^27 + 2^16 in the second, next to the bins × points product, so
 the check still takes three cycles and the ``PUSH`` wait states are
 unchanged. In ``GEN_MODE`` 3 the ``G1_LEN`` and ``G2_LEN`` limits of
 ``GEN`` are not applied, because those fields do not exist there, but the

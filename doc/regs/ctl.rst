@@ -236,7 +236,7 @@ Refusal codes in ``PUSH_RESULT.REASON``:
        32) above 8,191
    * - 24
      - ``BOC_RATE``
-     - ``BOC_K`` × ``CHIP_RATE`` above 2^27
+     - ``BOC_K`` × ``CHIP_RATE`` above 2^27 + 2^16
 
 When several checks fail, the one listed first is reported. For example, a
 descriptor with ``NROT`` = 0 and ``RATE`` = 3 gives ``BINS``.

@@ -34,7 +34,8 @@ module mgn_ctl_check (
   localparam [BINS_W-1:0] BINS_MAX = MGN_BINS_MAX[BINS_W-1:0];
   localparam integer BOC_PRODUCT_W = 32 + MGN_GEN_BOC_K_W;
   localparam [31:0] MEM_RATE_MAX = 32'h1000_0000;
-  localparam [BOC_PRODUCT_W-1:0] BOC_PRODUCT_MAX = {{(BOC_PRODUCT_W - 28) {1'b0}}, 28'h800_0000};
+  // two points per subcarrier half-period, plus 2^-11 of it for code Doppler
+  localparam [BOC_PRODUCT_W-1:0] BOC_PRODUCT_MAX = {{(BOC_PRODUCT_W - 28) {1'b0}}, 28'h801_0000};
   localparam [15:0] CMEM_LAST = MGN_CMEM_WORDS[15:0] - 16'd1;
   localparam [MGN_CMEM_OVL_W-1:0] OVL_MLEN_MAX = MGN_CMEM_OVL_MAX[MGN_CMEM_OVL_W-1:0];
 

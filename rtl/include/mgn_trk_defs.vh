@@ -175,7 +175,8 @@ localparam [3:0] TRK_REFUSE_JUMP = 4'd6;
 
 // code jump and subcarrier rate limits, chip steps x 2^32
 localparam [32:0] TRK_JUMP_SLEW_MAX = 33'h0_0800_0000;
-localparam [35:0] TRK_BOC_RATE_MAX = 36'h0_8000_0000;
+// two samples per subcarrier half-period, plus 2^-11 of it for code Doppler
+localparam [35:0] TRK_BOC_RATE_MAX = 36'h0_8010_0000;
 localparam integer TRK_JUMP_DELAY = 3;
 
 // Reads of the three-entry per-channel arrays (and the six-entry bank
