@@ -328,3 +328,136 @@ and ``DUMP_MS`` 1 dumps every 10 ms. A pilot with its overlay wiped
 ``EPOCH_MS`` 4 and ``DUMP_MS`` 5 for 20 ms on E1-C. Firmware scales the loop
 coefficients for the dump length as for any other, and sets no bit sync:
 :doc:`lpa` sets the channel's ``BITSYNC`` from its first aligned dump.
+
+Hand-off in the acceptance case
+-------------------------------
+
+The BOC acceptance case ends with a hand-off at 40 dB-Hz per component: the
+search's strongest report starts a tracking channel, which must lock on the
+main peak. ``make acceptance-boc-handoff`` runs this step on the
+bit-accurate model for 20 seeds. Each seed draws the acceptance case's
+E1-like signal at 40 dB-Hz, plays it through the model of the front end as
+2-bit port samples at 20.46 Msps, captures 262,144 samples of the 4.092 Msps
+stream one-shot and runs the 18 half-code jobs with 4 passes. The
+strongest report is handed off, the channel tracks for 400 ms, and the
+state at the end is judged against the generator's signal, taken 6 ticks
+behind the sample as the decimation filter delays it.
+
+Channel set-up
+~~~~~~~~~~~~~~
+
+The channel tracks the pilot, because the report gives the pilot code's
+phase and the pilot's only sign changes are the overlay's, which fall on
+code-period edges. The data component with symbol-length dumps would need
+4 ms dumps from the start, and their FLL range of ±62.5 Hz is exactly the
+error that a 125 Hz bin leaves, so a signal near a bin edge could be pulled
+the wrong way. The overlay is not wiped, because the search does not give
+its phase, so the Costas loop and the folded FLL see its bits as data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Setting
+     - Value
+     - Reason
+   * - Code
+     - ``GEN_MODE`` 3, ``BOC_K`` 2, no overlay
+     - The pilot code from the search's code memory
+   * - ``EPOCH_STEPS``, ``DUMP_MS``
+     - 1,023 and 1
+     - 1 ms dumps keep the FLL range at ±250 Hz. A code period is four
+       epochs, so no dump holds an overlay edge.
+   * - ``SPACING``
+     - ``EL`` 32, ``V`` 128
+     - Early and late an eighth of a chip out, VE and VL on the side peaks
+   * - PLL
+     - 15 Hz: ``CK1`` 21,002, ``CK2`` 420, ``CG`` 9
+     - As in acceptance case 6, at 4.092 Msps
+   * - FLL
+     - 10 Hz: ``CKF`` 20,992, cleared at ``PLOCK``
+     - Pulls in the bin's error. At 1 ms and 40 dB-Hz its noise alone
+       slips the Costas loop by half a cycle now and then, so firmware
+       clears ``CKF`` once the channel is locked.
+   * - DLL
+     - 5 Hz, first order: ``DK1`` 17,493, ``DG`` 7
+     - Gain for the BOC(1,1) main peak, whose slope is three times that of
+       BPSK, so the normalized discriminator reads 3τ / (1 − 3d) at an
+       offset d of an eighth of a chip
+   * - ``PL_CFG``, ``LOCK_CFG``
+     - ``PL_ON`` 0x1000, ``PL_OFF`` 0x1800, ``PL_SHIFT`` 4
+     - A 1 ms prompt at 40 dB-Hz carries about 0.26 rad of phase noise, so
+       a locked channel's lock average sits near 2,500 and the reset
+       ``PL_ON`` of 2,048 is crossed at random. Noise alone reads 8,192.
+   * - ``SPM_CFG``
+     - ``ON``, ``WINDOW`` 100, ``MARGIN`` 64
+     - The recommended setting. With 1 ms dumps a window is 100 ms.
+
+Three things stand between a report and a locked channel.
+
+* A segmented report gives the peak's window index, and the hand-off
+  takes it as a code phase, because it keeps no ``WIN_START``. A peak in a
+  second-half window (``WIN_START`` 8,192) is therefore handed off half a
+  code (2,046 chips) away from the signal. Firmware searches such a peak
+  again in its bin with one job of ``WIN_START`` 0, whose ``START_TICK`` is
+  moved by round((point − 4,096) × 16,368 / 16,384) samples (modulo 16,368)
+  so that the peak lands at window index 4,096, and hands that report off.
+* At 4.092 Msps a BOC(1,1) subcarrier half-period is exactly two samples
+  at 1.023 Mchip/s, and a start is refused when ``BOC_K`` × ``CODE_FREQ``
+  is above 2^31. Every hand-off whose code rate is above 1.023 Mchip/s,
+  that is from every bin above 0 Hz, is therefore refused with result
+  ``CH_CONFIG`` and ``REFUSE`` reason 5 (``BOC_RATE``). The +125 Hz bin,
+  for example, hands off ``CODE_FREQ`` 0x40000056.
+* The loaded phase is up to a quarter chip late. In some bins the job's
+  ``REF_TICK`` lies one sample past the period start whose code phase the
+  cells hold, and the hand-off carries the point forward from there.
+
+Judging the code phase needs a tolerance of more than an eighth of a chip.
+At exactly four samples per chip every tap crosses a chip or subcarrier
+edge at the same sample, so the correlators see the code phase in steps of
+an eighth of a chip, and the DLL settles anywhere within a step of the true
+phase. A seed passes when the right cell and bin are found above the
+search's threshold, the hand-off is taken, ``PLOCK`` is set at the end, the
+mean of the last 100 carrier words is within 5 Hz of the signal and the
+code phase is within 0.15 chip of the main peak, against 0.5 chip to a side
+peak. The threshold is set as in the acceptance case, from 100 noise-only
+searches of 4 passes.
+
+Results
+~~~~~~~
+
+``make acceptance-boc-handoff`` fails: 9 of 20 seeds pass, and all 11
+others are refused at the hand-off. The search found the right cell and bin
+in every seed, with PSNRs from 13.61 to 17.98 dB against a threshold of
+9.77 dB (the strongest of the 100 noise-only searches read 9.79 dB), and
+10 of the strongest reports were in a second-half window. The hand-off
+was refused for every signal from +67 Hz up (+67 to +456 Hz, 11 seeds).
+The model runs the channel on for those seeds as if the start had been
+taken, and then every one of the 20 channels locks on the main peak:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Quantity
+     - 20 seeds, refused ones included
+   * - Code phase at the start
+     - −0.300 to +0.121 chip from the signal
+   * - Carrier at the start
+     - −68.1 to +58.1 Hz from the signal
+   * - ``PLOCK`` set
+     - 71 to 199 ms after the start, never lost
+   * - Monitor jumps
+     - One, toward VE in the first window of the seed that started
+       0.300 chip late, which then locked on the main peak
+   * - Code phase after 400 ms
+     - −0.112 to +0.099 chip from the signal
+   * - Mean carrier over the last 100 dumps
+     - −0.16 to +0.25 Hz from the signal
+   * - C/N0 estimate at the end
+     - 36.1 to 39.7 dB-Hz
+
+The run took 279 s on two processes. The set-up therefore locks reliably
+once the channel starts, and the case fails on the start check alone.
+``make acceptance-boc-handoff-rtl`` runs the same chain for one seed
+through the top (see the verification document, BOC acceptance case).
