@@ -29,7 +29,7 @@ PERIOD_SAMPLES = accept_boc.PERIOD_SAMPLES
 PERIOD_POINTS = accept_boc.PERIOD_POINTS
 GROUP_DELAY = fe.GROUP_DELAY_TICKS[fe.RATE_4M]
 
-# the capture starts this far into the play, and the command follows the last job by this much of signal
+# the capture starts this far into the play
 CAPTURE_LEAD_TICKS = 2_000
 HO_MARGIN = 1_000
 HO_RATIO = 0x2A8E4C
@@ -289,12 +289,15 @@ def trial(task):
     end_error = chip_error(position, pilot, end_tick, t0)
     state = tracking.assist.state[CHANNEL]
     carrier_end = mean_carrier(tracking.outcomes) - pilot.doppler
-    lock_ms = None if tracking.lock_dump is None else (tracking.dumps[tracking.lock_dump].tick - start.tick) / gen.FS_FE * 1e3
+    lock_ms = None
+    if tracking.lock_dump is not None:
+        lock_ms = (tracking.dumps[tracking.lock_dump].tick - start.tick) / gen.FS_FE * 1e3
     # a refused hand-off starts no channel; the run after it shows what the loops would have done
     locked = bool(state.plock and abs(end_error) <= CODE_LIMIT_CHIPS and abs(carrier_end) <= CARRIER_LIMIT_HZ)
-    ok = locked and not refusal
+    right_cell = bool(right_bin and distance <= accept_boc.CELL_POINTS)
+    ok = right_cell and locked and not refusal
     return dict(seed=seed, psnr=best.psnr, point=best.point, truth_point=truth_point, distance=distance,
-                right_cell=bool(right_bin and distance <= accept_boc.CELL_POINTS), second_half=second_half,
+                right_cell=right_cell, second_half=second_half,
                 direct_error=direct_error, recentre_psnr=handed.psnr if second_half else None,
                 start_error=start_error, carrier_start=carrier_start, doppler=pilot.doppler, lock_ms=lock_ms,
                 losses=tracking.losses, jumps=tracking.jumps, plock=state.plock, cn0=state.cn0 / 256,
