@@ -288,7 +288,8 @@ async def boc_handoff_one_seed(tb):
                    psnr=round(best.psnr, 2), point=best.point, truth_point=round(truth, 2), second_half=second_half,
                    direct_error=direct_error, start_error=round(start_error, 4), carrier_start=round(carrier_start, 2),
                    dumps=len(watched.dumps), loop_words=len(seen), jumps=watched.jumps, spm_status=spm_status,
-                   lock_ms=None if lock_dump is None else round((watched.dumps[lock_dump].tick - start.tick) / SAMPLES_PER_MS),
+                   lock_ms=None if lock_dump is None
+                   else round((watched.dumps[lock_dump].tick - start.tick) / SAMPLES_PER_MS),
                    lock_seen_ms=None if lock_tick is None else round((lock_tick - start.tick) / SAMPLES_PER_MS),
                    losses=losses, ch_status=status, cn0=round((status >> 16) / 256, 1), end_error=round(end_error, 4),
                    carrier_end=round(carrier_end, 2), wall_seconds=round(time.time() - started))
