@@ -2642,6 +2642,61 @@ the quarter chip, so the run fails. ``make acceptance-boc`` counts seed 0
 as right with the same cells, so the two judge the code phase from
 different references, and which one is right has not been settled.
 
+The hand-off step at 40 dB-Hz is defined and measured in the BOC document
+(Hand-off in the acceptance case). ``make acceptance-boc-handoff`` runs it
+on the model and ``make acceptance-boc-handoff-rtl`` runs one seed through
+the top under Verilator. The top runs only the two jobs of the bin that the
+model's whole search picks on the same snapshot, and checks that the
+stronger of them is the model's strongest job, because the model run above
+and the acceptance runs show the whole search right. A peak in a
+second-half window is searched again in a first-half window, its report is
+handed off through ``HO_CTRL`` with its sequence number, and the channel
+tracks with the BOC document's set-up. The RTL run takes seed 3, whose
+signal (−414 Hz) sits in a bin that the start check accepts, because seed 0
+(+137 Hz) is refused. Its strongest report is in a second-half window and
+its hand-off starts 0.300 chip late, so the run also takes the monitor's
+jump toward the main peak. Every report, grid dump, hand-off word, tracking
+dump, loop word, jump, ``SPM_STATUS``, ``CH_STATUS`` and epoch latch is
+compared with the model. The test passes on phase lock, a mean carrier
+within 5 Hz of the signal over the last 100 dumps and a latched code phase
+within 0.15 chip of the signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make acceptance-boc-handoff``
+     - Fails, 9 of 20 seeds. The right cell and bin above the threshold of
+       the 4-pass search in 20 of 20, and the hand-off refused
+       (``BOC_RATE``) in the 11 seeds from +67 Hz up. Run on as if taken,
+       all 20 channels lock on the main peak (BOC document, Results).
+       279 s on two processes.
+   * - ``make acceptance-boc-handoff-rtl`` (seed 3, 4 passes, 350 ms of
+       tracking)
+     - Passes. The model's search picks the second-half job of the
+       −375 Hz bin (PSNR 15.23 dB, point 12,493, the signal at 12,493.0),
+       and both jobs of that bin and the re-centred job give reports and
+       dumps equal to the model's. The second-half report handed off as it
+       stands loads words equal to the model's, 2,045.75 chips from the
+       signal, and that channel is stopped. The re-centred report starts
+       channel 0 at 41.9 ms of the play, 0.300 chip late and 39.4 Hz off.
+       The monitor's first window jumps toward VE 100 ms after the start,
+       and ``PLOCK`` is set at 154 ms and never lost. All 350 dumps and
+       loop words, the jump, ``SPM_STATUS`` (one event), ``CH_STATUS``
+       (C/N0 38.1 dB-Hz) and the latch equal the model. At the end the
+       latched code phase is 0.049 chip from the signal and the mean
+       carrier 0.32 Hz from it. 392 ms of simulated time in 1,910 s of
+       wall time on a shared machine, on the design as committed before
+       this test.
+   * - ``make acceptance-boc-handoff-rtl`` with one pass and 20 to 25 ms of
+       tracking, seeds 0 and 3 (short runs while the test was written)
+     - Reports and dumps equal the model's. The top refuses the hand-off
+       of a report from the +125 Hz bin (seed 0) and from the +250 Hz bin
+       (seed 3, whose one-pass search picks the wrong bin) with result
+       ``CH_CONFIG`` and ``REFUSE`` reason 5, as the model does.
+
 Netlist checks
 --------------
 
