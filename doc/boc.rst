@@ -423,6 +423,11 @@ code phase is within 0.15 chip of the main peak, against 0.5 chip to a side
 peak. The threshold is set as in the acceptance case, from 100 noise-only
 searches of 4 passes.
 
+The channel tracks for 400 ms. From 62.5 Hz off, the loop document's
+estimate puts ``PLOCK`` about 180 ms after the start, and a measurement
+agrees with it up to 270 ms. The 100 dumps over which the carrier is
+judged, and a whole monitor window, then still fall after the lock.
+
 Results
 ~~~~~~~
 

@@ -2659,7 +2659,11 @@ jump toward the main peak. Every report, grid dump, hand-off word, tracking
 dump, loop word, jump, ``SPM_STATUS``, ``CH_STATUS`` and epoch latch is
 compared with the model. The test passes on phase lock, a mean carrier
 within 5 Hz of the signal over the last 100 dumps and a latched code phase
-within 0.15 chip of the signal.
+within 0.15 chip of the signal. A short run with 20 ms of tracking went at
+0.2 ms of simulated time per second of wall time, so the tracking time is
+350 ms, which with the 42 ms before the hand-off fits in about 35 minutes.
+The bench sleeps until a dump raises ``irq`` and reads ``JUMP_TICK`` and,
+until the lock, ``CH_STATUS`` once per dump.
 
 .. list-table::
    :header-rows: 1
