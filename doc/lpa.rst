@@ -568,7 +568,8 @@ Report and job capture
 At every ``ctl_job_start`` the unit keeps, in a two-entry table by
 ``ctl_job_seq``, the job fields it needs from ``ctl_job_desc``:
 ``START_TICK``, ``RATE``, ``CARR_FREQ``, ``CARR_RATE``, ``POINT_RATE``,
-``CHIP_RATE`` and ``GEN_LEN``. From the report tap it keeps the four most
+``CHIP_RATE``, ``GEN_LEN``, and for the code phase of a segmented job
+``SEGMENT``, ``SEGMENTS``, ``LOG2N`` and ``WIN_START``. From the report tap it keeps the four most
 recent reports: ``SEQ`` (word 0), ``REF_TICK`` (word 1), and for each peak
 i its point, valid bit (words 8 to 15) and carrier (words 16 to 23). When
 word 0 of a report arrives, the job entry with the same sequence number is
@@ -610,7 +611,13 @@ ticks per sample for ``RATE`` 0, 1 or 2, and L = ``GEN_LEN`` + 1::
 T_start is rounded up on the grid of the interface document's Tick order,
 so a sum t_cmd + ``HO_MARGIN`` from 2^48 − 6 to 2^48 − 1 gives 9, and the
 two differences count the samples across the wrap. Here f_pk is the peak's
-carrier and p its point. ``CARR_FREQ``,
+carrier and p its code-phase point. For an ordinary job p is the point of
+the report. For a job with ``SEGMENT`` set the report gives the window
+index c instead (interface document, Segmented jobs), and the unit takes
+p = (``WIN_START`` + c) mod (S × H) with S = ``SEGMENTS`` and H = N/2, a
+sum and one conditional subtraction, because ``WIN_START`` is below S × H
+and c below ``WIN_LEN``. So a peak in the second half of an E1 period
+(``WIN_START`` 8,192 of 16,384 points) is handed off at its true phase. ``CARR_FREQ``,
 ``CARR_RATE``, f_pk, f_ref and f_start are signed, and the differences
 f - ``CARR_FREQ`` are taken as signed 32-bit values. ``HO_RATIO`` is the
 code chips per carrier cycle, unsigned × 2^32 (1/1540 at L1, 1/1200 at L2,
