@@ -9,6 +9,7 @@ ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 LOW15, HIGH15 = -16384, 16383
 RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE, MODE = range(8)
 QUEUE_DEPTH = 32
+FLAG_JUMP = 0x10
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 
 # C/N0 in dB-Hz: round(4096 × log2(1 + (m + 0.5) / 64)) and round(2560 × log10(1000 / T)) for T = 1..20
@@ -405,11 +406,12 @@ class SidePeakMonitor:
 
 
 class DumpQueue:
-    """The 32-entry dump queue with its per-channel lost flags and the HOLD bit."""
+    """The 32-entry dump queue with its per-channel lost and jump flags and the HOLD bit."""
 
     def __init__(self):
         self.entries = []
         self.lost = [False] * 24
+        self.jump = [False] * 24
         self.hold = False
         self.dropped = 0
 
@@ -418,9 +420,15 @@ class DumpQueue:
         if len(self.entries) >= QUEUE_DEPTH:
             self.dropped += 1
             self.lost[dump.ch] = True
+            if dump.flags & FLAG_JUMP:
+                self.jump[dump.ch] = True
             return False
         dump.lost = self.lost[dump.ch]
+        if self.jump[dump.ch]:
+            # a dropped dump's JUMP flag moves on, or the monitor waiting for that jump never sees it
+            dump.flags |= FLAG_JUMP
         self.lost[dump.ch] = False
+        self.jump[dump.ch] = False
         self.entries.append(dump)
         return True
 

@@ -263,6 +263,71 @@ def test_monitor_wait_ends_on_another_generation():
     assert out.side_peak.jump == (0, 2, 0) and monitor.waiting[0] == 2
 
 
+def test_dropped_jump_dump_ends_the_wait_through_the_next_dump():
+    assist = lpa.LoopAssist()
+    monitor = assist.monitor
+    monitor.configure(0, on=True, window=2, margin=0)
+    queue = lpa.DumpQueue()
+    side, prompt = (400, 0), (100, 0)
+
+    def drain():
+        outs = []
+        while (entry := queue.take()) is not None:
+            outs.append((entry, assist.handle(entry, 1).side_peak))
+        return outs
+
+    for _ in range(2):
+        queue.push(bus(ve=side, p=prompt))
+    assert drain()[-1][1].jump == (0, 1, 0) and monitor.waiting[0] == 1
+
+    # dumps of channel 0 from before the jump and of channel 1 fill the queue under HOLD
+    queue.hold = True
+    for k in range(lpa.QUEUE_DEPTH):
+        assert queue.push(bus(ch=k % 2, ve=side, p=prompt))
+    assert not queue.push(bus(ve=side, p=prompt, flags=16))
+    assert not queue.push(bus(ve=side, p=prompt))
+    assert queue.dropped == 2 and queue.lost[0] and queue.jump[0] and not queue.jump[1]
+
+    # the next dump of channel 0 that enters carries the mark and the flag, and clears both
+    queue.hold = False
+    outs = drain()
+    assert all(o is None for _, o in outs) and monitor.waiting[0] == 1
+    carried = bus(ve=side, p=prompt)
+    assert queue.push(carried)
+    assert carried.lost and carried.flags == 16 and not queue.lost[0] and not queue.jump[0]
+    assert drain() == [(carried, None)] and monitor.waiting[0] is None and monitor.windows[0] is None
+
+    # the monitor judges the channel again from the dump after it
+    for _ in range(2):
+        queue.push(bus(ve=side, p=prompt))
+    outs = drain()
+    assert [d.flags for d, _ in outs] == [0, 0] and not any(d.lost for d, _ in outs)
+    assert outs[0][1] is None and outs[1][1].jump == (0, 1, 0) and monitor.status[0].events == 2
+
+
+def test_dump_dropped_without_jump_carries_only_the_lost_mark():
+    queue = lpa.DumpQueue()
+    queue.hold = True
+    for k in range(lpa.QUEUE_DEPTH):
+        queue.push(bus(ch=3, flags=16 if k == 0 else 0))
+    assert not queue.push(bus(ch=3, flags=1))
+    assert queue.lost[3] and not queue.jump[3]
+    queue.hold = False
+    queue.take()
+    after = bus(ch=3)
+    assert queue.push(after) and after.lost and after.flags == 0
+
+    # a dropped jump dump of one channel marks no other channel
+    queue.hold = True
+    assert not queue.push(bus(ch=3, flags=16)) and not queue.push(bus(ch=4))
+    queue.hold = False
+    queue.take()
+    queue.take()
+    other, own = bus(ch=4), bus(ch=3)
+    assert queue.push(other) and queue.push(own)
+    assert (other.lost, other.flags, own.lost, own.flags) == (True, 0, True, 16)
+
+
 def test_monitor_does_not_wait_under_override():
     assist = lpa.LoopAssist()
     assist.override = 1
