@@ -7,7 +7,7 @@ import numpy as np
 from mgn_watchdog import watchdog
 from mgn_model import boc, jump, lpa, trk, trkloop, trksig
 from test_top_trk import loop_coefficients
-from top_trk import PAGE, RATE_HZ, TRK_CMD, TRK_REG, TrackingTop, Watched, first_sample_tick
+from top_trk import LPA_IRQ_DROP, PAGE, RATE_HZ, TRK_CMD, TRK_REG, TrackingTop, Watched, first_sample_tick
 
 SPM_CFG, SPM_STATUS, CH_STATUS = 0x380, 0x400, 0x280
 REFUSE, JUMP_TICK = 0x74, 0x78
@@ -362,3 +362,185 @@ async def stop_cancels_pending_jump(tb):
     assert channel.jump.begun and channel.jump.begun[0].tick == tick
     top.env.log.info(f"{len(w.dumps)} dumps after the restart equal the model, jump at {tick}, REFUSE {refuse:#x}")
 
+
+async def start_filler(top, bench, local_tick, epoch_tick):
+    """Start a channel at the chip that puts its epochs, and so its dump closes, on epoch_tick modulo a period."""
+    w = bench.watched
+    rate = top.rates[w.stream]
+    absolute = first_sample_tick(top.t0 + local_tick, rate)
+    start = trk.start_for(bench.signal, absolute - top.t0, RATE_HZ[rate])
+    length = len(bench.code)
+    position = -((epoch_tick - absolute) * start.code_freq / 2**32) % length
+    start.chip = int(position) % length
+    start.code_phase = int((position - int(position)) * 2**32) & 0xFFFFFFFF
+    start.tick = absolute
+    w.start = start
+    await top.start_channel(w)
+
+
+async def read_jump(top, bench, last):
+    """A new JUMP_TICK becomes a jump of the model channel, with the side SPM_STATUS shows."""
+    w = bench.watched
+    low = await top.trk_read(PAGE * w.channel + JUMP_TICK)
+    if low != last:
+        status = await top.lpa_read(SPM_STATUS + 4 * w.channel)
+        w.jumps.append((top.full_tick(w.stream, low, top.now_tick()), status >> 8 & 1))
+    return low
+
+
+@cocotb.test()
+@watchdog(600_000)
+async def jump_dump_dropped(tb):
+    """The dump that holds the monitor's jump is dropped at a full queue. The channel's next queued dump
+    carries the JUMP flag and the lost mark, ends the monitor's wait, and the window after it asks for the
+    second jump, so every dump, word, jump, DROP_COUNT and SPM_STATUS equal the model chain."""
+    top = await tracking_top(tb)
+    rng = np.random.default_rng(seed() * 11 + 6)
+    jumper = BocChannel(top, rng, channel=13)
+    fillers = [BocChannel(top, rng, channel=c) for c in (14, 15)]
+    benches = [jumper] + fillers
+    # Loop coefficients stay at zero, so the words the drain sends equal the start words and the channels
+    # run open loop. One chip off puts the prompt between the peaks and a side on a side peak, so a window
+    # of one dump wins twice, half a chip at a time.
+    spm_word = 1 | 1 << 8 | 64 << 16
+    for bench in benches:
+        await bench.load()
+    samples = 32_000
+    await top.play([jumper.signal], [], samples, rng)
+    offset = 1.0 if seed() % 2 else -1.0
+    await jumper.start(2_000, chip_offset=offset)
+    closes = [d.tick for d in jumper.model_dumps()[0]]
+    period = closes[1] - closes[0]
+
+    # The fillers close a third and two thirds of a period after the jumper, so from the held dump on the
+    # queue gets J, F1, F2 in turn. The held dump and ten periods make 31 entries. A HOLD pulse of two
+    # writes lets the engine take the held dump alone, because it handles one dump at a time for over 100
+    # cycles. That leaves 30, F1 and F2 fill the queue, and the jumper's next dump, which holds the jump,
+    # is the 33rd.
+    for k, bench in enumerate(fillers, 1):
+        await start_filler(top, bench, 2_100 + 100 * k, closes[0] + k * period // 3)
+    for bench in fillers:
+        ends = [d.tick for d in bench.model_dumps()[0]]
+        gap = min(abs((e - closes[0] + period // 2) % period - period // 2) for e in ends)
+        assert gap > period // 4, f"channel {bench.watched.channel} closes {gap} ticks from the jumper"
+    held, pulsed = 2, 12
+    channels = [b.watched.channel for b in benches]
+
+    await top.follow(channels, closes[held] - period // 6, loops=False)
+    queued = await top.lpa_read("QUEUE") & 0x3F
+    assert queued == 0, f"QUEUE {queued} before HOLD"
+    hold_tick = top.now_tick()
+    await top.lpa_write("CTRL", 1)
+    await top.lpa_write(SPM_CFG + 4 * 13, spm_word)
+    await top.lpa_write("IRQ_STATUS", LPA_IRQ_DROP | LPA_IRQ_SIDE_PEAK)
+    last_jump = await top.trk_read(PAGE * 13 + JUMP_TICK)
+
+    await top.follow(channels, closes[pulsed] + 30, loops=False)
+    before_pulse = await top.lpa_read("QUEUE") & 0x3F
+    pulse_tick = top.now_tick()
+    await top.lpa_write("CTRL", 0)
+    await top.lpa_write("CTRL", 1)
+    pulse_end = top.now_tick()
+    after_pulse = await top.lpa_read("QUEUE") & 0x3F
+    await top.env.cycles(120)
+    last_jump = await read_jump(top, jumper, last_jump)
+
+    await top.follow(channels, closes[pulsed + 1] + period // 2, loops=False)
+    before_release = await top.lpa_read("QUEUE")
+    drops_held = await top.lpa_read("DROP_COUNT")
+    release_tick = top.now_tick()
+    await top.lpa_write("CTRL", 0)
+    while top.now_tick() < top.t0 + samples - 1_000:
+        await top.follow(channels, min(top.t0 + samples - 1_000, top.now_tick() + 200), loops=False)
+        last_jump = await read_jump(top, jumper, last_jump)
+    await top.env.cycles(1_500)
+    drops = await top.lpa_read("DROP_COUNT")
+    irq = await top.lpa_read("IRQ_STATUS")
+    status = await top.lpa_read(SPM_STATUS + 4 * 13)
+    words = {}
+    for c in channels:
+        carrier = await top.trk_read(PAGE * c + TRK_REG["CARR_FREQ"])
+        words[c] = (carrier, await top.trk_read(PAGE * c + TRK_REG["CODE_FREQ"]))
+    top.env.log.info(f"QUEUE {before_pulse} before the pulse, {after_pulse} after, {before_release & 0x3F} at the "
+                     f"release (largest {before_release >> 8 & 0x3F}); DROP_COUNT {drops_held} held, {drops} at the "
+                     f"end; jumps {jumper.watched.jumps}; SPM_STATUS {status:#x}")
+
+    # dumps against the model channels, with the design's jump ticks
+    problems, expected = [], {}
+    for bench in benches:
+        w = bench.watched
+        seqs = [d.seq for d in w.dumps]
+        if seqs != list(range(1, len(seqs) + 1)):
+            problems.append(f"channel {w.channel}: the bench missed a dump ({seqs[:3]}...)")
+        expected[w.channel], _ = bench.model_dumps()
+        problems += top.compare_dumps(w, expected[w.channel])
+    top.check_problems(problems)
+
+    # the queue and the loop assist in arrival order, with HOLD, the pulse and the release where they came
+    timeline = [(tick, 0, name) for tick, name in ((hold_tick, "hold"), (pulse_tick, "pulse"),
+                                                    (release_tick, "release"))]
+    for bench in benches:
+        w = bench.watched
+        timeline += [(d.tick, 1, bench.bus(d, expected[w.channel][k])) for k, d in enumerate(w.dumps)]
+    timeline.sort(key=lambda item: item[:2])
+    queue, assist = lpa.DumpQueue(), lpa.LoopAssist()
+    taken, dropped, updates = [], [], {}
+
+    def take():
+        entry = queue.take()
+        out = assist.handle(entry, 1)
+        taken.append((entry, out.side_peak))
+        if out.update is not None:
+            updates[entry.ch] = out.update
+        return entry
+
+    for tick, _, item in timeline:
+        if item == "hold":
+            queue.hold = True
+            assist.monitor.configure(13, on=True, window=1, margin=64)
+        elif item == "pulse":
+            queue.hold = False
+            take()
+            queue.hold = True
+        elif item == "release":
+            queue.hold = False
+        elif not queue.push(item):
+            dropped.append(item)
+        if not queue.hold:
+            while queue.entries:
+                take()
+
+    # the plan: one held dump of the jumper asks for the jump, and its jump dump is dropped
+    own = [(entry, event) for entry, event in taken if entry.ch == 13]
+    events = [(entry, event) for entry, event in own if event is not None]
+    flagged = [d for d in jumper.watched.dumps if d.jump]
+    assert (before_pulse, after_pulse, before_release & 0x3F, before_release >> 8 & 0x3F) == (31, 30, 32, 32), \
+        "QUEUE does not follow the plan"
+    assert len(events) == 2 and events[0][0].tick == closes[held], f"model events at {[e.tick for e, _ in events]}"
+    assert flagged and flagged[0].seq == pulsed + 2, f"first flagged dump {flagged[:1]}"
+    assert [(d.ch, d.tick, bool(d.flags & 0x10)) for d in dropped if d.ch == 13] == [(13, flagged[0].tick, True)]
+    carried = next(entry for entry, _ in own if entry.tick > flagged[0].tick)
+    assert carried.lost and carried.flags & 0x10 and not next(
+        d for d in jumper.watched.dumps if d.tick == carried.tick).jump, "the next dump carries no JUMP flag"
+    after = own[[entry for entry, _ in own].index(carried) + 1][0]
+    assert events[1][0] is after, f"second window closed by the dump ending {events[1][0].tick}, not {after.tick}"
+
+    # the design against the model
+    requested = [event.jump[2] for _, event in events if event.jump is not None]
+    assert [d for _, d in jumper.watched.jumps] == requested, f"jumps {jumper.watched.jumps}, model {requested}"
+    # the channel takes a sample some cycles after the player sends it, so only the upper bound uses the pulse
+    first, held_close = jumper.watched.jumps[0][0], jumper.watched.dumps[pulsed].tick
+    assert held_close < first <= pulse_end + (3 + 31 + 4) // 3 + 2, \
+        f"first jump at {first}, dump {pulsed + 1} closed at {held_close}, pulse {pulse_tick} to {pulse_end}"
+    assert jumper.watched.jumps[1][0] > after.tick, "the second jump began before its window closed"
+    model_status = assist.monitor.status[13].word()
+    assert status == model_status, f"SPM_STATUS {status:#x}, model {model_status:#x}"
+    assert drops_held == drops == queue.dropped == 2, f"DROP_COUNT {drops_held} then {drops}, model {queue.dropped}"
+    assert irq & LPA_IRQ_DROP, "DROP status not set"
+    assert words == updates, f"words {words}, model {updates}"
+    want = jump.TOWARD_VL if offset > 0 else jump.TOWARD_VE
+    assert all(d == want for _, d in jumper.watched.jumps), f"jumps {jumper.watched.jumps}, want {want}"
+    assert all(on_main_peak(d) for d in jumper.watched.dumps[-3:]), "the channel did not end on the main peak"
+    top.env.log.info(f"{sum(len(b.watched.dumps) for b in benches)} dumps equal the model, dropped "
+                     f"{[(d.ch, d.tick) for d in dropped]}, carried JUMP on the dump ending {carried.tick}, "
+                     f"second window closed by {after.tick}")
