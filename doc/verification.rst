@@ -1167,6 +1167,19 @@ window's last sample.
        the event count equal the model chain fed the same dumps in queue
        order, and the channel must end on the main peak.
      - B3
+   * - ``jump_dump_dropped``
+     - A channel one chip off with a window of one dump and two channels
+       without the monitor, whose dumps close a third and two thirds of a
+       period later. ``HOLD`` keeps 31 dumps, a pulse of ``HOLD`` lets the
+       engine take the first (the window that asks for the jump), the
+       other channels fill the queue, and the dump that holds the jump is
+       the 33rd and is dropped. After the release the channel's next dump
+       must carry the ``JUMP`` flag and the lost mark and end the wait, and
+       the dump after it must close the window that asks for the second
+       jump. Every dump, both jumps, the last loop words, ``QUEUE``,
+       ``DROP_COUNT``, the ``DROP`` status and ``SPM_STATUS`` equal the
+       model's queue and loop assist fed the dumps in arrival order.
+     - B3
    * - ``stop_cancels_pending_jump``
      - On a 2.046 Msps channel without a subcarrier, a jump to an
        ``IDLE`` channel is refused with reason ``JUMP``, a jump followed at
@@ -1585,6 +1598,20 @@ the monitor is free were then run together, seed 1:
        ``stop_cancels_pending_jump``. The earlier failures of the last two
        came from older forms of the tests (``JUMP_TICK`` read every 400
        ticks, and a stop that raced the next sample).
+   * - ``test_top_boc`` under Verilator with every checker, after the
+       queue began to carry a dropped dump's ``JUMP`` flag
+       (``make coverage-top-run-test_top_boc``)
+     - Four of five pass. ``jump_dump_dropped`` fails in the queue
+       checker (``mgn_lpa_queue_chk``, ``pop_in_order``) when the dump
+       that carries the dropped jump's flag leaves the queue. The
+       checker's own copy of each queued dump takes the lost mark but not
+       the carried ``JUMP`` flag, while the model chain and the carry
+       rules of the loop-assist checker agree with the design. With the
+       queue checker given a jump flag per channel, in a copy outside the
+       repository, all five pass, and ``jump_dump_dropped`` finds 65
+       dumps equal to the model, ``DROP_COUNT`` 2 (the jump's dump and
+       one other), the carried flag ending the wait and the second jump.
+       The module took 122 s of run time and the new test 16 s.
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
        ``symbol_dumps_4_and_10_ms`` fails on its C/N0 check alone: every
