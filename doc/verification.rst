@@ -1611,7 +1611,8 @@ the monitor is free were then run together, seed 1:
        repository, all five pass, and ``jump_dump_dropped`` finds 65
        dumps equal to the model, ``DROP_COUNT`` 2 (the jump's dump and
        one other), the carried flag ending the wait and the second jump.
-       The module took 122 s of run time and the new test 16 s.
+       The module took 122 s of run time and the new test 16 s. Seed 4,
+       whose jumps go toward VE, also passes with that copy.
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
        ``symbol_dumps_4_and_10_ms`` fails on its C/N0 check alone: every
