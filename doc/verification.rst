@@ -1614,7 +1614,7 @@ the monitor is free were then run together, seed 1:
        The module took 122 s of run time and the new test 16 s. Seed 4,
        whose jumps go toward VE, also passes with that copy.
    * - The same, after the queue checker took a jump flag per channel
-       (commit of that change)
+       (commit ``36c5e2b``)
      - All five pass (107 s of run time under Verilator, seed 1).
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
