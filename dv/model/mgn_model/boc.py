@@ -17,6 +17,12 @@ REFUSE_MEM_RATE, REFUSE_MEM_RANGE, REFUSE_MEM_OVL, REFUSE_BOC_RATE = 21, 22, 23,
 # channel REFUSE reasons
 CHANNEL_BUSY, CHANNEL_BOTH_CODES, CHANNEL_MEM_RANGE, CHANNEL_MEM_OVL, CHANNEL_BOC_RATE, CHANNEL_JUMP = 1, 2, 3, 4, 5, 6
 
+# BOC rate limits on BOC_K x CHIP_RATE and BOC_K x CODE_FREQ
+# BOC(1,1) at 4.092 Msps runs at exactly two points per half-period, so both limits leave 2^-11 above
+# two for a positive code Doppler.
+PUSH_BOC_RATE_MAX = (1 << 27) + (1 << 16)
+CHANNEL_BOC_RATE_MAX = (1 << 31) + (1 << 20)
+
 # MBOC power split (Galileo OS SIS ICD, section 2.3.3 E1 signal; IS-GPS-800, L1C pilot TMBOC;
 # BDS-SIS-ICD-B1C, B1C pilot QMBOC)
 CBOC_WIDE = 1.0 / 11.0
@@ -192,7 +198,7 @@ def push_refusal(field):
     if field("ovl_mem") and (not mode3 or not 1 <= mlen <= OVL_MLEN_MAX
                              or (field("g2_taps") & 0x1FFF) + (mlen - 1) // 32 > MEM_WORDS - 1):
         return REFUSE_MEM_OVL
-    if field("boc_k") * chip_rate > 1 << 27:
+    if field("boc_k") * chip_rate > PUSH_BOC_RATE_MAX:
         return REFUSE_BOC_RATE
     return 0
 
@@ -206,7 +212,7 @@ def channel_refusal(fields, code_freq):
     if fields.get("ovl_mem", 0) and (not mode3 or not 1 <= mlen <= OVL_MLEN_MAX
                                      or (fields.get("g2_taps", 0) & 0x1FFF) + (mlen - 1) // 32 > MEM_WORDS - 1):
         return CHANNEL_MEM_OVL
-    if fields.get("boc_k", 0) * (code_freq & 0xFFFFFFFF) > 1 << 31:
+    if fields.get("boc_k", 0) * (code_freq & 0xFFFFFFFF) > CHANNEL_BOC_RATE_MAX:
         return CHANNEL_BOC_RATE
     return 0
 

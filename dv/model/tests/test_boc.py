@@ -202,10 +202,14 @@ def test_push_refusals_at_the_limits():
     assert firmware.refusal(desc_with(**good, g1_reset=0)) == firmware.REFUSE_MEM_OVL
     assert firmware.refusal(desc_with(**good, g1_reset=2048, g2_taps=8192 - 63)) == firmware.REFUSE_MEM_OVL
     assert firmware.refusal(desc_with(chip_rate=1 << 26, ovl_mem=1, g1_reset=1)) == firmware.REFUSE_MEM_OVL
+    limit = boc.PUSH_BOC_RATE_MAX
+    assert limit == (1 << 27) + (1 << 16)
     assert firmware.refusal(desc_with(chip_rate=1 << 26, boc_k=2)) == 0
-    assert firmware.refusal(desc_with(chip_rate=(1 << 26) + 1, boc_k=2)) == firmware.REFUSE_BOC_RATE
-    assert firmware.refusal(desc_with(chip_rate=(1 << 27) // 12, boc_k=12)) == 0
-    assert firmware.refusal(desc_with(chip_rate=(1 << 27) // 12 + 1, boc_k=12)) == firmware.REFUSE_BOC_RATE
+    assert firmware.refusal(desc_with(chip_rate=(1 << 26) + 3, boc_k=2)) == 0
+    assert firmware.refusal(desc_with(chip_rate=limit // 2, boc_k=2)) == 0
+    assert firmware.refusal(desc_with(chip_rate=limit // 2 + 1, boc_k=2)) == firmware.REFUSE_BOC_RATE
+    assert firmware.refusal(desc_with(chip_rate=limit // 12, boc_k=12)) == 0
+    assert firmware.refusal(desc_with(chip_rate=limit // 12 + 1, boc_k=12)) == firmware.REFUSE_BOC_RATE
 
 
 def test_mode_3_is_no_gen_refusal():
@@ -223,10 +227,14 @@ def test_channel_refusals_at_the_limits():
     assert boc.channel_refusal(dict(with_overlay, g2_taps=8192 - 63), 1 << 30) == boc.CHANNEL_MEM_OVL
     assert boc.channel_refusal(dict(with_overlay, g1_reset=0), 1 << 30) == boc.CHANNEL_MEM_OVL
     assert boc.channel_refusal(dict(gen_mode=1, gen_len=1022, ovl_mem=1, g1_reset=4), 1 << 30) == boc.CHANNEL_MEM_OVL
+    limit = boc.CHANNEL_BOC_RATE_MAX
+    assert limit == (1 << 31) + (1 << 20)
     assert boc.channel_refusal(fields, 1 << 30) == 0
-    assert boc.channel_refusal(fields, (1 << 30) + 1) == boc.CHANNEL_BOC_RATE
-    assert boc.channel_refusal(dict(fields, boc_k=12), (1 << 31) // 12) == 0
-    assert boc.channel_refusal(dict(fields, boc_k=12), (1 << 31) // 12 + 1) == boc.CHANNEL_BOC_RATE
+    assert boc.channel_refusal(fields, (1 << 30) + 1) == 0
+    assert boc.channel_refusal(fields, (1 << 30) + (1 << 19)) == 0
+    assert boc.channel_refusal(fields, (1 << 30) + (1 << 19) + 1) == boc.CHANNEL_BOC_RATE
+    assert boc.channel_refusal(dict(fields, boc_k=12), limit // 12) == 0
+    assert boc.channel_refusal(dict(fields, boc_k=12), limit // 12 + 1) == boc.CHANNEL_BOC_RATE
 
 
 # MBOC power split on the float layer
