@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
+from mgn_model import boc
 from mgn_watchdog import watchdog
 from ctl_env import (
     APB_LIMIT,
@@ -174,6 +175,10 @@ LIMIT_CASES = [
     ({"DETECTOR": 3, "GPC_M": 4, "CAND_N": 8, "CODE_PLANES": 1, "SLOT_KEEP": 3}, "CODE_PLANES"),
 ]
 
+# BOC_K x CHIP_RATE limit of the refusal table
+BOC_RATE_MAX = (1 << 27) + (1 << 16)
+assert BOC_RATE_MAX == boc.PUSH_BOC_RATE_MAX
+
 # memory codes and the subcarrier; the unnamed words carry a pattern, so CHIP_RATE is named
 MEM = {"GEN_MODE": 3, "CHIP_RATE": 1 << 28, "GEN_LEN": 1022, "MEM_BASE": 0}
 MEM_CASES = [
@@ -199,14 +204,17 @@ MEM_CASES = [
     ({**MEM, "OVL_MEM": 0, "OVL_MLEN": 0, "OVL_BASE": 8191}, "NONE"),
     ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "OVL_MEM": 1, "OVL_MLEN": 25, "OVL_BASE": 0}, "MEM_OVL"),
     ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "BOC_K": 2}, "NONE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": (1 << 26) + 1, "BOC_K": 2}, "BOC_RATE"),
+    # BOC(1,1) at 4.092 Msps with a positive code Doppler
+    ({"GEN_MODE": 0, "RATE": 1, "CHIP_RATE": (1 << 26) + 5, "BOC_K": 2}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 2, "BOC_K": 2}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 2 + 1, "BOC_K": 2}, "BOC_RATE"),
     ({"GEN_MODE": 0, "CHIP_RATE": 1 << 26, "BOC_K": 2, "BOC_COS": 1}, "NONE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": 1 << 27, "BOC_K": 1}, "NONE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": (1 << 27) + 1, "BOC_K": 1}, "BOC_RATE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": 11_184_810, "BOC_K": 12}, "NONE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": 11_184_811, "BOC_K": 12}, "BOC_RATE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": 8_947_848, "BOC_K": 15}, "NONE"),
-    ({"GEN_MODE": 0, "CHIP_RATE": 8_947_849, "BOC_K": 15}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX, "BOC_K": 1}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX + 1, "BOC_K": 1}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 12, "BOC_K": 12}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 12 + 1, "BOC_K": 12}, "BOC_RATE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 15, "BOC_K": 15}, "NONE"),
+    ({"GEN_MODE": 0, "CHIP_RATE": BOC_RATE_MAX // 15 + 1, "BOC_K": 15}, "BOC_RATE"),
     ({"GEN_MODE": 0, "CHIP_RATE": 0xFFFF_FFFF, "BOC_K": 15}, "BOC_RATE"),
     ({"GEN_MODE": 0, "CHIP_RATE": 0xFFFF_FFFF, "BOC_K": 0}, "NONE"),
     ({**MEM, "CHIP_RATE": 1 << 26, "BOC_K": 2}, "NONE"),
@@ -237,7 +245,7 @@ def memory_boc_reason(words):
         if (not memory or length == 0 or length > 2048
                 or field(words, "OVL_BASE") + (length - 1) // 32 > 8191):
             return "MEM_OVL"
-    if field(words, "BOC_K") * chip_rate > 1 << 27:
+    if field(words, "BOC_K") * chip_rate > BOC_RATE_MAX:
         return "BOC_RATE"
     return "NONE"
 

@@ -24,8 +24,8 @@ LAST_WORD = boc.MEM_WORDS - 1
 def cases():
     """(name, channel, generator fields, L2C_SEL, CODE_FREQ register) of the refused hand-offs.
 
-    The BOC case's register word would pass a firmware start, so only the hand-off's own code word can
-    refuse it.
+    The BOC cases' register word sits at the limit of BOC_K 15, so a firmware start would pass and only the
+    hand-off's own code word can refuse them.
     """
     memory = boc.memory_fields(LENGTH, CODE_BASE, boc_k=0)
     overlay = dict(memory, ovl_en=1, ovl_mem=1, g2_taps=OVERLAY_BASE, g1_reset=25)
@@ -33,16 +33,17 @@ def cases():
     test127 = model_cgen.test127_fields()
     shift_register = dict(test127, ovl_en=1, ovl_mem=1, g2_taps=OVERLAY_BASE, g1_reset=25)
     both = dict(shift_register, gen_mode=2, g2_len=test127.get("g1_len", 7), g2_init=1)
+    at_limit = boc.CHANNEL_BOC_RATE_MAX // 15
     return [
         ("BOTH_CODES ahead of MEM_OVL", 11, both, model_cgen.L2C_BOTH, 1 << 28),
         ("MEM_RANGE, code past word 8191", 5, dict(memory, g1_taps=past), 0, 1 << 28),
-        ("MEM_RANGE ahead of BOC_RATE", 9, dict(memory, g1_taps=past, boc_k=15), 0, 1 << 27),
+        ("MEM_RANGE ahead of BOC_RATE", 9, dict(memory, g1_taps=past, boc_k=15), 0, at_limit),
         ("MEM_OVL outside mode 3", 13, shift_register, 0, 1 << 28),
         ("MEM_OVL length 0", 17, dict(overlay, g1_reset=0), 0, 1 << 28),
         ("MEM_OVL length 2049", 21, dict(overlay, g1_reset=2049), 0, 1 << 28),
         ("MEM_OVL 2048 bits past word 8191", 23, dict(overlay, g2_taps=LAST_WORD + 1 - 2047 // 32, g1_reset=2048),
          0, 1 << 28),
-        ("BOC_RATE, K 15", 2, dict(memory, boc_k=15), 0, 1 << 27),
+        ("BOC_RATE, K 15", 2, dict(memory, boc_k=15), 0, at_limit),
     ]
 
 
@@ -160,8 +161,9 @@ async def handoffs_refused_by_memory_and_subcarrier(tb):
     # the next hand-off, into the channel refused last, at the limits the refusals stepped past
     channel = refused[-1][0]
     fields = boc.memory_fields(LENGTH, CODE_BASE, OVERLAY_BASE, 25, boc_k=9)
-    config = await program(top, channel, fields, 1 << 30, memory_codes.memory)
-    assert trk.refusal(config, 1 << 30) == boc.CHANNEL_BOC_RATE, "a firmware start should be refused here"
+    past_limit = boc.CHANNEL_BOC_RATE_MAX // 9 + 1
+    config = await program(top, channel, fields, past_limit, memory_codes.memory)
+    assert trk.refusal(config, past_limit) == boc.CHANNEL_BOC_RATE, "a firmware start should be refused here"
     before = await channel_state(top, channel)
     await clear_events(top, channel)
     status = await top.handoff(channel)

@@ -146,6 +146,7 @@ def limit_cases():
                 g1_len=1, g2_len=1, gen_len=1022, tag=0x7C, **band_l5)
     mem = dict(base, gen_mode=3, chip_rate=1 << 26)
     ovl = dict(mem, ovl_en=1, ovl_mem=1, g1_reset=2048)
+    limit = boc.PUSH_BOC_RATE_MAX
     cases = [
         ("MEM_RATE at 2^28", dict(mem, chip_rate=1 << 28)),
         ("MEM_RATE past 2^28", dict(mem, chip_rate=(1 << 28) + 1)),
@@ -157,10 +158,13 @@ def limit_cases():
         ("MEM_OVL length 0", dict(ovl, g1_reset=0)),
         ("MEM_OVL length 2049", dict(ovl, g1_reset=2049)),
         ("MEM_OVL outside mode 3", dict(base, chip_rate=1 << 26, ovl_mem=1, g1_reset=4)),
-        ("BOC_RATE K=2 at 2^27", dict(base, chip_rate=1 << 26, boc_k=2)),
-        ("BOC_RATE K=2 past 2^27", dict(base, chip_rate=(1 << 26) + 1, boc_k=2)),
-        ("BOC_RATE K=15 at 2^27", dict(base, chip_rate=(1 << 27) // 15, boc_k=15)),
-        ("BOC_RATE K=15 past 2^27", dict(base, chip_rate=(1 << 27) // 15 + 1, boc_k=15)),
+        ("BOC_RATE K=2 at 2^26", dict(base, chip_rate=1 << 26, boc_k=2)),
+        ("BOC(1,1) at 4.092 Msps with code Doppler", dict(base, rate=model_fw.RATE_4M, chip_rate=(1 << 26) + 5,
+                                                          boc_k=2)),
+        ("BOC_RATE K=2 at the limit", dict(base, chip_rate=limit // 2, boc_k=2)),
+        ("BOC_RATE K=2 past the limit", dict(base, chip_rate=limit // 2 + 1, boc_k=2)),
+        ("BOC_RATE K=15 at the limit", dict(base, chip_rate=limit // 15, boc_k=15)),
+        ("BOC_RATE K=15 past the limit", dict(base, chip_rate=limit // 15 + 1, boc_k=15)),
         ("mode 3 with zero register lengths", dict(mem, g1_len=0, g2_len=0)),
         ("MEM_RATE before BOC_RATE", dict(mem, chip_rate=(1 << 28) + 1, boc_k=2)),
     ]

@@ -239,6 +239,7 @@ def refusal_cases():
     ovl = boc.memory_fields(length, 0x100, 0x400, 2048, boc_k=0)
     last = boc.MEM_WORDS - 1
     freq = 1 << 29
+    limit = boc.CHANNEL_BOC_RATE_MAX
     return [
         ("MEM_RANGE at word 8191", dict(mem, g1_taps=last - (length - 1) // 32), freq),
         ("MEM_RANGE past word 8191", dict(mem, g1_taps=last + 1 - (length - 1) // 32), freq),
@@ -248,10 +249,11 @@ def refusal_cases():
         ("MEM_OVL length 2049", dict(ovl, g1_reset=2049), freq),
         ("MEM_OVL outside mode 3", dict(gen_mode=1, g1_len=10, g1_taps=0x204, g1_init=0x3FF, gen_len=1022,
                                         ovl_en=1, ovl_mem=1, g1_reset=4), freq),
-        ("BOC_RATE K=2 at 2^31", dict(mem, boc_k=2), 1 << 30),
-        ("BOC_RATE K=2 past 2^31", dict(mem, boc_k=2), (1 << 30) + 1),
-        ("BOC_RATE K=15 at 2^31", dict(mem, boc_k=15), (1 << 31) // 15),
-        ("BOC_RATE K=15 past 2^31", dict(mem, boc_k=15), (1 << 31) // 15 + 1),
+        ("BOC(1,1) with code Doppler", dict(mem, boc_k=2), (1 << 30) + 5),
+        ("BOC_RATE K=2 at the limit", dict(mem, boc_k=2), limit // 2),
+        ("BOC_RATE K=2 past the limit", dict(mem, boc_k=2), limit // 2 + 1),
+        ("BOC_RATE K=15 at the limit", dict(mem, boc_k=15), limit // 15),
+        ("BOC_RATE K=15 past the limit", dict(mem, boc_k=15), limit // 15 + 1),
     ]
 
 

@@ -783,7 +783,7 @@ HO_CONFIG = 4
 
 
 def boc_rate_refused(boc_k, code_freq):
-    return boc_k * code_freq > 2**31
+    return boc_k * code_freq > boc.CHANNEL_BOC_RATE_MAX
 
 
 async def refuse_of(env, channel):
@@ -795,7 +795,8 @@ async def refuse_of(env, channel):
 @watchdog(60_000)
 async def refusals(dut):
     """Start, hand-off and jump refusals: REFUSE reason and count, and a refused start changes nothing.
-    BOC_RATE is tried at its limit and one step past it for BOC_K 2 and 15, by firmware and by hand-off."""
+    BOC_RATE is tried at its limit and one step past it for BOC_K 2 and 15, by firmware and by hand-off,
+    and BOC(1,1) starts with a code rate a few steps above a quarter of a chip per sample."""
     env = TrkEnv(dut)
     await env.start("refusals")
     channel = 7
@@ -821,9 +822,18 @@ async def refusals(dut):
         await env.cycles(10)
         assert await state() == 0, "channel not idle after a stop"
 
+    # BOC(1,1) at 4.092 Msps with a positive code Doppler
+    await env.write(reg(channel, "GEN_CTRL"), gen_ctrl | 2 << 24)
+    await env.write(reg(channel, "CODE_FREQ"), (1 << 30) + 5)
+    await command(env, channel, OP_START, far)
+    await env.cycles(4)
+    assert await state() != 0, "BOC(1,1) start at CODE_FREQ 2^30 + 5 refused"
+    assert await refuse_of(env, channel) == (0, 0), "an accepted start moved REFUSE"
+    await stop()
+
     for boc_k in (2, 15):
         await env.write(reg(channel, "GEN_CTRL"), gen_ctrl | boc_k << 24)
-        limit = 2**31 // boc_k
+        limit = boc.CHANNEL_BOC_RATE_MAX // boc_k
         assert not boc_rate_refused(boc_k, limit) and boc_rate_refused(boc_k, limit + 1)
 
         # one step past the limit: refused, and nothing else changes
