@@ -351,8 +351,9 @@ checkers included.
      - Every refusal at its limit and one past it, check order, sequence
        numbers of accepted pushes only. The memory-code and subcarrier
        cases also include ``GEN_MODE`` 3 with ``G1_LEN`` 0, ``BOC_K`` 1,
-       2, 12 and 15 at their largest ``CHIP_RATE``, and ``CHIP_RATE`` of
-       all ones, and their expected reasons are checked against the bench's
+       2, 12 and 15 at their largest ``CHIP_RATE``, BOC(1,1) at 4.092 Msps
+       with ``CHIP_RATE`` 2^26 + 5, and ``CHIP_RATE`` of all ones, and
+       their expected reasons are checked against the bench's
        own reading of the refusal table before the pushes.
    * - ``full_queue``
      - 16 jobs queued, ``FULL`` on the next two pushes, all 16 reported

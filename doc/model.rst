@@ -199,6 +199,9 @@ in a BOC(1,1) replica. It returns 0.41 dB for CBOC, 1.12 dB for TMBOC and
 codes 21 to 24 after the others (``boc.push_refusal``).
 ``trk.refusal`` gives the ``REFUSE`` reason of a channel start
 (``MEM_RANGE`` 3, ``MEM_OVL`` 4 and ``BOC_RATE`` 5, in that order).
+The two subcarrier rate limits are ``boc.PUSH_BOC_RATE_MAX`` (2^27 + 2^16)
+and ``boc.CHANNEL_BOC_RATE_MAX`` (2^31 + 2^20), and the benches take
+their limit cases from these.
 
 Firmware helpers
 ----------------

@@ -1298,9 +1298,10 @@ subcarrier from a wrong one.
      - Push codes 21 to 24 at each limit and one step past it (``CHIP_RATE``
        2^28, the last memory word for a code and for a 2,048-bit overlay,
        ``OVL_MLEN`` 0, 1 and 2,049, ``OVL_MEM`` outside mode 3,
-       ``BOC_K`` × ``CHIP_RATE`` 2^27 at K = 2 and 15), mode 3 with zero
-       register lengths, and the order of 21 before 24, against
-       ``firmware.refusal``
+       ``BOC_K`` × ``CHIP_RATE`` 2^27 + 2^16 at K = 2 and 15), a BOC(1,1)
+       job at 4.092 Msps with ``CHIP_RATE`` 2^26 + 5 (a positive code
+       Doppler), mode 3 with zero register lengths, and the order of 21
+       before 24, against ``firmware.refusal``
      - Refusals 21 to 24
    * - ``boc11_closed_loops``
      - BOC(1,1) memory codes of 97 and 161 chips on both streams with the
@@ -1333,10 +1334,10 @@ subcarrier from a wrong one.
      - Arbiter bounds (B4)
    * - ``channel_start_refusals``
      - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
-       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 at
-       K = 2 and 15). A refused start sets ``REFUSED``, its reason and
-       count and stays ``IDLE``; an accepted one leaves ``IDLE`` and is
-       stopped.
+       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 + 2^20
+       at K = 2 and 15), and a BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5.
+       A refused start sets ``REFUSED``, its reason and count and stays
+       ``IDLE``; an accepted one leaves ``IDLE`` and is stopped.
      - Channel refusals
 
 The memory-code tests ran in the simulator on the code memory, push check
@@ -1475,7 +1476,8 @@ document gives reasons 1 and 2.
        ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
        ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
        8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
-       that a firmware start would pass. Each ends with ``RESULT``
+       at the start limit, floor((2^31 + 2^20) / 15), which a firmware
+       start would pass. Each ends with ``RESULT``
        ``CH_CONFIG`` for the right channel, ``HO_ERR`` without
        ``HO_DONE``, hand-off words equal to the model, and past the start
        tick the channel is ``IDLE``, not running, without a dump, with its
@@ -1483,8 +1485,9 @@ document gives reasons 1 and 2.
        unit's interrupt status, the model's ``REFUSE`` reason and one more
        refusal count. The next hand-off, into the channel refused last with
        its code in the memory's top four words, a 25-bit memory overlay and
-       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
-       2^30 would be refused), is taken and leaves ``REFUSE`` as it was.
+       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register one
+       step past the limit, floor((2^31 + 2^20) / 9) + 1, would be
+       refused), is taken and leaves ``REFUSE`` as it was.
        One more hand-off into it while it runs ends with ``BUSY_CH`` and
        reason 1, keeps the channel running with its generation, and every
        dump of the run equals the model.
