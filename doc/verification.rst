@@ -1351,6 +1351,13 @@ which showed that the memory chips were already read in the right order.
 too (about 140 s each, most of it the 4 ms of capture): report and 512
 dump words bit-exact, peak at window index 146 of the kept row.
 
+After the BOC rate limits moved to 2^27 + 2^16 and 2^31 + 2^20, both
+memory-code modules ran again under Verilator with every bound checker
+(``make coverage-top-run-test_top_memcode`` and ``make
+coverage-top-run-test_top_memcode_trk``, seed 1). All ten tests passed,
+among them ``memory_push_refusals`` and ``channel_start_refusals`` with
+their cases at the new limits. The simulator runs were not repeated.
+
 The tracking tests ran at commit ``26f3636`` under Verilator with every
 bound checker (``coverage.py --modules test_top_memcode_trk``, as a worker
 of ``make coverage-top`` runs it) and in the simulator with ``make
@@ -1393,7 +1400,9 @@ figures.
        cycles, at the end 4, 5, 0 and 3, against bounds of 24, 72, 72 and
        11. The longest ``MEM_DATA`` answer took 7 wait states.
    * - ``channel_start_refusals``
-     - Passes. Seven refusals and four starts as the model gives them.
+     - Passes. Seven refusals and four starts as the model gives them
+       (five starts since the BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5
+       was added).
    * - Whole module
      - 85 to 95 s of simulation under Verilator (1.6 minutes of wall time
        on a shared machine after a 1.8-minute build), 197 s in the
@@ -1519,6 +1528,12 @@ test-top-handoff-refusals`` (30 s), with the same ``MEM_WAIT`` and
      - Passes. Eight refusals with reasons 2, 3, 3, 4, 4, 4, 4 and 5, the
        taken hand-off, the ``BUSY`` refusal and five dumps equal. 1.66 ms
        of simulation in 17 s of CPU time.
+
+With its ``CODE_FREQ`` registers moved to the new start limit,
+``handoffs_refused_by_memory_and_subcarrier`` ran again under Verilator
+with every bound checker (``make
+coverage-top-run-test_top_handoff_refusals``, seed 1) and passed with the
+same eight reasons. The simulator run was not repeated.
 
 The APB field reaches its bound. The other fields stay below theirs for
 reasons that follow from the arbiter. Their bounds assume that every one
