@@ -1311,9 +1311,10 @@ subcarrier from a wrong one.
      - Push codes 21 to 24 at each limit and one step past it (``CHIP_RATE``
        2^28, the last memory word for a code and for a 2,048-bit overlay,
        ``OVL_MLEN`` 0, 1 and 2,049, ``OVL_MEM`` outside mode 3,
-       ``BOC_K`` × ``CHIP_RATE`` 2^27 at K = 2 and 15), mode 3 with zero
-       register lengths, and the order of 21 before 24, against
-       ``firmware.refusal``
+       ``BOC_K`` × ``CHIP_RATE`` 2^27 + 2^16 at K = 2 and 15), a BOC(1,1)
+       job at 4.092 Msps with ``CHIP_RATE`` 2^26 + 5 (a positive code
+       Doppler), mode 3 with zero register lengths, and the order of 21
+       before 24, against ``firmware.refusal``
      - Refusals 21 to 24
    * - ``boc11_closed_loops``
      - BOC(1,1) memory codes of 97 and 161 chips on both streams with the
@@ -1346,10 +1347,10 @@ subcarrier from a wrong one.
      - Arbiter bounds (B4)
    * - ``channel_start_refusals``
      - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
-       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 at
-       K = 2 and 15). A refused start sets ``REFUSED``, its reason and
-       count and stays ``IDLE``; an accepted one leaves ``IDLE`` and is
-       stopped.
+       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 + 2^20
+       at K = 2 and 15), and a BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5.
+       A refused start sets ``REFUSED``, its reason and count and stays
+       ``IDLE``; an accepted one leaves ``IDLE`` and is stopped.
      - Channel refusals
 
 The memory-code tests ran in the simulator on the code memory, push check
@@ -1362,6 +1363,13 @@ which showed that the memory chips were already read in the right order.
 ``e1_like_segmented_stream_a`` and ``e1_like_segmented_stream_b`` passed
 too (about 140 s each, most of it the 4 ms of capture): report and 512
 dump words bit-exact, peak at window index 146 of the kept row.
+
+After the BOC rate limits moved to 2^27 + 2^16 and 2^31 + 2^20, both
+memory-code modules ran again under Verilator with every bound checker
+(``make coverage-top-run-test_top_memcode`` and ``make
+coverage-top-run-test_top_memcode_trk``, seed 1). All ten tests passed,
+among them ``memory_push_refusals`` and ``channel_start_refusals`` with
+their cases at the new limits. The simulator runs were not repeated.
 
 The tracking tests ran at commit ``26f3636`` under Verilator with every
 bound checker (``coverage.py --modules test_top_memcode_trk``, as a worker
@@ -1405,7 +1413,9 @@ figures.
        cycles, at the end 4, 5, 0 and 3, against bounds of 24, 72, 72 and
        11. The longest ``MEM_DATA`` answer took 7 wait states.
    * - ``channel_start_refusals``
-     - Passes. Seven refusals and four starts as the model gives them.
+     - Passes. Seven refusals and four starts as the model gives them
+       (five starts since the BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5
+       was added).
    * - Whole module
      - 85 to 95 s of simulation under Verilator (1.6 minutes of wall time
        on a shared machine after a 1.8-minute build), 197 s in the
@@ -1488,7 +1498,8 @@ document gives reasons 1 and 2.
        ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
        ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
        8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
-       that a firmware start would pass. Each ends with ``RESULT``
+       at the start limit, floor((2^31 + 2^20) / 15), which a firmware
+       start would pass. Each ends with ``RESULT``
        ``CH_CONFIG`` for the right channel, ``HO_ERR`` without
        ``HO_DONE``, hand-off words equal to the model, and past the start
        tick the channel is ``IDLE``, not running, without a dump, with its
@@ -1496,8 +1507,9 @@ document gives reasons 1 and 2.
        unit's interrupt status, the model's ``REFUSE`` reason and one more
        refusal count. The next hand-off, into the channel refused last with
        its code in the memory's top four words, a 25-bit memory overlay and
-       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
-       2^30 would be refused), is taken and leaves ``REFUSE`` as it was.
+       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register one
+       step past the limit, floor((2^31 + 2^20) / 9) + 1, would be
+       refused), is taken and leaves ``REFUSE`` as it was.
        One more hand-off into it while it runs ends with ``BUSY_CH`` and
        reason 1, keeps the channel running with its generation, and every
        dump of the run equals the model.
@@ -1529,6 +1541,12 @@ test-top-handoff-refusals`` (30 s), with the same ``MEM_WAIT`` and
      - Passes. Eight refusals with reasons 2, 3, 3, 4, 4, 4, 4 and 5, the
        taken hand-off, the ``BUSY`` refusal and five dumps equal. 1.66 ms
        of simulation in 17 s of CPU time.
+
+With its ``CODE_FREQ`` registers moved to the new start limit,
+``handoffs_refused_by_memory_and_subcarrier`` ran again under Verilator
+with every bound checker (``make
+coverage-top-run-test_top_handoff_refusals``, seed 1) and passed with the
+same eight reasons. The simulator run was not repeated.
 
 The APB field reaches its bound. The other fields stay below theirs for
 reasons that follow from the arbiter. Their bounds assume that every one
