@@ -70,6 +70,12 @@ module mgn_lpa_handoff (
   localparam integer DIV_DEN_W = MGN_CHIP_W + 1;
   localparam integer PEAKS = MGN_RPT_PEAKS;
   localparam integer PHASE_W = DIV_DEN_W + 33;
+  localparam integer WIN_START_W = MGN_WIN_LEN_LSB - MGN_WIN_START_LSB;
+  localparam integer LOG2N_W = MGN_CTRL_SEGMENTS_LSB - MGN_CTRL_LOG2N_LSB;
+
+  // code-phase point p below S x H, and X = (2p + 1) * CHIP_RATE * 8 above 2^32
+  localparam integer CODE_POINT_W = MGN_SEG_W + MGN_LOG2N_MAX - 1;
+  localparam integer XINT_W = CODE_POINT_W + 4;
 
   // job record kept per job and copied into each report
   localparam integer REC_START_LSB = 0;
@@ -79,7 +85,11 @@ module mgn_lpa_handoff (
   localparam integer REC_POINT_RATE_LSB = REC_CARR_RATE_LSB + 32;
   localparam integer REC_CHIP_RATE_LSB = REC_POINT_RATE_LSB + 32;
   localparam integer REC_LEN_LSB = REC_CHIP_RATE_LSB + 32;
-  localparam integer REC_W = REC_LEN_LSB + MGN_CHIP_W;
+  localparam integer REC_SEGMENT_LSB = REC_LEN_LSB + MGN_CHIP_W;
+  localparam integer REC_SEGMENTS_LSB = REC_SEGMENT_LSB + 1;
+  localparam integer REC_LOG2N_LSB = REC_SEGMENTS_LSB + MGN_SEG_W;
+  localparam integer REC_WIN_START_LSB = REC_LOG2N_LSB + LOG2N_W;
+  localparam integer REC_W = REC_WIN_START_LSB + WIN_START_W;
 
   // kept jobs
   reg     [                 31:0] job_seq_q       [   0:LPA_KEPT_JOBS-1];
@@ -113,6 +123,11 @@ module mgn_lpa_handoff (
   reg     [                 31:0] ho_chip_rate_q;
   reg     [        DIV_DEN_W-1:0] ho_len_q;
   reg     [      MGN_POINT_W-1:0] ho_point_q;
+  reg                             ho_segment_q;
+  reg     [        MGN_SEG_W-1:0] ho_segments_q;
+  reg     [          LOG2N_W-1:0] ho_log2n_q;
+  reg     [      WIN_START_W-1:0] ho_win_start_q;
+  reg     [     CODE_POINT_W-1:0] ho_code_point_q;
   reg     [                 31:0] ho_fpk_q;
   reg     [                 31:0] ho_sref_q;
   reg     [                 31:0] ho_sfwd_q;
@@ -122,7 +137,7 @@ module mgn_lpa_handoff (
   reg     [                 31:0] ho_cref_q;
   reg     [                 31:0] ho_cstart_q;
   reg     [                 31:0] ho_xlo_q;
-  reg     [        DIV_DEN_W-1:0] ho_xint_q;
+  reg     [           XINT_W-1:0] ho_xint_q;
   reg     [                 31:0] ho_alo_q;
   reg     [        DIV_DEN_W-1:0] ho_aint_q;
   reg                             ho_op_q;
@@ -149,6 +164,9 @@ module mgn_lpa_handoff (
   reg                             ho_found;
 
   wire    [       MGN_TICK_W-1:0] ho_target;
+  wire    [     CODE_POINT_W-1:0] ho_period;
+  wire    [       CODE_POINT_W:0] ho_window_sum;
+  wire    [       CODE_POINT_W:0] ho_window_wrap;
   wire    [                 32:0] ho_cmid_sum;
   wire    [          PHASE_W-1:0] ho_phase_diff;
   wire    [          PHASE_W-1:0] ho_phase;
@@ -214,6 +232,10 @@ module mgn_lpa_handoff (
 
   // job and report capture
   assign job_new_rec = {
+    ctl_job_desc[MGN_DW_WINDOW*32+MGN_WIN_START_LSB+:WIN_START_W],
+    ctl_job_desc[MGN_DW_CTRL*32+MGN_CTRL_LOG2N_LSB+:LOG2N_W],
+    ctl_job_desc[MGN_DW_CTRL*32+MGN_CTRL_SEGMENTS_LSB+:MGN_SEG_W],
+    ctl_job_desc[MGN_DW_CTRL*32+MGN_CTRL_SEGMENT],
     ctl_job_desc[MGN_DW_GEN_LEN*32+:MGN_CHIP_W],
     ctl_job_desc[MGN_DW_CHIP_RATE*32+:32],
     ctl_job_desc[MGN_DW_POINT_RATE*32+:32],
@@ -285,9 +307,15 @@ module mgn_lpa_handoff (
   assign mul_signed = mul_negative ? (~{1'b0, mul_prod} + 1'b1) : {1'b0, mul_prod};
   assign ho_cmid_sum = {1'b0, ho_cref_q} + {1'b0, ho_cstart_q};
   assign ho_fdiff = ((ho_state_q == HO_CREF) ? ho_fref_q : ho_fstart_q) - ho_jcarr_q;
-  assign ho_phase_diff = {1'b0, ho_aint_q, ho_alo_q} - {1'b0, ho_xint_q, ho_xlo_q};
+  assign ho_phase_diff = {1'b0, ho_aint_q, ho_alo_q} - {1'b0, ho_xint_q[DIV_DEN_W-1:0], ho_xlo_q};
   assign ho_phase = ho_phase_diff[PHASE_W-1] ? (ho_phase_diff + {1'b0, ho_len_q, 32'd0})
                                              : ho_phase_diff;
+
+  // segmented job: p = (WIN_START + c) mod (S x H)
+  assign ho_period = {{(CODE_POINT_W - MGN_SEG_W) {1'b0}}, ho_segments_q} << (ho_log2n_q - 1'b1);
+  assign ho_window_sum = {{(CODE_POINT_W + 1 - WIN_START_W) {1'b0}}, ho_win_start_q}
+      + {{(CODE_POINT_W + 1 - MGN_POINT_W) {1'b0}}, ho_point_q};
+  assign ho_window_wrap = ho_window_sum - {1'b0, ho_period};
 
   // operands of the step in hand; ho_op_q marks its first cycle
   assign div_start = ho_op_q & ((ho_state_q == HO_MOD10) | (ho_state_q == HO_SREF)
@@ -315,7 +343,7 @@ module mgn_lpa_handoff (
         div_den = {{(DIV_DEN_W - 4) {1'b0}}, ho_ratio_r_q};
       end
       HO_XMOD: begin
-        div_num = {{(DIV_NUM_W - DIV_DEN_W) {1'b0}}, ho_xint_q};
+        div_num = {{(DIV_NUM_W - XINT_W) {1'b0}}, ho_xint_q};
         div_den = ho_len_q;
       end
       HO_AMOD: begin
@@ -340,7 +368,7 @@ module mgn_lpa_handoff (
       end
       HO_XMUL: begin
         mul_a = ho_chip_rate_q;
-        mul_b = {{(32 - MGN_POINT_W - 1) {1'b0}}, ho_point_q, 1'b1};
+        mul_b = {{(32 - CODE_POINT_W - 1) {1'b0}}, ho_code_point_q, 1'b1};
       end
       HO_AMUL: begin
         mul_a = ho_cmid_sum[32:1];
@@ -395,6 +423,11 @@ module mgn_lpa_handoff (
       ho_chip_rate_q    <= 32'd0;
       ho_len_q          <= {DIV_DEN_W{1'b0}};
       ho_point_q        <= {MGN_POINT_W{1'b0}};
+      ho_segment_q      <= 1'b0;
+      ho_segments_q     <= {MGN_SEG_W{1'b0}};
+      ho_log2n_q        <= {LOG2N_W{1'b0}};
+      ho_win_start_q    <= {WIN_START_W{1'b0}};
+      ho_code_point_q   <= {CODE_POINT_W{1'b0}};
       ho_fpk_q          <= 32'd0;
       ho_sref_q         <= 32'd0;
       ho_sfwd_q         <= 32'd0;
@@ -404,7 +437,7 @@ module mgn_lpa_handoff (
       ho_cref_q         <= 32'd0;
       ho_cstart_q       <= 32'd0;
       ho_xlo_q          <= 32'd0;
-      ho_xint_q         <= {DIV_DEN_W{1'b0}};
+      ho_xint_q         <= {XINT_W{1'b0}};
       ho_alo_q          <= 32'd0;
       ho_aint_q         <= {DIV_DEN_W{1'b0}};
       ho_op_q           <= 1'b0;
@@ -449,6 +482,10 @@ module mgn_lpa_handoff (
           ho_chip_rate_q  <= ho_rec[REC_CHIP_RATE_LSB+:32];
           ho_len_q        <= {1'b0, ho_rec[REC_LEN_LSB+:MGN_CHIP_W]} + 1'b1;
           ho_point_q      <= rpt_point_q[ho_slot][ho_peak_q*MGN_POINT_W+:MGN_POINT_W];
+          ho_segment_q    <= ho_rec[REC_SEGMENT_LSB];
+          ho_segments_q   <= ho_rec[REC_SEGMENTS_LSB+:MGN_SEG_W];
+          ho_log2n_q      <= ho_rec[REC_LOG2N_LSB+:LOG2N_W];
+          ho_win_start_q  <= ho_rec[REC_WIN_START_LSB+:WIN_START_W];
           ho_fpk_q        <= rpt_carr_q[ho_slot][ho_peak_q*32+:32];
           if (!ho_found || !rpt_job_q[ho_slot]) begin
             result     <= LPA_HO_NO_REPORT;
@@ -467,6 +504,13 @@ module mgn_lpa_handoff (
         // start tick: first tick at or after the target that is 9 modulo 10, in tick order
         HO_MOD10: begin
           if (div_done) begin
+            if (!ho_segment_q) begin
+              ho_code_point_q <= {{(CODE_POINT_W - MGN_POINT_W) {1'b0}}, ho_point_q};
+            end else if (ho_window_wrap[CODE_POINT_W]) begin
+              ho_code_point_q <= ho_window_sum[CODE_POINT_W-1:0];
+            end else begin
+              ho_code_point_q <= ho_window_wrap[CODE_POINT_W-1:0];
+            end
             ho_tick_q  <= mgn_tick_grid_add(ho_tick_q,
                                             {{(MGN_TICK_W - 4) {1'b0}}, 4'd9 - div_rem[3:0]});
             ho_op_q    <= 1'b1;
@@ -531,7 +575,7 @@ module mgn_lpa_handoff (
         HO_XMUL: begin
           if (mul_done) begin
             ho_xlo_q   <= {mul_prod[28:0], 3'b000};
-            ho_xint_q  <= {{(DIV_DEN_W - 17) {1'b0}}, mul_prod[45:29]};
+            ho_xint_q  <= mul_prod[29+:XINT_W];
             ho_op_q    <= 1'b1;
             ho_state_q <= HO_XMOD;
           end
@@ -539,7 +583,7 @@ module mgn_lpa_handoff (
 
         HO_XMOD: begin
           if (div_done) begin
-            ho_xint_q  <= div_rem;
+            ho_xint_q  <= {{(XINT_W - DIV_DEN_W) {1'b0}}, div_rem};
             ho_op_q    <= 1'b1;
             ho_state_q <= HO_AMUL;
           end
