@@ -129,7 +129,8 @@ def recentre_job(best, passes, first, dump_addr=None):
 
 
 def job_fields(desc):
-    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len")
+    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len", "segment",
+             "segments", "log2n", "win_start")
     return lpa.JobFields(**{name: firmware.unpack(desc, name) for name in names})
 
 
