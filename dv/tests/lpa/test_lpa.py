@@ -776,6 +776,110 @@ async def handoff(dut):
     assert len(env.loads) == loads
 
 
+HANDOFF_CYCLES = 492
+
+
+async def send_window_report(env, rng, seq, fields, indices):
+    """A job with the given CTRL and WINDOW fields and its report, whose eight valid peaks carry the indices."""
+    dut = env.dut
+    desc = [0] * 32
+    desc[0] = ((fields["rate"] << 3) | (fields["segment"] << 10) | (fields["log2n"] << 12)
+               | (fields["segments"] << 16))
+    desc[4] = fields["win_start"] | (fields["win_len"] << 16)
+    start = rng.getrandbits(40)
+    desc[5], desc[6] = start & MASK32, start >> 32
+    desc[9] = rng.getrandbits(29)
+    desc[10] = rng.getrandbits(32)
+    desc[11] = rng.getrandbits(32)
+    desc[17] = fields["gen_len"]
+    desc[24] = fields["chip_rate"]
+    dut.ctl_job_desc.value = sum(w << (32 * i) for i, w in enumerate(desc))
+    dut.ctl_job_seq.value = seq
+    dut.ctl_job_start.value = 1
+    await RisingEdge(dut.clk_core)
+    dut.ctl_job_start.value = 0
+    ref_tick = start + rng.randrange(10**7)
+    carriers = [rng.getrandbits(32) for _ in indices]
+    words = [0] * 32
+    words[0] = seq
+    words[1] = ref_tick
+    for i, (index, carrier) in enumerate(zip(indices, carriers)):
+        words[8 + i] = (1 << 63) | (index << 32)
+        words[16 + i] = carrier
+    for i in range(32):
+        dut.ctl_rpt_tap_valid.value = 1
+        dut.ctl_rpt_tap_idx.value = i
+        dut.ctl_rpt_tap_word.value = words[i]
+        await RisingEdge(dut.clk_core)
+    dut.ctl_rpt_tap_valid.value = 0
+    job = model.JobFields(start_tick=start, rate=fields["rate"], carr_freq=desc[10], carr_rate=desc[11],
+                          point_rate=desc[9], chip_rate=desc[24], gen_len=desc[17], segment=fields["segment"],
+                          segments=fields["segments"], log2n=fields["log2n"], win_start=fields["win_start"])
+    return job, ref_tick, carriers
+
+
+@cocotb.test()
+async def handoff_segmented(dut):
+    """Segmented reports hand off at (WIN_START + c) mod (S x H): E1 half-code windows from 0 and 8,192, windows
+    that wrap past the period end, the widest period, and an ordinary job whose WINDOW and SEGMENTS are ignored."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(11)
+    e1 = dict(rate=1, segment=1, segments=4, log2n=13, win_len=8192, gen_len=4091, chip_rate=2**26 - 2**14)
+    cases = [
+        ("E1 first half", dict(e1, win_start=0), [0, 1, 4095, 4096, 8191]),
+        ("E1 second half", dict(e1, win_start=8192), [0, 1, 4095, 4096, 8191]),
+        ("E1 last row and wrap", dict(e1, win_start=12288), [0, 4095, 4096, 4097, 8191]),
+        ("255 rows of 256", dict(rate=2, segment=1, segments=255, log2n=9, win_start=65024, win_len=512,
+                                 gen_len=10229, chip_rate=rng.getrandbits(32)), [0, 255, 256, 510, 511]),
+        ("widest period", dict(rate=0, segment=1, segments=255, log2n=13, win_start=61440, win_len=8192,
+                               gen_len=2**20 - 1, chip_rate=MASK32), [0, 4095, 8190, 8191, 1]),
+        ("ordinary job", dict(rate=1, segment=0, segments=4, log2n=13, win_start=8192, win_len=8192,
+                              gen_len=1022, chip_rate=rng.getrandbits(29)), [0, 1, 4096, 8190, 8191]),
+    ]
+    latencies = set()
+    wrapped = 0
+    loads = 0
+    for number, (name, fields, chosen) in enumerate(cases):
+        seq = 200 + number
+        indices = chosen + [rng.randrange(fields["win_len"]) for _ in range(8 - len(chosen))]
+        job, ref_tick, carriers = await send_window_report(env, rng, seq, fields, indices)
+        period = fields["segments"] * 2 ** (fields["log2n"] - 1)
+        for peak, index in enumerate(indices):
+            now = ref_tick + rng.randrange(10**6)
+            dut.fe_tick.value = now
+            margin = 1000
+            ratio = rng.choice([2788940, 3579139, 37347542])
+            await env.write(HO_MARGIN, margin)
+            await env.write(HO_RATIO, ratio)
+            ch = rng.randrange(CHANNELS)
+            await command(env, seq, ch, peak)
+            issued = env.cycle
+            loads += 1
+            load = await wait_load(env, loads)
+            latencies.add(env.cycle - issued)
+            t_start = model.start_tick(now, margin)
+            want = model.handoff(job, ref_tick, index, carriers[peak], t_start, ratio)
+            # the same start from an ordinary job at the code point the interface document gives
+            point = (fields["win_start"] + index) % period if fields["segment"] else index
+            wrapped += fields["segment"] and fields["win_start"] + index >= period
+            plain = model.handoff(model.JobFields(**dict(vars(job), segment=0)), ref_tick, point, carriers[peak],
+                                  t_start, ratio)
+            assert want == plain, f"{name}, peak {peak}: the model's code point is not {point}"
+            got = dict(load)
+            assert got.pop("ch") == ch
+            assert got == dict(tick=want.tick, chip=want.chip, code_phase=want.code_phase, code_freq=want.code_freq,
+                               carr_freq=want.carr_freq, carr_phase=0), \
+                f"{name}, peak {peak}, index {index} (point {point}): {got} against {want}"
+            assert await env.read(HO_CHIP) == want.chip
+            assert await env.read(HO_CODE_PHASE) == want.code_phase
+            await answer(env, 0)
+            assert (await env.read(HO_STATUS)) >> 4 & 0xF == model.TAKEN
+    assert wrapped >= 6, f"only {wrapped} peaks wrapped past the period end"
+    assert latencies == {HANDOFF_CYCLES}, f"{sorted(latencies)} cycles from the command to the load"
+    dut._log.info("%d hand-offs, %d wrapped past the period end", loads, wrapped)
+
+
 @cocotb.test()
 async def time_base(dut):
     """Epoch rounding and stepping, the count, the broken flag and register errors."""
