@@ -433,15 +433,18 @@ its phase, so the Costas loop and the folded FLL see its bits as data.
      - ``ON``, ``WINDOW`` 100, ``MARGIN`` 64
      - The recommended setting. With 1 ms dumps a window is 100 ms.
 
-Three things stand between a report and a locked channel.
+A segmented report gives the peak's window index, and the hand-off adds
+the job's ``WIN_START`` to it, so a peak in a second-half window
+(``WIN_START`` 8,192) is handed off at its own code phase. The case still
+searches such a peak again in its bin with one job of ``WIN_START`` 0,
+whose ``START_TICK`` is moved by round((point − 4,096) × 16,368 / 16,384)
+samples (modulo 16,368) so that the peak lands at window index 4,096, and
+hands that report off. The step dates from when the hand-off took the
+window index as the code phase and started such a peak half a code (2,046
+chips) away from the signal.
 
-* A segmented report gives the peak's window index, and the hand-off
-  takes it as a code phase, because it keeps no ``WIN_START``. A peak in a
-  second-half window (``WIN_START`` 8,192) is therefore handed off half a
-  code (2,046 chips) away from the signal. Firmware searches such a peak
-  again in its bin with one job of ``WIN_START`` 0, whose ``START_TICK`` is
-  moved by round((point − 4,096) × 16,368 / 16,384) samples (modulo 16,368)
-  so that the peak lands at window index 4,096, and hands that report off.
+Two things stand between a report and a locked channel.
+
 * At 4.092 Msps a BOC(1,1) subcarrier half-period is exactly two samples
   at 1.023 Mchip/s, and a start is refused when ``BOC_K`` × ``CODE_FREQ``
   is above 2^31. Every hand-off whose code rate is above 1.023 Mchip/s,
@@ -475,10 +478,12 @@ Results
 others are refused at the hand-off. The search found the right cell and bin
 in every seed, with PSNRs from 13.61 to 17.98 dB against a threshold of
 9.77 dB (the strongest of the 100 noise-only searches read 9.79 dB), and
-10 of the strongest reports were in a second-half window. The hand-off
-was refused for every signal from +67 Hz up (+67 to +456 Hz, 11 seeds).
-The model runs the channel on for those seeds as if the start had been
-taken, and then every one of the 20 channels locks on the main peak:
+10 of the strongest reports were in a second-half window. Handed off as
+they stand, with ``WIN_START`` added to the window index, those 10 start
+within 0.3 chip of the signal. The hand-off was refused for every signal
+from +67 Hz up (+67 to +456 Hz, 11 seeds). The model runs the channel on
+for those seeds as if the start had been taken, and then every one of the
+20 channels locks on the main peak:
 
 .. list-table::
    :header-rows: 1
@@ -502,7 +507,9 @@ taken, and then every one of the 20 channels locks on the main peak:
    * - C/N0 estimate at the end
      - 36.1 to 39.7 dB-Hz
 
-The run took 279 s on two processes. The set-up therefore locks reliably
-once the channel starts, and the case fails on the start check alone.
+The run took 279 s on two processes, and 282 s when it was repeated,
+with the same results, after the hand-off began to add ``WIN_START``. The
+set-up therefore locks reliably once the channel starts, and the case fails
+on the start check alone.
 ``make acceptance-boc-handoff-rtl`` runs the same chain for one seed
 through the top (see the verification document, BOC acceptance case).

@@ -817,7 +817,11 @@ queue (then 280 bits a dump, now 410, which takes 13). Before the change the sam
 and 7.07 ns of slack. The run used the synthesis script of ``make synth`` on
 the unit bench's file list (``dv/tests/lpa/lpa.f``), by hand. No layout was
 run, and synthesis has not been run again since the side-peak monitor and
-the wider queue were added.
+the wider queue were added, nor since the hand-off took a segmented job's
+code point from ``WIN_START``. That change adds about 230 registers (29
+bits to each of the two kept jobs and four kept reports, and the command's
+copies of the fields, its code point and a wider X), a 21-bit sum and
+subtraction and a shift of ``SEGMENTS``, and no cycle to the command.
 
 Verification
 ------------
@@ -835,7 +839,15 @@ dumps of two channels arrive, checks ``QUEUE``, ``DUMP_COUNT``,
 bit sync decides. It checks every NCO update (the dumps after the loss have
 no FLL term) and that the decision lands on the edge the stimulus put at
 epoch 7. The hand-off test answers with every error code, 3 and 4 included, and
-checks ``RESULT`` and both interrupt bits. The top-level tracking tests close the loops through
+checks ``RESULT`` and both interrupt bits. ``handoff_segmented`` hands off
+every peak of six reports: E1-like jobs (S = 4, N = 8,192) with
+``WIN_START`` 0, 8,192 and 12,288, where the last wraps past the end of
+the period, jobs of 255 segments with H = 256 (wrapping) and H = 4,096
+(p up to 69,631), and an ordinary job whose ``WIN_START`` and
+``SEGMENTS`` the hand-off must ignore. Its reference, the model's hand-off,
+is checked in the test against an ordinary job at the point
+(``WIN_START`` + c) mod (S × H), and the test measures the command's time
+against the figure in Command. The top-level tracking tests close the loops through
 ``mgn_trk`` and check the epochs on both streams, the override and release,
 the hand-off from an outer rotation bin against the review's half-sample
 limit, and lock, loss and bit sync. The bound checker
@@ -906,6 +918,15 @@ machine shared with other simulations.
 
    * - Run
      - Outcome
+   * - ``make test-lpa`` and ``make test-lpa lpa_SEEDS=2`` (after the
+       segmented code point of the hand-off)
+     - All 18 tests pass on both seeds (60 s and 55 s of simulation) with
+       no checker error. ``handoff_segmented`` made 48 hand-offs, 11 of them
+       past the end of the period, each 492 cycles from the ``HO_CTRL``
+       write to the load. On copies of the unit it failed at the first
+       second-half peak with the window index taken as the code point, at
+       the first wrapping peak without the subtraction, and at point
+       65,024 with X cut to its old width.
    * - ``make test-lpa`` (after the side-peak monitor and symbol-length
        dumps, with the monitor's bound checker in)
      - All 16 tests pass (about 80 s of run time) with no checker error.

@@ -3017,7 +3017,10 @@ until the lock, ``CH_STATUS`` once per dump.
        the 4-pass search in 20 of 20, and the hand-off refused
        (``BOC_RATE``) in the 11 seeds from +67 Hz up. Run on as if taken,
        all 20 channels lock on the main peak (BOC document, Results).
-       279 s on two processes.
+       279 s on two processes. Repeated with the same outcome (282 s)
+       after the hand-off began to add ``WIN_START`` to a segmented
+       report's window index, where the ten second-half reports handed off
+       as they stand start within 0.3 chip of the signal.
    * - ``make acceptance-boc-handoff-rtl`` (seed 3, 4 passes, 350 ms of
        tracking)
      - Passes. The model's search picks the second-half job of the
@@ -3034,7 +3037,10 @@ until the lock, ``CH_STATUS`` once per dump.
        latched code phase is 0.049 chip from the signal and the mean
        carrier 0.32 Hz from it. 392 ms of simulated time in 1,910 s of
        wall time on a shared machine, on the design as committed before
-       this test.
+       this test. The run predates the hand-off's use of ``WIN_START`` and
+       has not been repeated since. The second-half report handed off as it
+       stands now starts at its own code phase, 0.3 chip from the signal on
+       the model.
    * - ``make acceptance-boc-handoff-rtl`` with one pass and 20 to 25 ms of
        tracking, seeds 0 and 3 (short runs while the test was written)
      - Reports and dumps equal the model's. The top refuses the hand-off
