@@ -1,4 +1,4 @@
-// Dump queue order and lost marks, the concurrent twins of the lpa_queue proof
+// Dump queue order, lost marks and carried JUMP flags, the concurrent twins of the lpa_queue proof
 
 module mgn_lpa_queue_chk (
     input logic         clk,
@@ -14,25 +14,35 @@ module mgn_lpa_queue_chk (
 
   localparam int ChLsb = 0;
   localparam int LostBit = 409;
+  localparam int JumpBit = 18;
 
   // every accepted dump, as it must leave the queue
   logic [409:0] expected_q[$];
-  logic [ 23:0] dropped_q;
-  logic [  4:0] channel;
+  logic [23:0] dropped_q;
+  logic [23:0] jump_dropped_q;
+  logic [4:0] channel;
   logic [409:0] marked;
 
   assign channel = in_data[ChLsb+:5];
-  assign marked  = {in_data[LostBit] || dropped_q[channel], in_data[LostBit-1:0]};
+
+  always_comb begin
+    marked = in_data;
+    marked[LostBit] = in_data[LostBit] || dropped_q[channel];
+    marked[JumpBit] = in_data[JumpBit] || jump_dropped_q[channel];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected_q.delete();
       dropped_q <= '0;
+      jump_dropped_q <= '0;
     end else begin
       if (head_valid && head_pop && expected_q.size() != 0) expected_q.pop_front();
       if (in_valid && !drop) expected_q.push_back(marked);
       if (in_valid && drop) dropped_q[channel] <= 1'b1;
       else if (in_valid) dropped_q[channel] <= 1'b0;
+      if (in_valid && drop && in_data[JumpBit]) jump_dropped_q[channel] <= 1'b1;
+      else if (in_valid && !drop) jump_dropped_q[channel] <= 1'b0;
     end
   end
 
@@ -46,7 +56,7 @@ module mgn_lpa_queue_chk (
   assert property (head_valid && head_pop |-> expected_q.size() != 0 && head_data == expected_q[0])
   else
     $error(
-        "mgn_lpa_queue: dump of channel %0d left out of order or with a wrong lost mark",
+        "mgn_lpa_queue: dump of channel %0d left out of order or with a wrong lost mark or JUMP flag",
         head_data[ChLsb+:5]
     );
 
