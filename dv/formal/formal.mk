@@ -13,7 +13,8 @@ FORMAL_JOBS  := $(SNAP_JOBS) \
                 ctl_order:prove ctl_order:abort_wait ctl_order:reach_report ctl_order:reach_flight \
                 lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover \
                 cgen_arb:prove \
-                trk_jump:prove trk_jump:cover lpa_spm:prove lpa_spm:cover
+                trk_jump:prove trk_jump:cover lpa_spm:prove lpa_spm:cover \
+                lpa_wait:prove lpa_wait:cover
 # progress within a bound: the control unit's report, dispatch and queue
 # wait, each chain unit's abort and done, and the length of a code jump
 FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \
@@ -26,9 +27,8 @@ FORMAL_HAND_JOBS := snap_replay:cover_4m snap_replay:cover_2m
 # and of pk, proved once in 5 minutes but not on every ordering of the model
 FORMAL_HAND_JOBS += gpc_prog:done pk_prog:done det_prog:done
 # by hand: the side-peak comparison against its rule, proved in 10 minutes of
-# processor time, and the monitor's wait after a dropped JUMP dump, which fails
-# on a known fault
-FORMAL_HAND_JOBS += lpa_spm:judge lpa_spm:lost_wait
+# processor time
+FORMAL_HAND_JOBS += lpa_spm:judge
 FORMAL_TARGETS := $(foreach job,$(FORMAL_JOBS),formal-$(subst :,-,$(job)))
 
 # A reach job asserts that its witness trace cannot happen, so it must fail

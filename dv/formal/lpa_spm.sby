@@ -1,7 +1,6 @@
 [tasks]
 prove
 judge
-lost_wait
 cover
 
 [options]
@@ -10,8 +9,6 @@ prove: mode prove
 prove: depth 3
 judge: mode prove
 judge: depth 2
-lost_wait: mode bmc
-lost_wait: depth 30
 cover: mode cover
 cover: depth 24
 
@@ -21,7 +18,6 @@ smtbmc bitwuzla
 [script]
 prove: read_slang -I. mgn_ram_1p.v mgn_lpa_spm.v mgn_lpa_spm_formal.sv --top mgn_lpa_spm_formal
 judge: read_slang -I. -DSPM_JUDGE mgn_ram_1p.v mgn_lpa_spm.v mgn_lpa_spm_formal.sv --top mgn_lpa_spm_formal
-lost_wait: read_slang -I. -DSPM_LOST_WAIT mgn_ram_1p.v mgn_lpa_spm.v mgn_lpa_spm_formal.sv --top mgn_lpa_spm_formal
 cover: read_slang -I. mgn_ram_1p.v mgn_lpa_spm.v mgn_lpa_spm_formal.sv --top mgn_lpa_spm_formal
 prep -top mgn_lpa_spm_formal
 memory_map -rom-only

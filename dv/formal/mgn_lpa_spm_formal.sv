@@ -209,11 +209,6 @@ module mgn_lpa_spm_formal (
       status_matches_events : assert (status_ok);
       wait_matches_record :
       assert (u_spm.spm_await_q == (waiting_q | (lpa_jump_valid ? (24'd1 << lpa_jump_ch) : 24'd0)));
-`ifdef SPM_LOST_WAIT
-      // Fails on the design: a dump that follows a drop of its channel may be
-      // the first to come after the dropped JUMP dump, and is still ignored.
-      lost_dump_ends_wait : assert (!(head_pop && head_data[LPA_DUMP_LOST] && waits && !head_jump));
-`endif
       // progress
       hold_bounded : assert (spm_ready || busy_q <= HOLD_BOUND);
       request_on_time : assert (!lpa_jump_valid || busy_q == HOLD_BOUND);

@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 900
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I. mgn_ram_1p.v mgn_ram_2p.v mgn_lpa_queue.v mgn_lpa_spm.v mgn_lpa_queue_formal.sv mgn_lpa_wait_formal.sv --top mgn_lpa_wait_formal
+prep -top mgn_lpa_wait_formal
+memory_map -rom-only
+setundef -undriven -anyseq
+
+[files]
+../../rtl/include/mgn_defs.vh
+../../rtl/include/mgn_lpa_defs.vh
+lib/mgn_ram_1p.v
+../../rtl/lib/mgn_ram_2p.v
+../../rtl/lpa/mgn_lpa_queue.v
+../../rtl/lpa/mgn_lpa_spm.v
+mgn_lpa_queue_formal.sv
+mgn_lpa_wait_formal.sv
