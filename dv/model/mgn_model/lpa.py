@@ -1,4 +1,5 @@
 """Bit-accurate loop assist: discriminators, loop filters, lock detectors, bit sync, time base, hand-off."""
+import copy
 from dataclasses import dataclass, field
 
 from . import tickorder
@@ -9,6 +10,8 @@ ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1)
 LOW15, HIGH15 = -16384, 16383
 RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE, MODE = range(8)
 QUEUE_DEPTH = 32
+# dump flag [4], set on a dump that holds slewed samples of a code jump
+JUMP_FLAG = 0x10
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 
 # C/N0 in dB-Hz: round(4096 × log2(1 + (m + 0.5) / 64)) and round(2560 × log10(1000 / T)) for T = 1..20
@@ -367,7 +370,7 @@ class SidePeakMonitor:
 
         # waiting for its own jump
         if self.waiting[c] is not None:
-            if dump.gen == self.waiting[c] and not dump.flags & 0x10:
+            if dump.gen == self.waiting[c] and not dump.flags & JUMP_FLAG:
                 self.windows[c] = None
                 return None
             self.waiting[c] = None
@@ -405,23 +408,34 @@ class SidePeakMonitor:
 
 
 class DumpQueue:
-    """The 32-entry dump queue with its per-channel lost flags and the HOLD bit."""
+    """The 32-entry dump queue with its per-channel lost and jump flags and the HOLD bit."""
 
     def __init__(self):
         self.entries = []
         self.lost = [False] * 24
+        self.jump = [False] * 24
         self.hold = False
         self.dropped = 0
 
     def push(self, dump):
-        """A dump enters; returns False when it is dropped at a full queue."""
+        """A dump enters; returns False when it is dropped at a full queue.
+
+        A dropped dump with the JUMP flag passes the flag on to its channel's next dump that enters,
+        which is queued as a copy so that the dump itself keeps the flags it was sent with."""
         if len(self.entries) >= QUEUE_DEPTH:
             self.dropped += 1
             self.lost[dump.ch] = True
+            if dump.flags & JUMP_FLAG:
+                self.jump[dump.ch] = True
             return False
         dump.lost = self.lost[dump.ch]
         self.lost[dump.ch] = False
-        self.entries.append(dump)
+        entry = dump
+        if self.jump[dump.ch]:
+            entry = copy.copy(dump)
+            entry.flags = dump.flags | JUMP_FLAG
+            self.jump[dump.ch] = False
+        self.entries.append(entry)
         return True
 
     def take(self):

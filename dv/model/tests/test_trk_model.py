@@ -310,6 +310,25 @@ def test_queue_drop_marks_the_next_dump_of_the_channel():
     assert [d.lost for d in later] == [False, True, False] and queue.lost[1] is False
 
 
+def test_queue_drop_carries_the_jump_flag():
+    """A dropped JUMP dump moves its flag to the channel's next queued dump, past a dropped dump without it."""
+    queue = lpa.DumpQueue()
+    for k in range(lpa.QUEUE_DEPTH):
+        assert queue.push(bus_dump(k % 3, 1, 1000))
+    assert not queue.push(bus_dump(2, 2, 1000, flags=lpa.JUMP_FLAG))
+    assert not queue.push(bus_dump(2, 3, 1000))
+    assert queue.jump == [False, False, True] + [False] * 21
+    for _ in range(lpa.QUEUE_DEPTH):
+        queue.take()
+    later = [bus_dump(ch, 4, 1000) for ch in (0, 2, 2)]
+    assert all(queue.push(d) for d in later)
+    entries = [queue.take() for _ in later]
+    assert [bool(e.flags & lpa.JUMP_FLAG) for e in entries] == [False, True, False]
+    assert [e.lost for e in entries] == [False, True, False]
+    assert not any(d.flags & lpa.JUMP_FLAG for d in later), "the dump sent was changed"
+    assert queue.jump[2] is False
+
+
 def test_stale_dump_changes_nothing():
     assist = lpa.LoopAssist(lpa.Settings(bs_min=1))
     assist.handle(bus_dump(2, 1, 4000), 1)
