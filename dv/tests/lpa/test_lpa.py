@@ -1118,6 +1118,91 @@ async def side_peak_waits_for_jump(dut):
 
 
 @cocotb.test()
+async def side_peak_jump_dump_dropped(dut):
+    """Under HOLD the queue fills and drops the dump that holds the jump; the channel's next queued dump
+    carries the JUMP flag and the lost mark, ends the monitor's wait, and the dump after it closes a window."""
+    env = Env(dut)
+    await env.start(1000000)
+    rng = random.Random(27)
+    la = model.LoopAssist()
+    queue = model.DumpQueue()
+    epochs = Epochs()
+    ch = 9
+    await configure_monitor(env, la, ch, window=1, margin=0)
+    written = []
+
+    async def watch_queue():
+        while True:
+            await RisingEdge(dut.clk_core)
+            await ReadOnly()
+            if int(dut.u_queue.queue_push.value):
+                word = int(dut.u_queue.queue_wr_data.value)
+                if word & 0x1F == ch:
+                    written.append(word)
+
+    cocotb.start_soon(watch_queue())
+    await env.idle(2)
+
+    def strong():
+        return noisy_boc_dump(rng, ch, env.gens[ch], 6000, 1, epochs.take(ch, 1))
+
+    # a window of one dump asks for a jump toward VL
+    outcomes = await send_all(env, la, [strong()])
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 0, 1)] and env.jumps == jumps, f"jumps {env.jumps}, reference {jumps}"
+
+    # HOLD: 32 dumps of other channels fill the queue and the jump's dump is dropped
+    await env.write(CTRL, 1)
+    fillers = []
+    for n in range(QUEUE_DEPTH):
+        other = n % (CHANNELS - 1)
+        other += other >= ch
+        d = make_dump(rng, other, env.gens[other], 4000, 1, epoch=epochs.take(other, 1))
+        await env.dump(d)
+        assert queue.push(d)
+        fillers.append(d)
+    jump_dump = env.follow_jump(strong())
+    assert jump_dump.flags & model.JUMP_FLAG, "the bench did not follow the jump"
+    await env.dump(jump_dump)
+    assert not queue.push(jump_dump) and queue.lost[ch] and queue.jump[ch]
+    assert await env.read(DROP_COUNT) == 1
+
+    # release; the next dump enters once the engine has made room, then one more
+    await env.write(CTRL, 0)
+    await env.idle(2000)
+    outcomes = [(d, la.handle(queue.take(), env.gens[d.ch])) for d in fillers]
+    later = [strong(), strong()]
+    assert not any(d.flags & model.JUMP_FLAG for d in later)
+    for d in later:
+        await env.dump(d)
+        assert queue.push(d)
+        await env.idle(300)
+    carried, after = queue.take(), queue.take()
+    assert carried.flags & model.JUMP_FLAG and carried.lost, "reference: the flag was not carried"
+    assert not after.flags & model.JUMP_FLAG and not after.lost
+    outcomes += [(d, la.handle(d, env.gens[d.ch])) for d in (carried, after)]
+    await env.idle(QUEUE_DEPTH * ENGINE_CYCLES_PER_DUMP + 1000)
+    assert await env.read(QUEUE) & 0x3F == 0
+
+    # the queued dumps of the channel as the reference has them
+    jump_bit = 1 << (14 + 4)
+    lost_bit = 1 << 409
+    assert len(written) == 3, f"{len(written)} dumps of channel {ch} queued"
+    assert [bool(w & jump_bit) for w in written[1:]] == [True, False], "JUMP flag of the queued dumps"
+    assert [bool(w & lost_bit) for w in written[1:]] == [True, False], "lost mark of the queued dumps"
+
+    # the carried flag ends the wait without a count, and the next dump closes a window
+    assert outcomes[-2][1].side_peak is None
+    _, jumps = expected_side_peaks(outcomes)
+    assert jumps == [(ch, 0, 1)], f"reference jumps {jumps}"
+    assert env.jumps[1:] == jumps, f"jumps {env.jumps}"
+    want = la.monitor.status[ch].word()
+    assert want == 2 | 1 << 8
+    assert await env.read(SPM_STATUS + 4 * ch) == want
+    assert await env.read(DROP_COUNT) == 1
+
+
+@cocotb.test()
 async def side_peak_random(dut):
     """Random BOC dumps on eight channels with random windows, margins, flags, stale dumps and an override.
     Bursts queue dumps behind a request, and the first dump sent after the request carries the JUMP flag."""
