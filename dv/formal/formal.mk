@@ -14,7 +14,7 @@ FORMAL_JOBS  := $(SNAP_JOBS) \
                 lpa_queue:prove lpa_queue:cover lpa_engine:prove lpa_engine:cover \
                 cgen_arb:prove \
                 trk_jump:prove trk_jump:cover lpa_spm:prove lpa_spm:cover \
-                lpa_wait:prove lpa_wait:cover
+                lpa_wait:prove lpa_wait:cover lpa_wait:cover_drop
 # progress within a bound: the control unit's report, dispatch and queue
 # wait, each chain unit's abort and done, and the length of a code jump
 FORMAL_PROGRESS_JOBS := ctl_drain:prove ctl_progress:prove ctl_progress:reach \

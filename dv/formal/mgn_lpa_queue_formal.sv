@@ -151,7 +151,8 @@ module mgn_lpa_queue_formal (
     end
   end
 
-  // reachability
+  // reachability, left to this job when the harness sits inside another
+`ifndef QUEUE_COVERS_OFF
   always @(posedge clk_core) begin
     if (core_rst_n) begin
       cover_lost_mark_out : cover (pop && head_data[LPA_DUMP_LOST]);
@@ -159,5 +160,6 @@ module mgn_lpa_queue_formal (
       cover_jump_carried_in : cover (push && jump_dropped_q[in_ch] && !in_jump);
     end
   end
+`endif
 
 endmodule

@@ -98,9 +98,8 @@ module mgn_lpa_wait_formal (
     end
   end
 
-  // The queue holds the JUMP dump's target: the first dump of the watched
-  // channel that enters after a JUMP dump of it was dropped, once a request
-  // was sent.
+  // The target of a dropped JUMP dump is the next dump of the watched
+  // channel to enter the queue, once a request was sent.
   reg requested_q;
   reg target_pending_q;
 
@@ -251,12 +250,18 @@ module mgn_lpa_wait_formal (
     end
   end
 
-  // reachability
+  // Reachability. The drop behind a request needs a full queue, which takes
+  // several minutes to reach, so it has a job of its own.
   always @(posedge clk_core) begin
     if (core_rst_n) begin
+`ifdef WAIT_COVER_DROP
+      cover_jump_dump_dropped : cover (drop && in_watched && in_jump && waiting);
+      cover_target_queued : cover (push && in_data[TARGET_BIT]);
+`else
       cover_request : cover (request);
       cover_early_ignored :
       cover (pop && head_watched && waiting && head_age > since_request_q && ignored);
+`endif
     end
   end
 
