@@ -13,7 +13,8 @@ reaches rarely:
   or a report, and its abort wait ends after 65,536 cycles whatever the
   units do,
 * the loop-assist dump queue hands every accepted dump to the engine once,
-  in order and with the right lost mark,
+  in order and with the right lost mark, and a dump of a channel whose
+  ``JUMP`` dump was dropped carries that flag,
 * the loop-assist engine makes at most one NCO update per dump, for the
   dump's own channel and generation,
 * a code jump begins only where its rule allows, moves the code phase by
@@ -24,6 +25,9 @@ reaches rarely:
   jump, sends at most one request per window end, toward the winning side
   and never under override, keeps ``SPM_STATUS`` with its events, and
   holds the engine for at most 20 cycles per dump,
+* with the queue in front of it, the monitor ends a wait at the first dump
+  of the channel queued after a dropped ``JUMP`` dump, and never at a dump
+  of the request's generation made before the request,
 * a finished run gets its report, and a queued job its start, within a
   fixed number of cycles when the slave answers in time, and every chain
   unit goes idle within a few cycles of an abort.
@@ -116,18 +120,19 @@ so ``make -j4 formal`` runs them side by side.
      - witness at cycle 110
      - 308 s (62 s)
    * - ``lpa_queue:prove``
-     - Dump queue order, lost marks and level (four assertions, eleven
-       helpers)
+     - Dump queue order, lost marks, carried ``JUMP`` flags, entries and
+       level (seven assertions, eleven helpers)
      - smtbmc, Bitwuzla
      - k-induction, k = 3
      - proved
-     - 108 s (21 s)
+     - 17 s (17 s)
    * - ``lpa_queue:cover``
-     - A marked dump leaves the queue, a dump is dropped at a full queue
+     - A marked dump leaves the queue, a dump is dropped at a full queue,
+       a carried ``JUMP`` flag enters the queue
      - smtbmc, Bitwuzla
      - 40 cycles
-     - reached at cycles 6 and 34
-     - 168 s (42 s)
+     - reached at cycles 6, 34 and 35
+     - 71 s (71 s)
    * - ``lpa_engine:prove``
      - Engine pops and NCO updates (four assertions, eight helpers)
      - smtbmc, Bitwuzla
@@ -181,19 +186,35 @@ so ``make -j4 formal`` runs them side by side.
      - k-induction, k = 2
      - proved
      - 612 s (585 s)
-   * - ``lpa_spm:lost_wait`` (by hand)
-     - A waiting monitor ends its wait at a dump with the lost mark
+   * - ``lpa_wait:prove``
+     - Queue and monitor together: the wait after a dropped ``JUMP`` dump
+       ends at the channel's next queued dump, and at no dump made before
+       the request (three assertions, 11 helpers of its own)
+     - smtbmc, Bitwuzla
+     - k-induction, k = 3
+     - proved
+     - 97 s (98 s)
+   * - ``lpa_wait:cover``
+     - A request of the watched channel, a dump made before it ignored
      - smtbmc, Bitwuzla
      - 30 cycles
-     - fails at step 23 (a fault)
-     - 70 s (68 s)
+     - reached at cycles 26 and 27
+     - 107 s (108 s)
+   * - ``lpa_wait:cover_drop``
+     - A flagged dump of the watched channel dropped while the monitor
+       waits, and the target entering the queue
+     - smtbmc, Bitwuzla
+     - 38 cycles
+     - reached at cycles 35 and 36
+     - 266 s (267 s)
 
 Times are wall clock from single runs on the shared 8-core machine while
 its load average stood between 25 and 35 (about 22 for the snapshot jobs,
 run two at a time), with the processor time of the solvers in brackets
 where it was recorded. The code jump and side-peak monitor rows were
-measured at a load average of about 7. On an idle machine a job takes
-about its processor time.
+measured at a load average of about 7, and the dump queue and
+``lpa_wait`` rows, each with ``make formal-<sby>-<task>``, at 4 to 10. On
+an idle machine a job takes about its processor time.
 
 Snapshot replay
 ---------------
@@ -743,16 +764,19 @@ Harness
 ~~~~~~~
 
 ``mgn_lpa_queue_formal`` instantiates ``mgn_lpa_queue`` with the flop
-build of ``mgn_ram_2p`` at its real size: 32 dumps of 280 bits, the lost
-flag of each of the 24 channels, the registered head and the two-cycle RAM
-read. The tracking unit (a dump of any channel below 24 in any cycle) and
-the engine (a pop in any cycle) are free. The harness numbers the dumps
-the queue accepts and writes that number into six bits of each dump (in
-its early in-phase field), and a seventh bit holds the lost mark the dump
-must leave with: set when the tracking unit marked it, or when a dump of
-the same channel was dropped after the channel's last accepted dump. The
-other 273 bits are free and play no part. The assumptions are only the
-reset in the first cycle and the numbering itself.
+build of ``mgn_ram_2p`` at its real size: 32 dumps of 410 bits, the lost
+and jump flags of each of the 24 channels, the registered head and the
+two-cycle RAM read. The tracking unit (a dump of any channel below 24 in
+any cycle) and the engine (a pop in any cycle) are free. The harness
+numbers the dumps the queue accepts and writes that number into six bits
+of each dump (in its early in-phase field). Two more bits hold what the
+dump must leave with. The first is the lost mark, set when the tracking
+unit marked the dump or when a dump of the same channel was dropped after
+the channel's last accepted dump. The second is the ``JUMP`` flag, set
+when the tracking unit flagged the dump or when a flagged dump of the same
+channel was dropped after the channel's last accepted dump. The other 402
+bits are free and play no part. The assumptions are only the reset in the
+first cycle and the numbering itself.
 
 Properties
 ~~~~~~~~~~
@@ -775,18 +799,34 @@ Properties
      - The dump the engine takes carries the lost mark if and only if the
        tracking unit marked it or it is the first accepted dump of its
        channel after a drop of that channel
+   * - ``jump_flag_right``
+     - The dump the engine takes carries the ``JUMP`` flag if and only if
+       the tracking unit flagged it or it is the first accepted dump of its
+       channel after a drop of a flagged dump of that channel
+   * - ``entry_as_offered``
+     - An accepted dump is written as offered, apart from the lost mark and
+       the ``JUMP`` flag above
+   * - ``jump_mark_by_drop``
+     - A channel's jump flag is set only by a dropped dump with the
+       ``JUMP`` flag and cleared by the channel's next accepted dump, so a
+       dropped dump without the flag leaves it as it is
    * - ``queue_holds_accepted``
      - The level equals the accepted dumps that have not left, at most 32
 
 The eleven helpers tie the pointers, the unread count, the read in flight,
-the head register and every unread RAM word to the numbering, and the
-channel flags to the harness's own record of drops. ``lpa_queue:prove``
-closes by k-induction at k = 3. ``lpa_queue:cover`` reaches a marked dump
-leaving the queue and a drop at a full queue.
+the head register and every unread RAM word to the numbering, and the lost
+flags to the harness's own record of drops (``jump_mark_by_drop`` does the
+same for the jump flags). ``lpa_queue:prove`` closes by k-induction at
+k = 3. ``lpa_queue:cover`` reaches a marked dump leaving the queue, a drop
+at a full queue and a dump that takes a carried ``JUMP`` flag into the
+queue. A carried flag leaving the queue needs about 130 cycles (a full
+queue drained at three cycles a dump), which is beyond the cover's depth.
 
-The queue proved is the one that carries the epoch number and the lost
-mark in each dump. HOLD stops pops in the engine and is free here, like
-every other reason the engine has not to pop.
+``entry_as_offered`` looks at the word written into the RAM, and the
+numbering follows it from there to the engine. The queue proved is the one
+that carries the epoch number, the lost mark and the carried ``JUMP`` flag
+in each dump. HOLD stops pops in the engine and is free here, like every
+other reason the engine has not to pop.
 
 Not proved
 ~~~~~~~~~~
@@ -966,8 +1006,9 @@ Not proved
   and the drop of a request with a stale generation. These are bound
   assertions and bench tests only (``code_jump``, ``jump_cancelled_by_stop``,
   ``jump_across_generation_change``).
-* That a dump which holds slewed samples reaches the loop assist. A dump
-  that the queue drops takes its flag with it (see `A fault`_).
+* That a dump which holds slewed samples reaches the loop assist. If the
+  queue drops it, the flag goes on with the channel's next queued dump
+  (see `Queue and monitor together`_).
 
 Side-peak monitor
 -----------------
@@ -1060,23 +1101,86 @@ hand-off that cancels the jump brings a new generation, so the wait ends
 with the first dump after it. A jump that goes ahead flags the dump that
 holds its first slewed sample (``dump_flag_iff_slewed`` of ``trk_jump``).
 
-A fault
-~~~~~~~
+The fault of the dropped ``JUMP`` dump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpa_spm:lost_wait`` asserts that a waiting monitor never ignores a dump
-that carries the lost mark. It fails, and is a hand target for that
-reason (``make formal-lpa_spm-lost_wait``, which breaks
-``lost_dump_ends_wait`` at step 23 of a bounded search). If the queue
-drops the dump that carries the ``JUMP`` flag, for example under
-``HOLD``, the next dump of the channel has the lost mark but no flag and
-the request's generation. The monitor
-ignores it and every later dump of that generation, so it judges the
-channel again only after a stop, start, hand-off or ``OVERRIDE`` change.
-Ending the wait at the lost mark instead would let a dump that was queued
-before the jump (after an earlier drop) open a window and ask for a second
-jump, which the wait exists to prevent, so the change is not made in the
-monitor alone. A dump that the queue drops would have to pass its
-``JUMP`` flag on to the next one, as it passes the lost mark.
+An earlier job, ``lpa_spm:lost_wait``, asserted that a waiting monitor
+never ignores a dump with the lost mark, and a bounded search broke it at
+step 23. The trace showed a fault in the queue rather than in the monitor.
+When the queue dropped the dump that carried the ``JUMP`` flag (under
+``HOLD``, for example), the channel's next dump came with the lost mark
+and the request's generation but no flag. The monitor ignored it and every
+later dump of that generation, so it judged the channel again only after a
+stop, start, hand-off or ``OVERRIDE`` change. The assertion itself stated
+the wrong rule. A lost mark can come from an earlier drop and sit on a dump
+queued before the jump, and such a dump must not end the wait, because it
+would open a window on the old code phase and ask for a second jump.
+
+Commit ``8fda464`` mended the queue. It keeps a jump flag per channel
+beside the lost flag, and a dropped dump with the ``JUMP`` flag passes the
+flag on to the channel's next queued dump (:doc:`lpa`, Dump queue and
+Side-peak monitor). ``lost_wait`` is retired. ``lpa_queue:prove`` holds
+the carry rule, and ``lpa_wait`` shows on the queue and the monitor
+together that the fault is gone.
+
+Queue and monitor together
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mgn_lpa_wait_formal`` instantiates the queue proof's harness whole
+(``mgn_lpa_queue_formal`` with ``mgn_lpa_queue``, its numbering, its
+assumptions and its assertions) and feeds the queue head to
+``mgn_lpa_spm``, as ``mgn_lpa`` does. A dump leaves only while the monitor
+is ready, as in ``lpa_spm``. The tracking unit's generations, ``SPM_CFG``,
+``OVERRIDE`` and the dumps of every channel are free, apart from two
+assumptions about one watched channel W, any channel but fixed for the
+trace:
+
+* every dump of W carries one generation, any value but fixed,
+* the tracking unit flags a dump of W only between a request for W and
+  the first unflagged dump after the jump began, as ``mgn_trk`` does
+  (``begins_after_delay`` and ``dump_flag_iff_slewed`` of ``trk_jump``).
+
+The requests are the monitor's own, from windows it judged on free sums.
+The fixed generation leaves out the end of a wait by a new generation,
+which ``wait_matches_record`` of ``lpa_spm:prove`` covers for every dump.
+The harness marks in a data bit of its own the *target*: the first dump of
+W that enters the queue after a flagged dump of W was dropped, once a
+request for W has been sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Meaning
+   * - ``target_not_ignored``, ``jump_drop_ends_wait``
+     - The monitor does not ignore the target as a dump of the generation
+       it waits on, and in the cycle after the target leaves the queue it
+       no longer waits for W
+   * - ``early_dump_ignored``
+     - A dump of W offered in or before the cycle of the request, which
+       leaves the queue while the monitor waits, is ignored and so does not
+       end the wait
+
+The harness counts the pushes since the last request for W, since the
+first flagged dump of W that entered after it, and since the first
+unflagged dump of W after that. How many pushes followed a queued dump
+then tells which of these points it came after. The main helper
+(``inv_queue``) states for every queued dump of W that it carries the
+``JUMP`` flag exactly when it entered between the second and the third
+point, that none carries it while the monitor works on a dump of W, and
+that once the wait has ended no dump queued ahead of the jump remains. Ten
+more helpers tie the tracking unit's phase, the jump flag of W, the
+monitor's request and the generation it waits on to these counts.
+``lpa_wait:prove`` closes by k-induction at k = 3, and ``lpa_wait:cover``
+reaches a request for W and an ignored dump of W made before it. The
+covers of the queue harness are left out of this harness
+(``QUEUE_COVERS_OFF``), because ``lpa_queue:cover`` reaches them. A
+flagged dump dropped behind a request needs a full queue, so it has a job
+of its own, ``lpa_wait:cover_drop``, which reaches that drop and the
+target entering the queue after it. A trace in which the target leaves
+needs about 100 more cycles of draining, which is too deep to cover. The
+lpa bench runs that case (``side_peak_jump_dump_dropped``).
 
 Not proved
 ~~~~~~~~~~
@@ -1085,8 +1189,9 @@ Not proved
   free, so the proofs hold for any sums, and the lpa bench compares them
   with the model (``side_peak_random``, ``side_peak_margin_limit``).
 * That a request reaches ``mgn_trk`` and that its jump is flagged in a
-  dump that reaches the monitor. The two proofs meet only through the
-  ``JUMP`` flag.
+  dump. ``lpa_wait`` takes the tracking unit's flagging rule as an
+  assumption and proves the way from the queue's input to the monitor,
+  dropped dumps included.
 
 Tracking unit
 -------------
@@ -1498,6 +1603,23 @@ the replay cover fail.
        step)
    * - A request also under override
      - ``lpa_spm:prove`` fails (``request_unless_override``)
+   * - The queue no longer carries the ``JUMP`` flag of a dropped dump (the
+       queue before commit ``8fda464``)
+     - ``lpa_queue:prove`` and ``lpa_wait:prove`` fail (``entry_as_offered``
+       in the induction step). With the three carry checks of the queue
+       harness taken out of the copy as well, ``lpa_wait:prove`` fails on
+       ``inv_queue`` in the induction step. The lpa bench's
+       ``side_peak_jump_dump_dropped`` fails on the ``JUMP`` flag of the
+       queued dump, and with that check taken out, on the missing second
+       request. ``push_carries_jump`` and the queue checker's
+       ``pop_in_order`` report the dump too.
+   * - A dropped dump without the ``JUMP`` flag clears its channel's jump
+       flag
+     - ``lpa_queue:prove`` fails (``jump_mark_by_drop``)
+   * - The monitor also ends a wait at a dump with the lost mark (the rule
+       of the retired ``lost_wait``)
+     - ``lpa_wait:prove`` fails (``early_dump_ignored`` in the induction
+       step)
 
 Checker correspondence
 ----------------------
@@ -1552,6 +1674,11 @@ flag forbidden failed in ``code_jump``.
 ``dv/checkers/mgn_lpa_queue_chk.sv``
 and ``dv/checkers/mgn_lpa_engine_chk.sv`` hold the queue and engine
 assertions under the names of the proofs. The queue checker keeps every
-accepted dump whole in a queue of its own, with the lost mark it must
-carry, so it compares all 280 bits of the dump the engine takes, where the
-proof follows a number and a mark.
+accepted dump whole in a queue of its own, with the lost mark and the
+``JUMP`` flag it must carry, so it compares all 410 bits of the dump the
+engine takes, where the proof follows a number and two marks.
+``mgn_lpa_chk`` holds the jump flags themselves (``drop_keeps_jump``,
+``push_carries_jump`` and ``push_clears_jump``). ``lpa_wait`` has no twin
+of its own, because its properties follow from the queue checker and the
+monitor's ``no_judgement_while_waiting`` and ``wait_matches_requests``
+under the tracking unit's flagging rule.

@@ -857,7 +857,7 @@ num near 2^44. It also reads ``CLOCK`` against the reset thresholds and
 measures the engine's time for every dump against the figures in
 Throughput and latency.
 
-Six tests cover the side-peak monitor and symbol-length dumps, with every
+Eight tests cover the side-peak monitor and symbol-length dumps, with every
 jump request and ``SPM_STATUS`` word compared with the model's monitor.
 ``side_peak_wins`` runs windows of eight noisy dumps where VE wins, where VL
 wins and where the prompt holds. ``side_peak_under_override`` checks that a
@@ -867,7 +867,13 @@ places side sums exactly on the margin and one unit past it, in windows of
 one and three dumps, takes both sides winning, and measures the 20 cycles
 from the queue to the request. ``side_peak_window_restarts`` checks that a
 generation change, the ``JUMP`` flag, a gap, a stale dump, a non-BOC dump
-and ``ON`` cleared each restart the window. ``side_peak_random`` runs 600
+and ``ON`` cleared each restart the window. ``side_peak_waits_for_jump``
+checks that dumps queued behind a request are ignored until one carries
+the ``JUMP`` flag or a new generation. ``side_peak_jump_dump_dropped``
+lets the queue drop the dump that holds the jump under ``HOLD``, and
+checks that the channel's next dump enters the queue with the ``JUMP``
+flag and the lost mark, ends the wait and lets the next window close.
+``side_peak_random`` runs 600
 random dumps on eight channels with one under override and also compares
 every NCO update. ``symbol_length_dumps`` sends aligned 4 and 10 ms dumps
 and checks ``BITSYNC`` with ``BS_MS`` 0 and no decision pulse, the NCO
@@ -899,6 +905,9 @@ machine shared with other simulations.
 
    * - Run
      - Outcome
+   * - ``make test-lpa`` (after the queue began to carry the ``JUMP`` flag
+       of a dropped dump)
+     - All 18 tests pass (60 s of run time) with no checker error.
    * - ``make test-lpa`` (after the side-peak monitor and symbol-length
        dumps, with the monitor's bound checker in)
      - All 16 tests pass (about 80 s of run time) with no checker error.

@@ -1560,6 +1560,17 @@ jump's own dump after each request. ``side_peak_waits_for_jump`` checks
 the wait itself: a burst of six dumps asks for one jump, a flagged dump or
 a new generation ends the wait, and under ``OVERRIDE`` every second dump
 of a burst closes a window.
+``side_peak_jump_dump_dropped`` checks the wait when the queue drops the
+jump's dump. After a request it sets ``HOLD``, fills the queue with 32
+dumps of other channels, sends the flagged dump, which is dropped, and
+releases the queue. The channel's next dump must be written into the
+queue with the ``JUMP`` flag and the lost mark (the bench reads the
+queue's write port), end the wait without being counted, and let the dump
+after it close a window with the request and ``SPM_STATUS`` that the
+model gives. The model's queue carries the flag as Loop assist, Dump queue
+states it. On a copy of the queue that does not carry the flag, the test
+fails on the flag of the queued dump, and without that check on the
+missing second request.
 
 The wait and a guard that makes the engine take the next dump only while
 the monitor is free were then run together, seed 1:
