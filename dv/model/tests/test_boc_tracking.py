@@ -294,8 +294,10 @@ def test_dropped_jump_dump_ends_the_wait_through_the_next_dump():
     assert all(o is None for _, o in outs) and monitor.waiting[0] == 1
     carried = bus(ve=side, p=prompt)
     assert queue.push(carried)
-    assert carried.lost and carried.flags == 16 and not queue.lost[0] and not queue.jump[0]
-    assert drain() == [(carried, None)] and monitor.waiting[0] is None and monitor.windows[0] is None
+    entry = queue.entries[-1]
+    assert entry.lost and entry.flags == 16 and not queue.lost[0] and not queue.jump[0]
+    assert carried.flags == 0, "the queue changed the flags of the dump it was sent"
+    assert drain() == [(entry, None)] and monitor.waiting[0] is None and monitor.windows[0] is None
 
     # the monitor judges the channel again from the dump after it
     for _ in range(2):
@@ -323,8 +325,8 @@ def test_dump_dropped_without_jump_carries_only_the_lost_mark():
     queue.hold = False
     queue.take()
     queue.take()
-    other, own = bus(ch=4), bus(ch=3)
-    assert queue.push(other) and queue.push(own)
+    assert queue.push(bus(ch=4)) and queue.push(bus(ch=3))
+    other, own = queue.entries[-2:]
     assert (other.lost, other.flags, own.lost, own.flags) == (True, 0, True, 16)
 
 
