@@ -145,13 +145,13 @@ cells of the routed netlist, without fill and tap cells.
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - lpa
-     - 134,226 + 17 SRAM
-     - 2,930,708
+     - 138,991 + 17 SRAM
+     - 2,976,469
      - 48 %
-     - +6.74
-     - +0.15
-     - +10.00
-     - +0.15
+     - +5.82
+     - +0.21
+     - +9.62
+     - +0.12
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -178,13 +178,13 @@ cells of the routed netlist, without fill and tap cells.
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - ctl
-     - 42,188 + 1 SRAM
-     - 806,135
+     - 41,935 + 1 SRAM
+     - 801,671
      - 48 %
-     - +6.08
-     - +0.19
-     - +7.27
-     - +0.16
+     - +5.37
+     - +0.15
+     - +6.96
+     - +0.15
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)

@@ -1724,6 +1724,10 @@ the C/N0 at the correlators at 40.91 and 43.69 dB-Hz, so the 4 ms mean of
 40.89 dB-Hz lies 2.03 dB under its expected 42.92 ± 4.73 dB and the 10 ms
 window 1.15 dB under 45.70 ± 8.19 dB. The model's windows of 32 dumps read
 41.32 dB-Hz (24 windows) and 43.85 dB-Hz (12 windows), within 1 dB.
+It ran again on commit ``712a656``, after the RTL changes of the shared
+includes, the one-chip seek, the queue's ``JUMP`` carry, the BOC rate
+margin and the segmented hand-off (25 s of build, 481 s of run), and both
+tests pass with the same figures.
 
 MBOC signals and fast code jumps (``test_top_mboc``, ``test_top_jump``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
