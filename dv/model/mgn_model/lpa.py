@@ -457,6 +457,10 @@ class JobFields:
     point_rate: int
     chip_rate: int
     gen_len: int
+    segment: int = 0
+    segments: int = 0
+    log2n: int = 0
+    win_start: int = 0
 
 
 @dataclass
@@ -472,6 +476,14 @@ class HandOff:
 
 def start_tick(t_cmd, margin):
     return first_epoch(tickorder.wrap(t_cmd + margin))
+
+
+def code_point(job, point):
+    """Code-phase point of a report's peak. A segmented job reports the window index, which counts from
+    WIN_START and wraps at the code period of S x N/2 points."""
+    if not job.segment:
+        return point
+    return (job.win_start + point) % (job.segments << (job.log2n - 1))
 
 
 def handoff(job, ref_tick, point, carrier, t_start, ratio):
@@ -492,7 +504,7 @@ def handoff(job, ref_tick, point, carrier, t_start, ratio):
     c_ref = (c_job + ((ratio * signed(f_ref - job_carr, 32)) >> 32)) & MASK32
     c_start = (c_job + ((ratio * signed(f_start - job_carr, 32)) >> 32)) & MASK32
     c_mid = (c_ref + c_start) // 2
-    x = (2 * point + 1) * job.chip_rate * 8
+    x = (2 * code_point(job, point) + 1) * job.chip_rate * 8
     phase = ((c_mid * s_fwd) % modulus - x % modulus) % modulus
     return HandOff(result=TAKEN, tick=t_start, chip=phase >> 32, code_phase=phase & MASK32, code_freq=c_start,
                    carr_freq=f_start, carr_phase=0)

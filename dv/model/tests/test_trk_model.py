@@ -206,6 +206,44 @@ def test_handoff_arithmetic_follows_the_signal():
     assert abs(trk.signed32(out.carr_freq) * rate_hz / 2**32 - f_start) < 0.01
 
 
+def test_handoff_point_of_a_segmented_window():
+    # the BOC search's jobs: N = 8,192 and S = 4, so the 4,092-chip period holds 16,384 points
+    rate_hz = trksig.TICK_HZ / 5
+    length = 4092
+    ordinary = lpa.JobFields(start_tick=10_004, rate=1, carr_freq=trk.hz_to_word(-375.0, rate_hz) & 0xFFFFFFFF,
+                             carr_rate=0, point_rate=1 << 28, chip_rate=length * 2**28 // 16384, gen_len=length - 1)
+    segmented = dataclass_replace(ordinary, segment=1, segments=4, log2n=13)
+    carrier = trk.hz_to_word(-390.0, rate_hz) & 0xFFFFFFFF
+    ref_tick = 10_004 + 5 * 16368 * 3
+    t_start = lpa.start_tick(ref_tick + 200_000, 1000)
+
+    def words(job, point):
+        out = lpa.handoff(job, ref_tick, point, carrier, t_start, 0x2A8E4C)
+        assert out.result == lpa.TAKEN
+        return out
+
+    def chips(out):
+        return out.chip + out.code_phase / 2**32
+
+    # ordinary job: WIN_START selects a window of the frame and leaves the point alone
+    assert words(dataclass_replace(ordinary, win_start=2048, log2n=13), 700) == words(ordinary, 700)
+
+    # first-half window: the window index is the point
+    first = words(dataclass_replace(segmented, win_start=0), 700)
+    assert first == words(ordinary, 700)
+
+    # second-half window: 8,192 points, that is 2,046 chips, further on
+    second = words(dataclass_replace(segmented, win_start=8192), 700)
+    assert second == words(ordinary, 8892)
+    assert (chips(first) - chips(second)) % length == pytest.approx(2046.0, abs=1e-6)
+
+    # last segment's window wraps the period
+    last = dataclass_replace(segmented, win_start=12288)
+    assert words(last, 5000) == words(ordinary, 904)
+    assert words(last, 4095) == words(ordinary, 16383)
+    assert words(last, 4096) == words(ordinary, 0)
+
+
 def loop_setup(seed, cn0, freq_error, data=None, cut_tick=None, samples=400_000, dump_ms=1):
     rng = np.random.default_rng(seed)
     signal = trksig.l1ca(11, cn0_dbhz=cn0, doppler=-1700.0, drift=5.0, code_phase=rng.uniform(0, 1023),
