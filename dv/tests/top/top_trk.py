@@ -372,7 +372,8 @@ class TrackingTop:
 
 def job_fields(desc):
     """The descriptor fields that the hand-off arithmetic takes."""
-    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len")
+    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len", "segment",
+             "segments", "log2n", "win_start")
     return lpa.JobFields(**{name: model_fw.unpack(desc, name) for name in names})
 
 
