@@ -119,8 +119,7 @@ def recentre_shift(point):
 
 
 def recentre_job(best, passes, first, dump_addr=None):
-    """The hand-off takes a report's point as a code phase, which a second-half window's index is not, so a
-    peak there is searched again in a first-half window of its bin, from a start that puts it mid-window."""
+    """A job of the peak's bin in a first-half window, from a start that puts the peak mid-window."""
     shift = recentre_shift(best.point)
     desc = accept_boc.search_job(accept_boc.job_carrier(best.desc), passes, RECENTRE_TAG,
                                  start_tick=first + TICKS * shift, dump_addr=dump_addr, win_start=0)
@@ -129,7 +128,8 @@ def recentre_job(best, passes, first, dump_addr=None):
 
 
 def job_fields(desc):
-    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len")
+    names = ("start_tick", "rate", "carr_freq", "carr_rate", "point_rate", "chip_rate", "gen_len", "segment",
+             "segments", "log2n", "win_start")
     return lpa.JobFields(**{name: firmware.unpack(desc, name) for name in names})
 
 
@@ -244,12 +244,12 @@ def mean_carrier(outcomes, count=CARRIER_MEAN_DUMPS):
 
 
 def command_tick(first, passes):
-    """Where the study issues the command: after the samples of the search and a re-centred job."""
+    """Where the study issues the command: after the samples of the search, with room for a re-centred job."""
     return first + TICKS * PERIOD_SAMPLES * (passes + 6)
 
 
 def trial(task):
-    seed, passes, track_ms, cn0 = task
+    seed, passes, track_ms, cn0, recentre = task
     started = time.time()
     t0 = 1_000
     first_guess = t0 + CAPTURE_LEAD_TICKS
@@ -275,7 +275,8 @@ def trial(task):
     direct = handoff(best, t_start)
     direct_error = chip_error(direct.chip + direct.code_phase / 2**32, pilot, t_start, t0)
     handed = best
-    if second_half:
+    recentred = recentre and second_half
+    if recentred:
         desc, shift = recentre_job(best, passes, first)
         handed = run_job(desc, codes_i, codes_q, memory, offset=shift)
     ho = handoff(handed, t_start)
@@ -297,8 +298,8 @@ def trial(task):
     right_cell = bool(right_bin and distance <= accept_boc.CELL_POINTS)
     ok = right_cell and locked and not refusal
     return dict(seed=seed, psnr=best.psnr, point=best.point, truth_point=truth_point, distance=distance,
-                right_cell=right_cell, second_half=second_half,
-                direct_error=direct_error, recentre_psnr=handed.psnr if second_half else None,
+                right_cell=right_cell, second_half=second_half, recentred=recentred,
+                direct_error=direct_error, recentre_psnr=handed.psnr if recentred else None,
                 start_error=start_error, carrier_start=carrier_start, doppler=pilot.doppler, lock_ms=lock_ms,
                 losses=tracking.losses, jumps=tracking.jumps, plock=state.plock, cn0=state.cn0 / 256,
                 end_error=end_error, carrier_end=carrier_end, dumps=len(tracking.dumps), refusal=refusal,
@@ -321,6 +322,8 @@ def main():
     parser.add_argument("--track-ms", type=int, default=TRACK_MS)
     parser.add_argument("--cn0", type=float, default=CN0_DBHZ, help="C/N0 of each component, dB-Hz")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--recentre", action="store_true",
+                        help="search a second-half peak again in a first-half window and hand that report off")
     args = parser.parse_args()
     started = time.time()
     coefs = coefficients()
@@ -329,8 +332,9 @@ def main():
           f"channel, 1 ms dumps (EPOCH_STEPS {EPOCH_STEPS}), SPACING EL {SPACING_EL} V {SPACING_V}, PLL {PLL_BN:g} Hz, "
           f"FLL {FLL_BN:g} Hz until PLOCK, DLL {DLL_BN:g} Hz ({coefs}), PL_ON {SETTINGS.pl_on:#x} PL_OFF "
           f"{SETTINGS.pl_off:#x} PL_SHIFT {SETTINGS.pl_shift}, monitor WINDOW {SPM_WINDOW} MARGIN {SPM_MARGIN}; "
-          f"{args.track_ms} ms of tracking", flush=True)
-    tasks = [("signal", seed, args.passes, args.track_ms, args.cn0)
+          f"{args.track_ms} ms of tracking; "
+          f"{'second-half peaks re-centred' if args.recentre else 'every report handed off as it stands'}", flush=True)
+    tasks = [("signal", seed, args.passes, args.track_ms, args.cn0, args.recentre)
              for seed in range(args.first_seed, args.first_seed + args.seeds)]
     tasks += [("noise", accept_boc.NOISE_SEED_BASE + k, args.passes, False, args.cn0) for k in range(args.noise_trials)]
     results, noise = [], []
@@ -340,10 +344,11 @@ def main():
                 noise.append(r["psnr"])
                 continue
             lock = "none" if r["lock_ms"] is None else f"{r['lock_ms']:.0f} ms"
-            print(f"seed {r['seed']}: PSNR {r['psnr']:.2f} dB, point {r['point']} (signal {r['truth_point']:.1f}, "
-                  f"{'right' if r['right_cell'] else 'WRONG'} cell), "
-                  + (f"second half, direct hand-off {r['direct_error']:+.1f} chips off, re-centred PSNR "
-                     f"{r['recentre_psnr']:.2f} dB; " if r["second_half"] else "first half; ")
+            print(f"seed {r['seed']}: PSNR {r['psnr']:.2f} dB, point {r['point']} (signal {r['truth_point']:.1f} at "
+                  f"{r['doppler']:+.1f} Hz, {'right' if r['right_cell'] else 'WRONG'} cell), "
+                  + ("first half; " if not r["second_half"] else
+                     f"second half, direct hand-off {r['direct_error']:+.3f} chips off, re-centred PSNR "
+                     f"{r['recentre_psnr']:.2f} dB; " if r["recentred"] else "second half; ")
                   + (f"REFUSED (reason {r['refusal']}, CODE_FREQ {r['code_freq']:#x}), run anyway: " if r["refusal"]
                      else "taken, ")
                   + f"start {r['start_error']:+.3f} chips and {r['carrier_start']:+.1f} Hz off; lock at {lock}, "
@@ -364,8 +369,9 @@ def main():
         print(f"threshold {threshold:.3f} dB for a false-alarm rate of {accept_boc.FALSE_ALARM:g} per search from "
               f"{len(noise)} noise-only searches (strongest {max(noise):.2f} dB); {detected} of {len(results)} "
               f"searches reach it")
+    second = [r for r in results if r["second_half"]]
     print(f"right cell in {sum(r['right_cell'] for r in results)} of {len(results)}; "
-          f"{sum(r['second_half'] for r in results)} strongest reports in a second-half window; "
+          f"{len(second)} strongest reports in a second-half window, {sum(r['ok'] for r in second)} of them pass; "
           f"start error up to {max(starts):.3f} chips; lock after {min(locks, default=0):.0f} to "
           f"{max(locks, default=0):.0f} ms; {sum(r['losses'] for r in results)} losses; "
           f"{sum(len(r['jumps']) for r in results)} jumps; end error up to {max(ends):.4f} chips")
