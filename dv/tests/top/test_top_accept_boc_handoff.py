@@ -24,6 +24,7 @@ from top_trk import LPA_CH_STATUS, PAGE, TRK_PAGE_OFFSETS, TrackingTop, Watched
 SIGNAL_SEED = int(os.environ.get("MGN_BOC_SEED", "3"))
 PASSES = int(os.environ.get("MGN_BOC_HO_PASSES", str(study.PASSES)))
 TRACK_MS = int(os.environ.get("MGN_BOC_HO_MS", "350"))
+RECENTRE = os.environ.get("MGN_BOC_HO_RECENTRE", "0") == "1"
 CH = study.CHANNEL
 DIRECT_CH = 1
 DUMP_BASE = 0x0800_0000
@@ -120,10 +121,9 @@ def replay(watched, expected, coefs, cleared_tick):
 async def boc_handoff_one_seed(tb):
     """The E1-like BOC(1,1) signal of the acceptance case at 40 dB-Hz per component, captured one-shot at
     4.092 Msps. The model runs all 18 jobs of the search on the snapshot and the top runs the two of the
-    strongest job's bin, which make the same report, at MGN_BOC_HO_PASSES passes. A strongest peak in a
-    second-half window is searched again from a start that puts it in a first-half window, since the
-    hand-off reads a report's point as a code phase. HO_CTRL hands the report off into a BOC(1,1) pilot
-    channel that tracks for MGN_BOC_HO_MS milliseconds of 1 ms dumps with the side-peak monitor on, and
+    strongest job's bin, which make the same report, at MGN_BOC_HO_PASSES passes. HO_CTRL hands the
+    strongest report off as it stands, a second-half window's included, into a BOC(1,1) pilot channel that
+    tracks for MGN_BOC_HO_MS milliseconds of 1 ms dumps with the side-peak monitor on, and
     firmware clears CKF at phase lock. Every report, grid dump, hand-off word, tracking dump, loop word,
     jump and SPM_STATUS equals the model; the channel ends in phase lock, its mean carrier within 5 Hz of
     the signal and its code phase at an epoch latch within 0.15 chip of the signal's."""
@@ -176,17 +176,18 @@ async def boc_handoff_one_seed(tb):
 
     handed = reports[model_fw.unpack(best.desc, "tag")]
     second_half = model_fw.unpack(best.desc, "win_start") != 0
-    if second_half:
+    recentre = RECENTRE and second_half
+    if recentre:
         desc, shift = study.recentre_job(best, PASSES, first, dump_addr=DUMP_BASE)
         recentred = study.run_job(desc, codes_i, codes_q, memory, offset=shift)
         handed = (await run_job(top, desc, recentred, problems), recentred)
     assert not problems, "; ".join(problems)
 
-    # the second-half report as it stands, into a channel that is stopped again at once
+    # with MGN_BOC_HO_RECENTRE=1, the second-half report as it stands goes into a channel that is stopped again
     config = study.channel_config(memory)
     coefs = study.coefficients()
     direct_error = None
-    if second_half:
+    if recentre:
         direct, refused = await hand_off(top, DIRECT_CH, config, reports[model_fw.unpack(best.desc, "tag")][0],
                                          best)
         direct_error = study.chip_error(direct.chip + direct.code_phase / 2**32, pilot, direct.tick, t0)
@@ -209,7 +210,7 @@ async def boc_handoff_one_seed(tb):
                  f"{start_error:+.3f} chips and {carrier_start:+.1f} Hz from the signal, CODE_FREQ "
                  f"{model.code_freq:#x}, {'refused' if refused else 'taken'}")
     assert not refused, (f"the channel refused the hand-off as the model does (REFUSE {refused}): CODE_FREQ "
-                         f"{model.code_freq:#x} at {carrier_hz:+.0f} Hz gives BOC_K x CODE_FREQ above 2^31")
+                         f"{model.code_freq:#x} at {carrier_hz:+.0f} Hz gives BOC_K x CODE_FREQ above 2^31 + 2^20")
     end_tick = model.tick + TRACK_MS * SAMPLES_PER_MS
     assert end_tick + 5 * SAMPLES_PER_MS < t0 + count, "the played samples end before the tracking does"
 
@@ -286,6 +287,7 @@ async def boc_handoff_one_seed(tb):
     carrier_end = float(np.mean([trk.signed32(w) for w in words])) * study.RATE_HZ / 2**32 - pilot.doppler
     summary = dict(seed=SIGNAL_SEED, passes=PASSES, track_ms=TRACK_MS, best_tag=model_fw.unpack(best.desc, "tag"),
                    psnr=round(best.psnr, 2), point=best.point, truth_point=round(truth, 2), second_half=second_half,
+                   recentred=recentre, doppler=round(pilot.doppler, 1), code_freq=model.code_freq,
                    direct_error=direct_error, start_error=round(start_error, 4), carrier_start=round(carrier_start, 2),
                    dumps=len(watched.dumps), loop_words=len(seen), jumps=watched.jumps, spm_status=spm_status,
                    lock_ms=None if lock_dump is None
