@@ -377,9 +377,9 @@ def main():
           f"{sum(len(r['jumps']) for r in results)} jumps; end error up to {max(ends):.4f} chips")
     refused = [r for r in results if r["refusal"]]
     dopplers = ", ".join(f"{r['doppler']:+.0f}" for r in sorted(refused, key=lambda r: r["doppler"]))
-    print(f"hand-off refused in {len(refused)} of {len(results)} seeds (Doppler {dopplers} Hz); "
-          f"locked on the main peak in {sum(r['locked'] for r in results)} of {len(results)} runs, refused ones "
-          f"included")
+    where = f" (Doppler {dopplers} Hz)" if refused else ""
+    print(f"hand-off refused in {len(refused)} of {len(results)} seeds{where}; locked on the main peak in "
+          f"{sum(r['locked'] for r in results)} of {len(results)} runs, refused ones included")
     ok = passed == len(results) and threshold is not None
     print(f"detected and locked on the main peak (PLOCK, within {CODE_LIMIT_CHIPS} chips and {CARRIER_LIMIT_HZ} Hz) "
           f"in {passed} of {len(results)} seeds; {time.time() - started:.0f} s: {'PASS' if ok else 'FAIL'}")
