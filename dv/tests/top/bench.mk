@@ -142,12 +142,12 @@ acceptance-boc-rtl:
 # By hand: the BOC acceptance case's hand-off step for one seed under Verilator, at 40 dB-Hz. The top runs the two
 # jobs of the strongest bin, hands the strongest report off and tracks. MGN_BOC_HO_RECENTRE=1 searches a second-half
 # peak again in a first-half window and hands that report off instead.
-#   make acceptance-boc-handoff-rtl [MGN_BOC_SEED=3 MGN_BOC_HO_PASSES=4 MGN_BOC_HO_MS=350 MGN_BOC_HO_RECENTRE=0
+#   make acceptance-boc-handoff-rtl [MGN_BOC_SEED=0 MGN_BOC_HO_PASSES=4 MGN_BOC_HO_MS=350 MGN_BOC_HO_RECENTRE=0
 #                                    ACCEPT_BOC_HO_RTL_ARGS=--skip-build]
 .PHONY: acceptance-boc-handoff-rtl
 acceptance-boc-handoff-rtl:
 	@mkdir -p $(BUILD)/long
 	python3 dv/tests/top/long_run.py --root $(CURDIR) --build-dir $(BUILD)/long/boc-handoff --files dv/tests/top/long.f \
-	  --modules test_top_accept_boc_handoff --build-jobs 2 --env MGN_BOC_SEED=$(or $(MGN_BOC_SEED),3) \
+	  --modules test_top_accept_boc_handoff --build-jobs 2 --env MGN_BOC_SEED=$(or $(MGN_BOC_SEED),0) \
 	  --env MGN_BOC_HO_PASSES=$(or $(MGN_BOC_HO_PASSES),4) --env MGN_BOC_HO_MS=$(or $(MGN_BOC_HO_MS),350) \
 	  --env MGN_BOC_HO_RECENTRE=$(or $(MGN_BOC_HO_RECENTRE),0) $(ACCEPT_BOC_HO_RTL_ARGS) 2>&1 | tee $(BUILD)/long/boc-handoff.log; exit $${PIPESTATUS[0]}

@@ -21,7 +21,7 @@ from test_top_trk import read_latch, start_epochs
 from top_jobs import LEAD_IN, StreamSetup
 from top_trk import LPA_CH_STATUS, PAGE, TRK_PAGE_OFFSETS, TrackingTop, Watched
 
-SIGNAL_SEED = int(os.environ.get("MGN_BOC_SEED", "3"))
+SIGNAL_SEED = int(os.environ.get("MGN_BOC_SEED", "0"))
 PASSES = int(os.environ.get("MGN_BOC_HO_PASSES", str(study.PASSES)))
 TRACK_MS = int(os.environ.get("MGN_BOC_HO_MS", "350"))
 RECENTRE = os.environ.get("MGN_BOC_HO_RECENTRE", "0") == "1"
