@@ -1167,6 +1167,19 @@ window's last sample.
        the event count equal the model chain fed the same dumps in queue
        order, and the channel must end on the main peak.
      - B3
+   * - ``jump_dump_dropped``
+     - A channel one chip off with a window of one dump and two channels
+       without the monitor, whose dumps close a third and two thirds of a
+       period later. ``HOLD`` keeps 31 dumps, a pulse of ``HOLD`` lets the
+       engine take the first (the window that asks for the jump), the
+       other channels fill the queue, and the dump that holds the jump is
+       the 33rd and is dropped. After the release the channel's next dump
+       must carry the ``JUMP`` flag and the lost mark and end the wait, and
+       the dump after it must close the window that asks for the second
+       jump. Every dump, both jumps, the last loop words, ``QUEUE``,
+       ``DROP_COUNT``, the ``DROP`` status and ``SPM_STATUS`` equal the
+       model's queue and loop assist fed the dumps in arrival order.
+     - B3
    * - ``stop_cancels_pending_jump``
      - On a 2.046 Msps channel without a subcarrier, a jump to an
        ``IDLE`` channel is refused with reason ``JUMP``, a jump followed at
@@ -1298,9 +1311,10 @@ subcarrier from a wrong one.
      - Push codes 21 to 24 at each limit and one step past it (``CHIP_RATE``
        2^28, the last memory word for a code and for a 2,048-bit overlay,
        ``OVL_MLEN`` 0, 1 and 2,049, ``OVL_MEM`` outside mode 3,
-       ``BOC_K`` × ``CHIP_RATE`` 2^27 at K = 2 and 15), mode 3 with zero
-       register lengths, and the order of 21 before 24, against
-       ``firmware.refusal``
+       ``BOC_K`` × ``CHIP_RATE`` 2^27 + 2^16 at K = 2 and 15), a BOC(1,1)
+       job at 4.092 Msps with ``CHIP_RATE`` 2^26 + 5 (a positive code
+       Doppler), mode 3 with zero register lengths, and the order of 21
+       before 24, against ``firmware.refusal``
      - Refusals 21 to 24
    * - ``boc11_closed_loops``
      - BOC(1,1) memory codes of 97 and 161 chips on both streams with the
@@ -1333,10 +1347,10 @@ subcarrier from a wrong one.
      - Arbiter bounds (B4)
    * - ``channel_start_refusals``
      - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
-       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 at
-       K = 2 and 15). A refused start sets ``REFUSED``, its reason and
-       count and stays ``IDLE``; an accepted one leaves ``IDLE`` and is
-       stopped.
+       limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 + 2^20
+       at K = 2 and 15), and a BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5.
+       A refused start sets ``REFUSED``, its reason and count and stays
+       ``IDLE``; an accepted one leaves ``IDLE`` and is stopped.
      - Channel refusals
 
 The memory-code tests ran in the simulator on the code memory, push check
@@ -1349,6 +1363,13 @@ which showed that the memory chips were already read in the right order.
 ``e1_like_segmented_stream_a`` and ``e1_like_segmented_stream_b`` passed
 too (about 140 s each, most of it the 4 ms of capture): report and 512
 dump words bit-exact, peak at window index 146 of the kept row.
+
+After the BOC rate limits moved to 2^27 + 2^16 and 2^31 + 2^20, both
+memory-code modules ran again under Verilator with every bound checker
+(``make coverage-top-run-test_top_memcode`` and ``make
+coverage-top-run-test_top_memcode_trk``, seed 1). All ten tests passed,
+among them ``memory_push_refusals`` and ``channel_start_refusals`` with
+their cases at the new limits. The simulator runs were not repeated.
 
 The tracking tests ran at commit ``26f3636`` under Verilator with every
 bound checker (``coverage.py --modules test_top_memcode_trk``, as a worker
@@ -1392,7 +1413,9 @@ figures.
        cycles, at the end 4, 5, 0 and 3, against bounds of 24, 72, 72 and
        11. The longest ``MEM_DATA`` answer took 7 wait states.
    * - ``channel_start_refusals``
-     - Passes. Seven refusals and four starts as the model gives them.
+     - Passes. Seven refusals and four starts as the model gives them
+       (five starts since the BOC(1,1) start at ``CODE_FREQ`` 2^30 + 5
+       was added).
    * - Whole module
      - 85 to 95 s of simulation under Verilator (1.6 minutes of wall time
        on a shared machine after a 1.8-minute build), 197 s in the
@@ -1475,7 +1498,8 @@ document gives reasons 1 and 2.
        ``MEM_RANGE`` ahead of ``BOC_RATE``, ``MEM_OVL`` outside mode 3,
        ``OVL_MLEN`` 0 and 2,049, a 2,048-bit overlay one word past word
        8,191, and ``BOC_RATE`` at ``BOC_K`` 15 with a ``CODE_FREQ`` register
-       that a firmware start would pass. Each ends with ``RESULT``
+       at the start limit, floor((2^31 + 2^20) / 15), which a firmware
+       start would pass. Each ends with ``RESULT``
        ``CH_CONFIG`` for the right channel, ``HO_ERR`` without
        ``HO_DONE``, hand-off words equal to the model, and past the start
        tick the channel is ``IDLE``, not running, without a dump, with its
@@ -1483,8 +1507,9 @@ document gives reasons 1 and 2.
        unit's interrupt status, the model's ``REFUSE`` reason and one more
        refusal count. The next hand-off, into the channel refused last with
        its code in the memory's top four words, a 25-bit memory overlay and
-       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register of
-       2^30 would be refused), is taken and leaves ``REFUSE`` as it was.
+       ``BOC_K`` 9 (a firmware start with its ``CODE_FREQ`` register one
+       step past the limit, floor((2^31 + 2^20) / 9) + 1, would be
+       refused), is taken and leaves ``REFUSE`` as it was.
        One more hand-off into it while it runs ends with ``BUSY_CH`` and
        reason 1, keeps the channel running with its generation, and every
        dump of the run equals the model.
@@ -1516,6 +1541,12 @@ test-top-handoff-refusals`` (30 s), with the same ``MEM_WAIT`` and
      - Passes. Eight refusals with reasons 2, 3, 3, 4, 4, 4, 4 and 5, the
        taken hand-off, the ``BUSY`` refusal and five dumps equal. 1.66 ms
        of simulation in 17 s of CPU time.
+
+With its ``CODE_FREQ`` registers moved to the new start limit,
+``handoffs_refused_by_memory_and_subcarrier`` ran again under Verilator
+with every bound checker (``make
+coverage-top-run-test_top_handoff_refusals``, seed 1) and passed with the
+same eight reasons. The simulator run was not repeated.
 
 The APB field reaches its bound. The other fields stay below theirs for
 reasons that follow from the arbiter. Their bounds assume that every one
@@ -1560,6 +1591,17 @@ jump's own dump after each request. ``side_peak_waits_for_jump`` checks
 the wait itself: a burst of six dumps asks for one jump, a flagged dump or
 a new generation ends the wait, and under ``OVERRIDE`` every second dump
 of a burst closes a window.
+``side_peak_jump_dump_dropped`` checks the wait when the queue drops the
+jump's dump. After a request it sets ``HOLD``, fills the queue with 32
+dumps of other channels, sends the flagged dump, which is dropped, and
+releases the queue. The channel's next dump must be written into the
+queue with the ``JUMP`` flag and the lost mark (the bench reads the
+queue's write port), end the wait without being counted, and let the dump
+after it close a window with the request and ``SPM_STATUS`` that the
+model gives. The model's queue carries the flag as Loop assist, Dump queue
+states it. On a copy of the queue that does not carry the flag, the test
+fails on the flag of the queued dump, and without that check on the
+missing second request.
 
 The wait and a guard that makes the engine take the next dump only while
 the monitor is free were then run together, seed 1:
@@ -1585,6 +1627,24 @@ the monitor is free were then run together, seed 1:
        ``stop_cancels_pending_jump``. The earlier failures of the last two
        came from older forms of the tests (``JUMP_TICK`` read every 400
        ticks, and a stop that raced the next sample).
+   * - ``test_top_boc`` under Verilator with every checker, after the
+       queue began to carry a dropped dump's ``JUMP`` flag
+       (``make coverage-top-run-test_top_boc``)
+     - Four of five pass. ``jump_dump_dropped`` fails in the queue
+       checker (``mgn_lpa_queue_chk``, ``pop_in_order``) when the dump
+       that carries the dropped jump's flag leaves the queue. The
+       checker's own copy of each queued dump takes the lost mark but not
+       the carried ``JUMP`` flag, while the model chain and the carry
+       rules of the loop-assist checker agree with the design. With the
+       queue checker given a jump flag per channel, in a copy outside the
+       repository, all five pass, and ``jump_dump_dropped`` finds 65
+       dumps equal to the model, ``DROP_COUNT`` 2 (the jump's dump and
+       one other), the carried flag ending the wait and the second jump.
+       The module took 122 s of run time and the new test 16 s. Seed 4,
+       whose jumps go toward VE, also passes with that copy.
+   * - The same, after the queue checker took a jump flag per channel
+       (commit ``36c5e2b``)
+     - All five pass (107 s of run time under Verilator, seed 1).
    * - ``make test-top-boc-long``
      - ``main_peak_no_jump`` passes (20.1 ms of simulated time).
        ``symbol_dumps_4_and_10_ms`` fails on its C/N0 check alone: every
@@ -3017,7 +3077,10 @@ until the lock, ``CH_STATUS`` once per dump.
        the 4-pass search in 20 of 20, and the hand-off refused
        (``BOC_RATE``) in the 11 seeds from +67 Hz up. Run on as if taken,
        all 20 channels lock on the main peak (BOC document, Results).
-       279 s on two processes.
+       279 s on two processes. Repeated with the same outcome (282 s)
+       after the hand-off began to add ``WIN_START`` to a segmented
+       report's window index, where the ten second-half reports handed off
+       as they stand start within 0.3 chip of the signal.
    * - ``make acceptance-boc-handoff-rtl`` (seed 3, 4 passes, 350 ms of
        tracking)
      - Passes. The model's search picks the second-half job of the
@@ -3034,7 +3097,10 @@ until the lock, ``CH_STATUS`` once per dump.
        latched code phase is 0.049 chip from the signal and the mean
        carrier 0.32 Hz from it. 392 ms of simulated time in 1,910 s of
        wall time on a shared machine, on the design as committed before
-       this test.
+       this test. The run predates the hand-off's use of ``WIN_START`` and
+       has not been repeated since. The second-half report handed off as it
+       stands now starts at its own code phase, 0.3 chip from the signal on
+       the model.
    * - ``make acceptance-boc-handoff-rtl`` with one pass and 20 to 25 ms of
        tracking, seeds 0 and 3 (short runs while the test was written)
      - Reports and dumps equal the model's. The top refuses the hand-off
