@@ -433,27 +433,24 @@ its phase, so the Costas loop and the folded FLL see its bits as data.
      - ``ON``, ``WINDOW`` 100, ``MARGIN`` 64
      - The recommended setting. With 1 ms dumps a window is 100 ms.
 
-A segmented report gives the peak's window index, and the hand-off adds
-the job's ``WIN_START`` to it, so a peak in a second-half window
-(``WIN_START`` 8,192) is handed off at its own code phase. The case still
-searches such a peak again in its bin with one job of ``WIN_START`` 0,
-whose ``START_TICK`` is moved by round((point − 4,096) × 16,368 / 16,384)
-samples (modulo 16,368) so that the peak lands at window index 4,096, and
-hands that report off. The step dates from when the hand-off took the
-window index as the code phase and started such a peak half a code (2,046
-chips) away from the signal.
+The strongest report is handed off as it stands. For a segmented job the
+hand-off takes the peak's code point as ``WIN_START`` plus the window
+index (:doc:`lpa`, Command), so a peak in a second-half window (``WIN_START``
+8,192) starts at its true phase. The rate check's margin (Checks above)
+lets a channel start from every bin, although its code rate is above
+1.023 Mchip/s for every bin above 0 Hz (the +125 Hz bin, for example, hands
+off ``CODE_FREQ`` 0x40000056). The study keeps the earlier workaround as an
+option (``--recentre``), which searches a second-half peak again in its bin
+with one job of ``WIN_START`` 0 whose ``START_TICK`` is moved by
+round((point − 4,096) × 16,368 / 16,384) samples (modulo 16,368), and hands
+that report off instead.
 
-Two things stand between a report and a locked channel.
-
-* At 4.092 Msps a BOC(1,1) subcarrier half-period is exactly two samples
-  at 1.023 Mchip/s, and a start is refused when ``BOC_K`` × ``CODE_FREQ``
-  is above 2^31. Every hand-off whose code rate is above 1.023 Mchip/s,
-  that is from every bin above 0 Hz, is therefore refused with result
-  ``CH_CONFIG`` and ``REFUSE`` reason 5 (``BOC_RATE``). The +125 Hz bin,
-  for example, hands off ``CODE_FREQ`` 0x40000056.
-* The loaded phase is up to a quarter chip late. In some bins the job's
-  ``REF_TICK`` lies one sample past the period start whose code phase the
-  cells hold, and the hand-off carries the point forward from there.
+The loaded phase can still be up to a quarter chip late. In some bins the
+job's ``REF_TICK`` lies one sample past the period start whose code phase
+the cells hold, and the hand-off carries the point forward from there.
+Together with the rounding of the peak to a point (a quarter chip), a start
+can be about a third of a chip late, which the DLL and the monitor then
+remove.
 
 Judging the code phase needs a tolerance of more than an eighth of a chip.
 At exactly four samples per chip every tap crosses a chip or subcarrier
@@ -474,42 +471,38 @@ judged, and a whole monitor window, then still fall after the lock.
 Results
 ~~~~~~~
 
-``make acceptance-boc-handoff`` fails: 9 of 20 seeds pass, and all 11
-others are refused at the hand-off. The search found the right cell and bin
-in every seed, with PSNRs from 13.61 to 17.98 dB against a threshold of
-9.77 dB (the strongest of the 100 noise-only searches read 9.79 dB), and
-10 of the strongest reports were in a second-half window. Handed off as
-they stand, with ``WIN_START`` added to the window index, those 10 start
-within 0.3 chip of the signal. The hand-off was refused for every signal
-from +67 Hz up (+67 to +456 Hz, 11 seeds). The model runs the channel on
-for those seeds as if the start had been taken, and then every one of the
-20 channels locks on the main peak:
+``make acceptance-boc-handoff`` passes in 20 of 20 seeds. The search found
+the right cell and bin in every seed, with PSNRs from 13.61 to 17.98 dB
+against a threshold of 9.77 dB (the strongest of the 100 noise-only
+searches read 9.79 dB). Ten of the strongest reports were in a
+second-half window and were handed off as they stand, and no hand-off was
+refused, the signals running from −414 to +456 Hz.
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
    * - Quantity
-     - 20 seeds, refused ones included
+     - 20 seeds
    * - Code phase at the start
-     - −0.300 to +0.121 chip from the signal
+     - −0.345 to +0.089 chip from the signal
    * - Carrier at the start
      - −68.1 to +58.1 Hz from the signal
    * - ``PLOCK`` set
-     - 71 to 199 ms after the start, never lost
+     - 71 to 249 ms after the start, never lost
    * - Monitor jumps
      - One, toward VE in the first window of the seed that started
-       0.300 chip late, which then locked on the main peak
+       0.345 chip late, which then locked on the main peak
    * - Code phase after 400 ms
-     - −0.112 to +0.099 chip from the signal
+     - −0.112 to +0.098 chip from the signal
    * - Mean carrier over the last 100 dumps
-     - −0.16 to +0.25 Hz from the signal
+     - −0.22 to +0.25 Hz from the signal
    * - C/N0 estimate at the end
      - 36.1 to 39.7 dB-Hz
 
-The run took 279 s on two processes, and 282 s when it was repeated,
-with the same results, after the hand-off began to add ``WIN_START``. The
-set-up therefore locks reliably once the channel starts, and the case fails
-on the start check alone.
+The run took 562 s on one process. Before the hand-off took a segmented
+job's ``WIN_START`` and before the rate check's margin, the same study
+passed 9 of 20 seeds. Every hand-off from +67 Hz up was refused, and the
+second-half peaks needed the re-centring job.
 ``make acceptance-boc-handoff-rtl`` runs the same chain for one seed
 through the top (see the verification document, BOC acceptance case).
