@@ -3049,20 +3049,21 @@ on the model and ``make acceptance-boc-handoff-rtl`` runs one seed through
 the top under Verilator. The top runs only the two jobs of the bin that the
 model's whole search picks on the same snapshot, and checks that the
 stronger of them is the model's strongest job, because the model run above
-and the acceptance runs show the whole search right. A peak in a
-second-half window is searched again in a first-half window, its report is
-handed off through ``HO_CTRL`` with its sequence number, and the channel
-tracks with the BOC document's set-up. The RTL run takes seed 3, whose
-signal (−414 Hz) sits in a bin that the start check accepts, because seed 0
-(+137 Hz) is refused. Its strongest report is in a second-half window and
-its hand-off starts 0.300 chip late, so the run also takes the monitor's
-jump toward the main peak. Every report, grid dump, hand-off word, tracking
+and the acceptance runs show the whole search right. The strongest report
+is handed off through ``HO_CTRL`` with its sequence number as it stands,
+and the channel tracks with the BOC document's set-up.
+``MGN_BOC_HO_RECENTRE=1`` searches a second-half peak again in a
+first-half window first, as the earlier runs below did. The RTL run takes
+seed 0 by default. Its signal (+137 Hz) lies in a second-half window of
+the +125 Hz bin, so the one run covers both the hand-off's use of
+``WIN_START`` and a code rate above 1.023 Mchip/s, which the start check
+refused before its margin. Every report, grid dump, hand-off word, tracking
 dump, loop word, jump, ``SPM_STATUS``, ``CH_STATUS`` and epoch latch is
 compared with the model. The test passes on phase lock, a mean carrier
 within 5 Hz of the signal over the last 100 dumps and a latched code phase
 within 0.15 chip of the signal. A short run with 20 ms of tracking went at
 0.2 ms of simulated time per second of wall time, so the tracking time is
-350 ms, which with the 42 ms before the hand-off fits in about 35 minutes.
+350 ms, which with the time before the hand-off fits in about 35 minutes.
 The bench sleeps until a dump raises ``irq`` and reads ``JUMP_TICK`` and,
 until the lock, ``CH_STATUS`` once per dump.
 
@@ -3073,16 +3074,36 @@ until the lock, ``CH_STATUS`` once per dump.
    * - Run
      - Outcome
    * - ``make acceptance-boc-handoff``
-     - Fails, 9 of 20 seeds. The right cell and bin above the threshold of
-       the 4-pass search in 20 of 20, and the hand-off refused
-       (``BOC_RATE``) in the 11 seeds from +67 Hz up. Run on as if taken,
-       all 20 channels lock on the main peak (BOC document, Results).
-       279 s on two processes. Repeated with the same outcome (282 s)
-       after the hand-off began to add ``WIN_START`` to a segmented
-       report's window index, where the ten second-half reports handed off
-       as they stand start within 0.3 chip of the signal.
-   * - ``make acceptance-boc-handoff-rtl`` (seed 3, 4 passes, 350 ms of
+     - Passes, 20 of 20 seeds. The right cell and bin above the threshold
+       of the 4-pass search in 20 of 20, ten strongest reports in a
+       second-half window handed off as they stand, and no hand-off
+       refused (BOC document, Results). 562 s on one process. Before
+       the two changes it passed 9 of 20, with the hand-off refused
+       (``BOC_RATE``) in the 11 seeds from +67 Hz up.
+   * - ``make acceptance-boc-handoff-rtl`` (seed 0, 4 passes, 350 ms of
        tracking)
+     - Passes. The model's search picks the second-half job of the
+       +125 Hz bin (PSNR 14.57 dB, point 11,953, the signal at 11,952.7),
+       and both jobs of that bin give reports and dumps equal to the
+       model's. The second-half report, handed off as it stands, loads
+       words equal to the model's, ``CODE_FREQ`` 0x40000056 included, and
+       the start is taken at 30.4 ms of the play, 0.075 chip late and
+       12.0 Hz off. ``PLOCK`` is set 43 ms after the start and never lost,
+       and the monitor makes no jump. All 350 dumps and loop words,
+       ``SPM_STATUS`` (no event), ``CH_STATUS`` (C/N0 38.9 dB-Hz) and the
+       latch equal the model. At the end the latched code phase is 0.026
+       chip from the signal and the mean carrier 0.19 Hz from it. 381 ms
+       of simulated time in 1,904 s of wall time after a 63 s build.
+   * - ``make acceptance-boc-handoff-rtl`` with one pass and 20 ms of
+       tracking, seed 0, on the design before the hand-off took
+       ``WIN_START``
+     - Fails at the hand-off, as it should. Both jobs' reports and dumps
+       equal the model's, and the design loads ``HO_CHIP`` 1,291 where the
+       model gives 3,337, 2,046 chips (half the code) away, with every
+       other hand-off word equal.
+   * - ``make acceptance-boc-handoff-rtl`` (seed 3 with
+       ``MGN_BOC_HO_RECENTRE=1``, 4 passes, 350 ms of tracking), on the
+       design before the hand-off took ``WIN_START``
      - Passes. The model's search picks the second-half job of the
        −375 Hz bin (PSNR 15.23 dB, point 12,493, the signal at 12,493.0),
        and both jobs of that bin and the re-centred job give reports and
@@ -3096,13 +3117,10 @@ until the lock, ``CH_STATUS`` once per dump.
        (C/N0 38.1 dB-Hz) and the latch equal the model. At the end the
        latched code phase is 0.049 chip from the signal and the mean
        carrier 0.32 Hz from it. 392 ms of simulated time in 1,910 s of
-       wall time on a shared machine, on the design as committed before
-       this test. The run predates the hand-off's use of ``WIN_START`` and
-       has not been repeated since. The second-half report handed off as it
-       stands now starts at its own code phase, 0.3 chip from the signal on
-       the model.
+       wall time on a shared machine.
    * - ``make acceptance-boc-handoff-rtl`` with one pass and 20 to 25 ms of
-       tracking, seeds 0 and 3 (short runs while the test was written)
+       tracking, seeds 0 and 3, before the rate check's margin (short runs
+       while the test was written)
      - Reports and dumps equal the model's. The top refuses the hand-off
        of a report from the +125 Hz bin (seed 0) and from the +250 Hz bin
        (seed 3, whose one-pass search picks the wrong bin) with result
