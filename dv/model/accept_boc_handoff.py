@@ -359,7 +359,8 @@ def main():
 
     threshold = accept_boc.threshold_for(noise, accept_boc.FALSE_ALARM) if noise else None
     detected = sum(threshold is not None and r["psnr"] >= threshold for r in results)
-    passed = sum(r["ok"] and threshold is not None and r["psnr"] >= threshold for r in results)
+    good = [r["ok"] and threshold is not None and r["psnr"] >= threshold for r in results]
+    passed = sum(good)
     locks = [r["lock_ms"] for r in results if r["lock_ms"] is not None]
     starts = [abs(r["start_error"]) for r in results]
     ends = [abs(r["end_error"]) for r in results]
@@ -369,9 +370,9 @@ def main():
         print(f"threshold {threshold:.3f} dB for a false-alarm rate of {accept_boc.FALSE_ALARM:g} per search from "
               f"{len(noise)} noise-only searches (strongest {max(noise):.2f} dB); {detected} of {len(results)} "
               f"searches reach it")
-    second = [r for r in results if r["second_half"]]
+    second = [g for r, g in zip(results, good) if r["second_half"]]
     print(f"right cell in {sum(r['right_cell'] for r in results)} of {len(results)}; "
-          f"{len(second)} strongest reports in a second-half window, {sum(r['ok'] for r in second)} of them pass; "
+          f"{len(second)} strongest reports in a second-half window, {sum(second)} of them pass; "
           f"start error up to {max(starts):.3f} chips; lock after {min(locks, default=0):.0f} to "
           f"{max(locks, default=0):.0f} ms; {sum(r['losses'] for r in results)} losses; "
           f"{sum(len(r['jumps']) for r in results)} jumps; end error up to {max(ends):.4f} chips")
