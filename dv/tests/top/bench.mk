@@ -130,7 +130,7 @@ acceptance-l5-rtl:
 
 # By hand: the BOC acceptance case for one seed under Verilator, the one-shot 4.092 Msps snapshot and all 18
 # single-bin jobs, every report and dump against the model.
-#   make acceptance-boc-rtl [MGN_BOC_SEED=0 MGN_BOC_PASSES=15 MGN_BOC_JOBS=18 ACCEPT_BOC_RTL_ARGS=--skip-build]
+#   make acceptance-boc-rtl [MGN_BOC_SEED=3 MGN_BOC_PASSES=15 MGN_BOC_JOBS=18 ACCEPT_BOC_RTL_ARGS=--skip-build]
 .PHONY: acceptance-boc-rtl
 acceptance-boc-rtl:
 	@mkdir -p $(BUILD)/long
