@@ -3130,6 +3130,50 @@ until the lock, ``CH_STATUS`` once per dump.
        (seed 3, whose one-pass search picks the wrong bin) with result
        ``CH_CONFIG`` and ``REFUSE`` reason 5, as the model does.
 
+Faults found while closing the BOC addition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The closing work found five faults. Each is mended, and each has a test
+or proof that fails without the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Fault
+     - Mend
+     - Shown by
+   * - A side-peak monitor waiting for its own jump ignored the channel
+       for good when the full queue dropped the dump that held the jump
+     - The queue carries a dropped dump's ``JUMP`` flag to the channel's
+       next queued dump (loop-assist document, Dump queue)
+     - ``lpa_wait`` and ``lpa_queue`` proofs, ``side_peak_jump_dump_dropped``
+       of the lpa bench, ``jump_dump_dropped`` of ``test_top_boc``
+   * - The BOC rate checks refused every BOC(1,1) job, start or hand-off
+       at 4.092 Msps with a positive code Doppler, because that rate sits
+       exactly at two samples per half-period
+     - Both limits sit 2^-11 above two points or samples per half-period
+       (BOC document, Checks)
+     - ``make acceptance-boc-handoff`` (9 of 20 before, 20 of 20 after),
+       the limit cases of the ctl, trk and top-level benches
+   * - The hand-off read a segmented report's window index as the code
+       point, so a peak in a window that does not start at 0 was handed
+       off half a code away
+     - The hand-off keeps ``WIN_START`` and the segment fields and takes
+       p = (``WIN_START`` + c) mod (S × H) (loop-assist document, Hand-off)
+     - ``handoff_segmented`` of the lpa bench, ``make
+       acceptance-boc-handoff-rtl`` seed 0
+   * - The lane seek misplaced a code of one chip, whose prompt lies two
+       code periods after the walk's start
+     - The seek starts two periods early for such a code
+     - the lane bench (``make test-cgen_lane``)
+   * - The RTL acceptance test took the code phase of the signal at the
+       job start without the decimation filter's group delay (6 ticks at
+       4.092 Msps), and judged a right cell 1.5 points off
+     - The front-end document states the delay, the model gives it
+       (``GROUP_DELAY_TICKS``) and the test subtracts it
+     - ``make acceptance-boc-rtl``
+
 Netlist checks
 --------------
 
