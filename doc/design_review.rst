@@ -267,7 +267,9 @@ rows below give each failing case and the test or run that covers it.
        8,192 points, so each bin is searched as two half-code jobs.
      - ``make acceptance-boc`` (model, 20 seeds, threshold from
        noise-only trials), ``make acceptance-boc-rtl`` (one seed on the
-       RTL)
+       RTL), and the hand-off at 40 dB-Hz with lock on the main peak,
+       ``make acceptance-boc-handoff`` (model, 20 seeds) and ``make
+       acceptance-boc-handoff-rtl`` (one seed on the RTL)
    * - B2
      - Comparing max(\|VE\|², \|VL\|²) with \|P\|² per dump on a channel
        on the main peak wins 61 % of dumps at 20 dB-Hz (46 % at 25), so an
