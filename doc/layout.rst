@@ -72,10 +72,15 @@ Every unit was laid out at its full size on the release RTL (commit
 RTL changed for the BOC addition and the tick order (``mgn_trk``,
 ``mgn_lpa``, ``mgn_fe``, ``mgn_snap``, ``mgn_ctl``, ``mgn_wipe`` and
 ``mgn_cgen``, which now holds the code memory macro) were laid out again
-on that RTL with ``make pnr-<unit>``, and their rows below come from those
-runs (``mgn_trk`` at commit ``44b8e0b``, ``mgn_lpa`` at ``aad5f2c``, whose
-later change to ``mgn_lpa.v`` is a comment, ``mgn_cgen`` at ``b285a4a`` and
-the other four at ``26f3636``; none of their RTL changed after). The other
+with ``make pnr-<unit>``, and their rows below come from those runs.
+``mgn_fe`` and ``mgn_snap`` ran at commit ``26f3636``. The closing work
+changed ``mgn_cgen``, ``mgn_wipe`` and ``mgn_trk`` (shared include
+functions, the one-chip seek), ``mgn_ctl`` and ``mgn_trk`` (the BOC rate
+margin) and ``mgn_lpa`` (the queue's ``JUMP`` carry and the segmented
+hand-off), so those five ran again: ``mgn_cgen`` and ``mgn_wipe`` at
+``e2d21bf``, whose netlists and figures came out identical to the
+earlier runs, ``mgn_trk`` and ``mgn_ctl`` at ``7f45ce8``, and ``mgn_lpa``
+at ``6b1ecc0``. None of their RTL changed after. The other
 five units (``mgn_fft``, ``mgn_gpc``, ``mgn_det``, ``mgn_pk`` and
 ``mgn_icm``) keep their release rows: their logic did not change, and
 their sources changed only by new localparams in the shared include and
@@ -101,13 +106,13 @@ cells of the routed netlist, without fill and tap cells.
      - Unrouted
      - Equivalence
    * - trk
-     - 589,331
-     - 8,093,886
+     - 597,505
+     - 8,099,353
      - 47 %
-     - +1.91
-     - +0.01
-     - +8.10
-     - +0.15
+     - +1.26
+     - +0.16
+     - +7.86
+     - +0.16
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -236,18 +241,27 @@ cells of the routed netlist, without fill and tap cells.
 Every unit routes with no router violation and no unrouted net, meets
 setup and hold at both corners, and is proved equal to its RTL. The hold
 repair aims at 0.2 ns, and several units end below that aim while still
-positive. The closest is ``mgn_trk`` at +0.01 ns at the slow corner, after
-its lanes grew by the subcarrier per tap, the start checks and the code
-jump (409,000 to 589,000 cells, and its worst setup slack fell from
-+3.62 ns to +1.91 ns). ``mgn_det``, ``mgn_lpa`` and ``mgn_wipe`` end at
-+0.15 and +0.16 ns at the slow corner, and most units between +0.10 and
-+0.18 ns at the fast corner.
+positive. ``mgn_trk`` grew by the subcarrier per tap, the start checks
+and the code jump (409,000 to 598,000 cells), and its worst setup slack
+fell from +3.62 ns to +1.26 ns, the lowest of any unit. Its hold slack was
++0.01 ns at the slow corner in the first BOC layout and is +0.16 ns now.
+``mgn_det``, ``mgn_ctl`` and ``mgn_wipe`` end at +0.15 and +0.16 ns at the
+slow corner, and most units between +0.10 and +0.18 ns at the fast
+corner.
 
 The seven layouts of the BOC addition took 10, 8, 16 and 7 minutes of
 wall time (``make -j2 pnr-fe pnr-snap pnr-ctl pnr-wipe PNR_CORES=2``,
 ``make -j2 pnr-lpa pnr-cgen PNR_CORES=2``, ``make pnr-trk PNR_CORES=4``
 and the second ``make pnr-lpa PNR_CORES=2``) on a machine shared with
-simulations.
+simulations. In the closing work ``make -j2 pnr-cgen pnr-wipe
+PNR_CORES=2`` took 2 minutes, ``make pnr-ctl PNR_CORES=2`` 3, ``make
+pnr-lpa PNR_CORES=2`` 7 and 5, and ``make pnr-trk PNR_CORES=3`` 14 at
+``e2d21bf`` and 85 at ``7f45ce8``. In that last run the equivalence
+checker gave no answer in either mode (mode replace 1,030 s, mode reset
+out of its 3,600 s budget at 3,133 s) with the machine loaded to 10 to
+15, and a second call of ``tools/pnr_equiv.py`` on the same netlists with
+a replace budget of 2,700 s proved the unit equal in 287 s at a lower
+load, which the row gives.
 
 ``mgn_fft`` (see Equivalence) was not proved before the RAM wrappers
 reset their held write: its delay lines tie the write enable high, so synthesis

@@ -2357,6 +2357,22 @@ earlier tree (commit ``65406ea``) stopped after 16 minutes at the
 loop-assist bench, whose monitor tests then expected the monitor without
 its wait.
 
+The tree that closes the BOC addition (commit ``0e49bd9``), with the
+code memory load test, the refused hand-offs, MBOC, the fast jumps, the
+dropped jump dump, the new lpa and lane bench tests and the jump, monitor
+and queue proofs, ran ``/usr/bin/time .ci/run`` from a clean clone under
+``env -i`` with only ``PATH``, ``HOME`` (an empty folder) and ``TERM``, on
+all 8 cores while a long Verilator run, a netlist synthesis and an
+equivalence job shared the machine (load average 10 to 15). It passed in
+22.1 minutes of wall time with 123.3 CPU minutes (7,303 s user and 95 s
+system): 441 test results passing, the 39 mutant rows passing (29 killed,
+8 proved equivalent, 2 waived), the 75 proof jobs with their expected
+results, and coverage of 97.5 % of lines (9,536 of 9,781) and 95.2 % of
+branches (3,658 of 3,841). It was not run on two cores. Its CPU time is
+below that of the two-core run above (126.2 minutes), which ended in
+63.6 minutes, so a two-core run should end well inside the 120-minute
+limit, but that was not measured.
+
 The tree before these changes took 444 CPU minutes. Of that, the coverage
 build took about 21 and the coverage modules about 137 (36 minutes scaled
 by the 3.8 measured on the interference modules), and the pieces that did
