@@ -3048,20 +3048,41 @@ points (and the push check refuses more, reason 8), so the case runs as
 18 jobs, two half-code windows for each bin, with the same 147,456 cells
 and the same threshold over the whole search.
 
-``make acceptance-boc-rtl`` runs seed 0 through the top under Verilator:
-stream A at 4.092 Msps captured one-shot after a 20.46 Msps capture of
-stream B gives the tick of the first sample, the snapshot threshold from
-the model's output level, the pilot code loaded into the code memory, and
-all 18 jobs with every report and grid dump compared with the model.
-It ran at commit ``65406ea`` (the acquisition RTL has not changed since)
-in 5,306 s of simulation after a 73 s build, with the machine shared. All
-18 reports and grid dumps equal the model's. The strongest job is the
-second half-code job of the +125 Hz bin (PSNR 12.32 dB, point 11,953), the
-right bin for a signal at +137 Hz, but the test judges the point 1.5
-points from the signal's code phase at the job start (11,951.5), outside
-the quarter chip, so the run fails. ``make acceptance-boc`` counts seed 0
-as right with the same cells, so the two judge the code phase from
-different references, and which one is right has not been settled.
+``make acceptance-boc-rtl`` runs one seed (3 by default) through the top
+under Verilator: stream A at 4.092 Msps captured one-shot after a
+20.46 Msps capture of stream B gives the tick of the first sample, the
+snapshot threshold from the model's output level, the pilot code loaded
+into the code memory, and all 18 jobs with every report and grid dump
+compared with the model. The test takes the signal's code phase at the
+job start behind the decimation filter's group delay (6 ticks at
+4.092 Msps, front-end document), and judges the strongest job right when
+its point lies within a quarter chip of that phase and its carrier within
+75 Hz of the signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - Seed 3 at commit ``6b1ecc0`` (the RTL of this tree)
+     - Fails its bin check. All 18 reports and grid dumps equal the
+       model's. The strongest job is the second half-code job of the
+       −500 Hz bin (PSNR 11.87 dB, point 12,493, the signal at 12,492.99),
+       while the signal lies at −414.4 Hz, 85.6 Hz from that bin. The
+       −375 Hz bin gives 11.57 dB at the same point. 4,229 s of simulation
+       after the build.
+   * - Seed 0 at commit ``d3cd804`` with the group delay in the test
+     - Passes. All 18 reports and grid dumps equal the model's. The
+       strongest job is the second half-code job of the +125 Hz bin (PSNR
+       12.32 dB, point 11,953, the signal at 11,952.7 and +137 Hz).
+       3,861 s of simulation. This RTL predates the closing changes.
+   * - Seed 0 at commit ``65406ea``, without the group delay in the test
+     - Failed its cell check with the same reports: the test put the
+       signal at point 11,951.5, 1.5 points from the strongest cell,
+       because it took the code phase of the signal at the ports. The
+       model script, which plays its signal straight at 4.092 Msps, judged
+       the same cells right.
 
 The hand-off step at 40 dB-Hz is defined and measured in the BOC document
 (Hand-off in the acceptance case). ``make acceptance-boc-handoff`` runs it
