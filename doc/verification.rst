@@ -1,5 +1,6 @@
 Verification
-=====
+============
+
 The top-level bench drives ``mgn_top`` through its ports only. A small
 SystemVerilog testbench (``dv/tb/mgn_tb.sv``) holds the block, the two
 clocks, the reset and bus drive points and a sample player. The tests are
