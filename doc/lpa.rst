@@ -255,8 +255,7 @@ unit forms, with two sequential multipliers::
 
 S3 is cleared with S1 and S2 when a window restarts and at a reseed. It
 is held exactly as a 24-bit signed value (the magnitude of S3 is at most
-256 × 16,384 =
-2^22).
+256 × 16,384 = 2^22).
 
 num / den is the signal-to-noise ratio of one dump. We take it to dB-Hz in
 the log domain, so the estimate needs no divider. For an integer x > 0, e
