@@ -3329,6 +3329,16 @@ simulations, at a load average of 3 to 30 on its 8 cores.
        made), ``prdata``, ``awaddr`` and ``awlen`` in none. The register
        reads took 3,210 core cycles, and the simulation 2,736 s at 1.3
        cycles a second, 7.4 GB at most.
+   * - ``make gls-sim GLS_MODULES=test_gls_reset``, ``GLS_THREADS=2``, on
+       the netlist of commit ``6b1ecc0`` (``make synth``: 1,257,860 cells)
+     - Passes. Every control output is known from the first cycle and
+       stays known, and all 1,476 registers of the grown register map
+       read their reset values, in 9,655 core cycles. 2,934 s of
+       simulation at 3.4 cycles a second.
+   * - ``make gls-sim GLS_MODULES=test_gls_job``, ``GLS_THREADS=1``, on the
+       same netlist
+     - Passes. Report and 256 dump words equal to the model, 2,812
+       cycles, 949 s of simulation.
    * - ``make gls-sim GLS_MODULES=test_gls_job``, ``GLS_THREADS=1``
      - The four-bin job, now ``test_gls_job_long``. Not finished. The
        first 500 of the 12,704 core cycles took 618 s (0.81 cycles a
