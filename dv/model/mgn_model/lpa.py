@@ -12,7 +12,6 @@ RESULT_NONE, TAKEN, BUSY_CH, LATE, NO_REPORT, NO_PEAK, RANGE, MODE = range(8)
 QUEUE_DEPTH = 32
 # dump flag [4], set on a dump that holds slewed samples of a code jump
 JUMP_FLAG = 0x10
-FLAG_JUMP = JUMP_FLAG
 TICKS_PER_SAMPLE = {0: 10, 1: 5, 2: 1}
 
 # C/N0 in dB-Hz: round(4096 × log2(1 + (m + 0.5) / 64)) and round(2560 × log10(1000 / T)) for T = 1..20
