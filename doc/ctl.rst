@@ -38,11 +38,11 @@ zero, the slave is silent during reset and takes an access in the first
 cycle after ``core_rst_n`` rises.
 
 The window is ``paddr[15:12]``. Window 0 goes to the control registers
-(see Control registers in the interface document). Windows 1 to 7 go out as
+(see Control registers in the interface document). Windows 1 to 11 go out as
 one register bus request to the unit that owns the window, with
-``ctl_rb_addr`` set to ``paddr[11:0]`` and bits [1:0] cleared. Windows 8 to
-15 end at once with ``pslverr``. A write with any ``pstrb`` bit clear is
-refused with ``pslverr`` before it reaches any register or unit.
+``ctl_rb_addr`` set to ``paddr[11:0]`` and bits [1:0] cleared. Windows 12 to
+15 end with ``pslverr`` after one wait state. A write with any ``pstrb`` bit
+clear is refused with ``pslverr`` before it reaches any register or unit.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +59,7 @@ refused with ``pslverr`` before it reaches any register or unit.
      - d + 2
    * - Unit window, no answer
      - 18, ends with ``pslverr``
-   * - Window 8 to 15, or partial write
+   * - Window 12 to 15, or partial write
      - 1, ends with ``pslverr``
 
 A unit acknowledge is only taken from the unit that was asked, and only
@@ -338,7 +338,7 @@ checkers included.
      - Every control register, staging and held word at its reset value
    * - ``access_types``
      - RW bits, refused writes to RO registers, WO reads, holes, partial
-       strobes in every window, windows 8 to 15, ``paddr[1:0]`` ignored
+       strobes in every window, windows 12 to 15, ``paddr[1:0]`` ignored
    * - ``unit_windows``
      - Request fields per unit, answers after 1 and 16 cycles, unit
        errors, silent and late units time out, partial writes never leave
