@@ -134,9 +134,11 @@ cycles while the descriptor is checked and copied into the queue.
      - Held report, bits [31:0] of report word k/2 for even k and bits
        [63:32] for odd k. Zero unless ``VALID``.
 
-Write ``RING_BASE``, ``RING_SIZE`` and ``RING_RD`` only while no report is
-being written (``SEQ_VALID`` clear), or the entry address of the report in
-progress is undefined. The ring is full when ``RING_WR`` − ``RING_RD``,
+A report's entry address comes from ``RING_BASE``, ``RING_SIZE`` and
+``RING_WR``, and ``RING_RD`` only decides whether the ring has room, so
+firmware can write ``RING_RD`` at any time. Write ``RING_BASE`` and
+``RING_SIZE`` only while no job is queued or running (``COUNT`` zero and
+``SEQ_VALID`` clear). The ring is full when ``RING_WR`` − ``RING_RD``,
 modulo 2^16, is the number of entries or more.
 
 Refusal codes in ``PUSH_RESULT.REASON``:
