@@ -19,7 +19,9 @@ Clocks and resets
      - Description
    * - ``clk_core``
      - in
-     - Core clock, 61.38 MHz. APB, AXI and all processing run on it.
+     - Core clock, 61.38 MHz. APB, AXI and all processing run on it. It
+       must be at least three times ``clk_fe``, with any phase between
+       them.
    * - ``rst_core_n``
      - in
      - Core reset, active low, asserted asynchronously, released through a
