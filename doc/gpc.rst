@@ -246,10 +246,10 @@ MCDD secondary-code synchronization
 
 MCDD jobs take overlay length L and bits from the job's generator fields
 and must run P = 1, so each pass is one code period and carries one
-overlay bit. ``OVL_EN`` should be 0, so that the replica carries no
-overlay and the outputs keep the NH signs. Candidate i (at most four)
-keeps a history of its last 20 outputs and, for every residue
-q = p mod L and lag m = 1 to 19, the sum::
+overlay bit. The acquisition replica carries no overlay, so the outputs
+keep the NH signs. Candidate i (at most four) keeps a history of its last
+20 outputs and, for every residue q = p mod L and lag m = 1 to 19, the
+sum::
 
   D_i,q(m) = satS(D_i,q(m) + rs(y(p) × conj(y(p - m)), -G), 32)
 

@@ -521,7 +521,9 @@ p × ``P`` + h × ``HOFF``.
    * -
      -
      - [19]
-     - ``OVL_EN``: apply the overlay, one bit per code period
+     - ``OVL_EN``: apply the overlay, one bit per code period, in a
+       tracking channel. An acquisition replica never carries the overlay,
+       whatever this bit holds.
    * -
      -
      - [21:20]
