@@ -120,10 +120,12 @@ next job leaves the queue.
 
 After ``pk_done`` we wait until the last dump burst has its write
 response, then write the report. Word 0 is built here from ``SEQ``,
-``TAG``, ``STATUS`` and ``DUMP_ERR``, with bits [50:48] taken from
-``pk_rpt_word``. Words 1 to 31 come from ``pk_rpt_word`` for a job that
-reached ``pk_done`` and are zero for any other job. ``ctl_rpt_idx`` walks
-0 to 31 while the report is copied into the writer.
+``TAG``, ``STATUS`` and ``DUMP_ERR``. Its bits [50:48] come from
+``pk_rpt_word`` for a job that ended with ``STATUS`` 0 and are zero for any
+other job, because ``mgn_pk`` then holds the words of an earlier job or
+of an unfinished one. Words 1 to 31 follow the same rule, with words 24
+to 27 from ``fft_rpt_word`` and 28 to 31 from ``gpc_rpt_word``.
+``ctl_rpt_idx`` walks 0 to 31 while the report is copied into the writer.
 
 Abort and snapshot errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
