@@ -147,8 +147,9 @@ leaves the queue in order, gets its own report with status ``ABORTED`` and
 its own ``TAG``, and never starts. A job pushed after the flush was taken
 runs normally.
 
-A nonzero ``wipe_job_err`` while a job runs ends it like an abort, with
-status ``LAPPED`` (1), ``NODATA`` (2) or ``GAP`` (3).
+A nonzero ``wipe_job_err`` while a job runs ends it like an abort. The
+reader's errors 1 (lapped), 2 (no data) and 3 (gap) give the report
+``STATUS`` 2, 3 and 4.
 
 AXI writer
 ----------
