@@ -38,11 +38,11 @@ zero, the slave is silent during reset and takes an access in the first
 cycle after ``core_rst_n`` rises.
 
 The window is ``paddr[15:12]``. Window 0 goes to the control registers
-(see Control registers in the interface document). Windows 1 to 7 go out as
+(see Control registers in the interface document). Windows 1 to 11 go out as
 one register bus request to the unit that owns the window, with
-``ctl_rb_addr`` set to ``paddr[11:0]`` and bits [1:0] cleared. Windows 8 to
-15 end at once with ``pslverr``. A write with any ``pstrb`` bit clear is
-refused with ``pslverr`` before it reaches any register or unit.
+``ctl_rb_addr`` set to ``paddr[11:0]`` and bits [1:0] cleared. Windows 12 to
+15 end with ``pslverr`` after one wait state. A write with any ``pstrb`` bit
+clear is refused with ``pslverr`` before it reaches any register or unit.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +59,7 @@ refused with ``pslverr`` before it reaches any register or unit.
      - d + 2
    * - Unit window, no answer
      - 18, ends with ``pslverr``
-   * - Window 8 to 15, or partial write
+   * - Window 12 to 15, or partial write
      - 1, ends with ``pslverr``
 
 A unit acknowledge is only taken from the unit that was asked, and only
@@ -120,10 +120,12 @@ next job leaves the queue.
 
 After ``pk_done`` we wait until the last dump burst has its write
 response, then write the report. Word 0 is built here from ``SEQ``,
-``TAG``, ``STATUS`` and ``DUMP_ERR``, with bits [50:48] taken from
-``pk_rpt_word``. Words 1 to 31 come from ``pk_rpt_word`` for a job that
-reached ``pk_done`` and are zero for any other job. ``ctl_rpt_idx`` walks
-0 to 31 while the report is copied into the writer.
+``TAG``, ``STATUS`` and ``DUMP_ERR``. Its bits [50:48] come from
+``pk_rpt_word`` for a job that ended with ``STATUS`` 0 and are zero for any
+other job, because ``mgn_pk`` then holds the words of an earlier job or
+of an unfinished one. Words 1 to 31 follow the same rule, with words 24
+to 27 from ``fft_rpt_word`` and 28 to 31 from ``gpc_rpt_word``.
+``ctl_rpt_idx`` walks 0 to 31 while the report is copied into the writer.
 
 Abort and snapshot errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -145,8 +147,9 @@ leaves the queue in order, gets its own report with status ``ABORTED`` and
 its own ``TAG``, and never starts. A job pushed after the flush was taken
 runs normally.
 
-A nonzero ``wipe_job_err`` while a job runs ends it like an abort, with
-status ``LAPPED`` (1), ``NODATA`` (2) or ``GAP`` (3).
+A nonzero ``wipe_job_err`` while a job runs ends it like an abort. The
+reader's errors 1 (lapped), 2 (no data) and 3 (gap) give the report
+``STATUS`` 2, 3 and 4.
 
 AXI writer
 ----------
@@ -338,7 +341,7 @@ checkers included.
      - Every control register, staging and held word at its reset value
    * - ``access_types``
      - RW bits, refused writes to RO registers, WO reads, holes, partial
-       strobes in every window, windows 8 to 15, ``paddr[1:0]`` ignored
+       strobes in every window, windows 12 to 15, ``paddr[1:0]`` ignored
    * - ``unit_windows``
      - Request fields per unit, answers after 1 and 16 cycles, unit
        errors, silent and late units time out, partial writes never leave

@@ -19,7 +19,9 @@ Clocks and resets
      - Description
    * - ``clk_core``
      - in
-     - Core clock, 61.38 MHz. APB, AXI and all processing run on it.
+     - Core clock, 61.38 MHz. APB, AXI and all processing run on it. It
+       must be at least three times ``clk_fe``, with any phase between
+       them.
    * - ``rst_core_n``
      - in
      - Core reset, active low, asserted asynchronously, released through a
@@ -519,7 +521,9 @@ p × ``P`` + h × ``HOFF``.
    * -
      -
      - [19]
-     - ``OVL_EN``: apply the overlay, one bit per code period
+     - ``OVL_EN``: apply the overlay, one bit per code period, in a
+       tracking channel. An acquisition replica never carries the overlay,
+       whatever this bit holds.
    * -
      -
      - [21:20]
