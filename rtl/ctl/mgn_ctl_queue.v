@@ -57,9 +57,9 @@ module mgn_ctl_queue #(
     output wire          ctl_held_wr_en,
     output wire [   4:0] ctl_held_wr_idx,
     output wire [  63:0] ctl_held_wr_data,
-    output reg           ctl_rpt_ok,
-    output reg           ctl_rpt_fail,
-    output reg           ctl_evt_queue_empty,
+    output wire          ctl_rpt_ok,
+    output wire          ctl_rpt_fail,
+    output wire          ctl_evt_queue_empty,
     output reg           ctl_wr_start,
     output reg  [  31:0] ctl_wr_start_addr,
     output reg           ctl_wr_start_report,
@@ -139,6 +139,7 @@ module mgn_ctl_queue #(
   wire [            63:0] feed_word;
   wire [            63:0] feed_word0;
   wire                    dump_take;
+  wire                    report_end;
 
   // push verdict and copy
   assign push_ok = ctl_check_done & (ctl_queue_count != COUNT_FULL) &
@@ -299,6 +300,14 @@ module mgn_ctl_queue #(
   assign ctl_job_running = (sq_state_q == SQ_RUN);
   assign ctl_seq_valid = (sq_state_q != SQ_IDLE);
 
+  // The outcome of a report pulses in the last cycle of the wait, so the ring
+  // and holding registers take it on the edge that returns us to idle. The
+  // start test in the idle state then never sees them one report behind.
+  assign report_end = (sq_state_q == SQ_WAIT) & ctl_wr_drained;
+  assign ctl_rpt_ok = report_end & ~rpt_err_q;
+  assign ctl_rpt_fail = report_end & rpt_err_q;
+  assign ctl_evt_queue_empty = report_end & (ctl_queue_count == 5'd0);
+
   // job sequencing
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -316,21 +325,15 @@ module mgn_ctl_queue #(
       rpt_err_q           <= 1'b0;
       feed_idx_q          <= {WIDX_W{1'b0}};
       abort_timer_q       <= {ABORT_WAIT_W{1'b0}};
-      ctl_rpt_ok          <= 1'b0;
-      ctl_rpt_fail        <= 1'b0;
-      ctl_evt_queue_empty <= 1'b0;
       ctl_wr_start        <= 1'b0;
       ctl_wr_start_addr   <= 32'd0;
       ctl_wr_start_report <= 1'b0;
       ctl_wr_end          <= 1'b0;
     end else begin
-      ctl_job_start       <= 1'b0;
-      ctl_job_abort       <= 1'b0;
-      ctl_rpt_ok          <= 1'b0;
-      ctl_rpt_fail        <= 1'b0;
-      ctl_evt_queue_empty <= 1'b0;
-      ctl_wr_start        <= 1'b0;
-      ctl_wr_end          <= 1'b0;
+      ctl_job_start <= 1'b0;
+      ctl_job_abort <= 1'b0;
+      ctl_wr_start  <= 1'b0;
+      ctl_wr_end    <= 1'b0;
 
       if (ctl_wr_dump_err) begin
         dump_err_q <= 1'b1;
@@ -451,10 +454,7 @@ module mgn_ctl_queue #(
 
         SQ_WAIT: begin
           if (ctl_wr_drained) begin
-            ctl_rpt_ok          <= ~rpt_err_q;
-            ctl_rpt_fail        <= rpt_err_q;
-            ctl_evt_queue_empty <= (ctl_queue_count == 5'd0);
-            sq_state_q          <= SQ_IDLE;
+            sq_state_q <= SQ_IDLE;
           end
         end
 
