@@ -38,12 +38,19 @@ module mgn_ctl_chk (
     input logic [31:0] job_seq,
     input logic        flushing,
     input logic        queue_pop,
-    input logic        job_in_hand
+    input logic        job_in_hand,
+    input logic [ 3:0] sq_state,
+    input logic        ring_room,
+    input logic        held_free
 );
 
   localparam int APB_LIMIT = 48;
   localparam int FLIGHT_MAX = 4;
   localparam int PAGE_BYTES = 4096;
+  localparam logic [3:0] SqIdle = 4'd0;
+  localparam logic [3:0] SqLoad = 4'd1;
+  localparam logic [3:0] SqRoom = 4'd6;
+  localparam logic [3:0] SqFeed = 4'd7;
 
   logic        out_of_reset_q;
   int          apb_wait_q;
@@ -53,17 +60,20 @@ module mgn_ctl_chk (
   logic [31:0] reported_q;
   logic [31:0] started_q;
   logic [31:0] popped_q;
-  logic [ 7:0] burst_len_q                                             [8];
-  logic        burst_report_q                                          [8];
+  logic [ 7:0] burst_len_q                                               [8];
+  logic        burst_report_q                                            [8];
   logic [ 2:0] aw_ptr_q;
   logic [ 2:0] w_ptr_q;
   logic [ 2:0] b_ptr_q;
   logic [ 7:0] beat_q;
+  logic [ 3:0] sq_state_q;
 
   wire         aw_done = m_axi_awvalid & m_axi_awready;
   wire         w_done = m_axi_wvalid & m_axi_wready;
   wire         b_done = m_axi_bvalid & m_axi_bready;
   wire         rpt_end = rpt_ok | rpt_fail;
+  wire         job_taken = sq_state_q == SqIdle && sq_state == SqLoad;
+  wire         report_taken = sq_state_q == SqRoom && sq_state == SqFeed;
   // push_done and the queue count move in the same cycle
   wire  [31:0] pushed_now = pushed_q + 32'(push_done && push_accepted);
 
@@ -82,8 +92,10 @@ module mgn_ctl_chk (
       w_ptr_q        <= '0;
       b_ptr_q        <= '0;
       beat_q         <= '0;
+      sq_state_q     <= SqIdle;
     end else begin
       out_of_reset_q <= 1'b1;
+      sq_state_q <= sq_state;
       apb_wait_q <= (psel && penable && !pready) ? apb_wait_q + 1 : 0;
       flight_q <= flight_q + int'(aw_done) - int'(b_done);
       dump_flight_q  <= dump_flight_q + int'(aw_done && !aw_report) -
@@ -191,6 +203,13 @@ module mgn_ctl_chk (
       job_running
   ));
 
+  // A job is taken from the queue, and a report is started, only with ring
+  // room and free holding registers. We look in the cycle after the decision,
+  // so the registers already hold every report outcome of the decision cycle.
+  a_take_with_room :
+  assert property (@(posedge clk_core) disable iff (!core_rst_n)
+      job_taken || report_taken |-> ring_room && held_free);
+
 endmodule
 
 bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
@@ -240,7 +259,10 @@ bind mgn_ctl mgn_ctl_chk u_mgn_ctl_chk (
     .job_seq(ctl_job_seq),
     .flushing(u_queue.flush_left_q != 5'd0),
     .queue_pop(u_queue.pop),
-    .job_in_hand(u_queue.sq_state_q != 4'd0 && u_queue.sq_state_q != 4'd1)
+    .job_in_hand(u_queue.sq_state_q != 4'd0 && u_queue.sq_state_q != 4'd1),
+    .sq_state(u_queue.sq_state_q),
+    .ring_room(ctl_ring_room),
+    .held_free(ctl_held_free)
 );
 
 // Abort wait, the concurrent twin of the ctl_order abort_wait proof

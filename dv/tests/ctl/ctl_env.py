@@ -285,6 +285,8 @@ class CtlEnv:
         self.wait_states = []
         self._waits = 0
         self.decerr = False
+        self.b_delay = None
+        self.on_response = None
         self.apb = None
         self.axi = None
 
@@ -326,9 +328,16 @@ class CtlEnv:
         self.set_backpressure(0.0)
         send = self.axi.b_channel.send
 
+        # b_delay draws the cycles between a burst's last beat and its response,
+        # and on_response sees the burst's last beat address and its answer
         async def send_response(response):
             if self.decerr and int(response.bresp) == 2:
                 response.bresp = 3
+            delay = self.b_delay() if self.b_delay is not None else 0
+            if delay:
+                await ClockCycles(dut.clk_core, delay)
+            if self.on_response is not None:
+                self.on_response(self.mem.beats[-1], int(response.bresp))
             await send(response)
 
         self.axi.b_channel.send = send_response

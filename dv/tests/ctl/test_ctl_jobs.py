@@ -7,9 +7,11 @@ from mgn_model import boc
 from mgn_watchdog import watchdog
 from ctl_env import (
     APB_LIMIT,
+    DESC_BASE,
     HELD_BASE,
     IRQ,
     REF,
+    REG,
     ST,
     DESC_FIELDS,
     CtlEnv,
@@ -674,3 +676,171 @@ async def core_reset_mid_traffic(dut):
     check_dump(env, 0, 0x0090_0000, 50)
     check_ring(env, [(0, 0x93, ST["OK"], True, False)])
     assert [seq for seq, _ in env.started] == [0]
+
+
+class RingRule:
+    """Firmware's view of the report ring and the holding registers.
+
+    A report counts as written once the slave has answered both of its
+    bursts OKAY, and as held once either answer was an error. RING_RD and
+    HELD_ACK count from the moment firmware starts the write. Every time the
+    sequencer takes a job, the ring must have room and nothing may be held.
+    """
+
+    def __init__(self, env, ring_log2):
+        self.env = env
+        self.entries = 1 << ring_log2
+        self.written = 0
+        self.read = 0
+        self.held = False
+        self.first_ok = True
+        self.violations = []
+        env.on_response = self._response
+        cocotb.start_soon(self._watch())
+
+    def _response(self, last_beat, resp):
+        offset = last_beat - RING_BASE
+        if not 0 <= offset < 256 * self.entries:
+            return
+        if offset % 256 < 128:
+            self.first_ok = resp == 0
+        elif self.first_ok and resp == 0:
+            self.written += 1
+        else:
+            self.held = True
+
+    def room(self):
+        return self.written - self.read < self.entries and not self.held
+
+    async def _watch(self):
+        dut = self.env.dut
+        was_taken = 0
+        while True:
+            await RisingEdge(dut.clk_core)
+            taken = int(dut.ctl_seq_valid.value)
+            if taken and not was_taken and not self.room():
+                self.violations.append(
+                    f"cycle {self.env.cycle}: job taken with {self.written} reports written, "
+                    f"RING_RD {self.read}, {self.entries} entries, held {self.held}"
+                )
+            was_taken = taken
+
+    async def set_ring_size(self, ring_log2):
+        self.entries = 1 << ring_log2
+        await self.env.set_reg("RING_SIZE", ring_log2)
+
+    async def set_ring_rd(self, value):
+        self.read = value
+        await self.env.set_reg("RING_RD", value)
+
+    async def ack_held(self):
+        self.held = False
+        await self.env.set_reg("HELD_ACK", 1)
+
+
+def response_delays(env):
+    """Write response delays of 0 and 40 cycles, then random ones in between."""
+    return [lambda: 0, lambda: 40] + [lambda: env.rng.randint(0, 40)] * 4
+
+
+async def push_quickly(env, descs):
+    """Stage the first descriptor in full and only word 0 of the others, so the pushes follow closely."""
+    seqs = []
+    for idx, words in enumerate(descs):
+        if idx == 0:
+            accepted, _, seq = await env.push(words)
+        else:
+            await env.write(DESC_BASE, words[0])
+            await env.write(REG["PUSH"], 1)
+            accepted = bool(await env.reg("PUSH_RESULT") >> 8 & 1)
+            seq = await env.reg("LAST_SEQ")
+        assert accepted
+        seqs.append(seq)
+    return seqs
+
+
+async def wait_held(env, limit=4000):
+    for _ in range(limit // 20):
+        if await env.reg("HELD_STATUS"):
+            return
+        await ClockCycles(env.dut.clk_core, 20)
+    raise AssertionError("no report was held")
+
+
+@cocotb.test()
+@watchdog(20_000)
+async def queue_waits_for_ring_room(dut):
+    # One-entry ring, three jobs that end with CONFIG. Each report fills the
+    # ring, so the next job stays queued until firmware moves RING_RD.
+    env = await setup(dut, ring_log2=0, stall=0.2)
+    rule = RingRule(env, 0)
+    dut.fe_a_rate.value = 1
+    seq = 0
+    for round_idx, delay in enumerate(response_delays(env)):
+        env.b_delay = delay
+        await rule.set_ring_rd(seq)
+        tags = [0xA0 + 3 * round_idx + idx for idx in range(3)]
+        seqs = await push_quickly(env, [make_desc(TAG=tag) for tag in tags])
+        assert seqs == [seq, seq + 1, seq + 2]
+        for step in range(3):
+            if step:
+                await rule.set_ring_rd(seq + step)
+            await env.wait_reports(seq + step + 1)
+            await ClockCycles(dut.clk_core, 300)
+            status = await env.reg("QUEUE_STATUS")
+            assert status == 2 - step, (
+                f"round {round_idx}, {seq + step + 1} reports written and RING_RD {seq + step}: "
+                f"QUEUE_STATUS {status:#x}, expected {2 - step:#x}"
+            )
+            assert await env.reg("RING_WR") == seq + step + 1
+            check_ring(env, [(seq + step, tags[step], ST["CONFIG"], False, False)], ring_log2=0)
+        seq += 3
+    assert not rule.violations, rule.violations[:4]
+    assert env.started == [], "a CONFIG job reached the units"
+
+
+@cocotb.test()
+@watchdog(32_000)
+async def queue_waits_for_held_report(dut):
+    # Both bursts of the first job's report fail while a second job is
+    # queued. The second job stays queued until HELD_ACK, then reports into
+    # the same entry. Rings of one, two and four entries, the first job
+    # either running or ending with CONFIG.
+    env = await setup(dut, ring_log2=0, stall=0.2)
+    rule = RingRule(env, 0)
+    dut.fe_a_rate.value = 0
+    written = 0
+    round_idx = 0
+    for ring_log2 in (0, 1, 2):
+        await rule.set_ring_size(ring_log2)
+        for delay in response_delays(env):
+            env.b_delay = delay
+            await rule.set_ring_rd(written)
+            entry = RING_BASE + 256 * (written % (1 << ring_log2))
+            env.mem.error_ranges = [(entry, entry + 256)]
+            first_rate = round_idx % 2
+            first_tag, second_tag = 0xC0 + 2 * round_idx, 0xC1 + 2 * round_idx
+            seqs = await push_quickly(env, [make_desc(TAG=first_tag, RATE=first_rate), make_desc(TAG=second_tag)])
+
+            await wait_held(env)
+            assert await env.reg("HELD_SEQ") == seqs[0]
+            await ClockCycles(dut.clk_core, 300)
+            status = await env.reg("QUEUE_STATUS")
+            assert status == 1, (
+                f"round {round_idx}, report of job {seqs[0]} held: QUEUE_STATUS {status:#x}, expected 0x1"
+            )
+            assert await env.reg("RING_WR") == written
+            assert await env.reg("HELD_STATUS") == 1 and await env.reg("HELD_SEQ") == seqs[0]
+            held = [await env.read(HELD_BASE + 4 * word) for word in range(2)]
+            want = expected_report(seqs[0], first_tag, ST["CONFIG"] if first_rate else ST["OK"], not first_rate)
+            assert held[0] | held[1] << 32 == want[0], f"round {round_idx}: held word 0 {held}"
+
+            env.mem.error_ranges = []
+            await rule.ack_held()
+            await env.wait_reports(written + 1)
+            await env.wait_queue_idle()
+            assert await env.reg("HELD_STATUS") == 0
+            check_ring(env, [(seqs[1], second_tag, ST["OK"], True, False)], first_entry=written, ring_log2=ring_log2)
+            written += 1
+            round_idx += 1
+    assert not rule.violations, rule.violations[:4]
