@@ -154,7 +154,7 @@ module mgn_ctl_formal (
       inv_load_state : assert (!load_busy || sq_state == SQ_LOAD);
       inv_load_count : assert (sq_state != SQ_LOAD || ctl_queue_count != 5'd0);
       inv_load_pipe : assert (pipe_ok);
-      inv_report_idle : assert (!rpt_end || sq_state == SQ_IDLE);
+      inv_report_wait : assert (!rpt_end || (sq_state == SQ_WAIT && ctl_wr_drained));
       inv_job_seq : assert (!(sq_state != SQ_IDLE || rpt_end) || ctl_job_seq == reported_q);
       inv_dump_closed : assert (sq_state == SQ_RUN || sq_state == SQ_ABORT || !u_queue.dump_open_q);
       inv_writer_quiet : assert (!writer_quiet || writer_empty);
