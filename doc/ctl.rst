@@ -107,7 +107,8 @@ A job leaves the queue when all of these hold:
 * every chain unit is idle (``snap_idle``, ``cgen_idle``, ``wipe_idle``,
   ``fft_idle``, ``det_idle``, ``pk_idle``),
 * the writer has finished the previous report,
-* the report ring has room and the holding registers are free.
+* the report ring has room and the holding registers are free, with the
+  report of the job before already counted.
 
 A job marked by a flush (see below) does not wait for idle units.
 

@@ -111,8 +111,8 @@ so ``make -j4 formal`` runs them side by side.
      - A report after a dump burst answered with an error
      - abc bmc3
      - up to 200 cycles
-     - witness at cycle 134
-     - 144 s (28 s)
+     - witness at cycle 133
+     - 19 s (20 s)
    * - ``ctl_order:reach_flight``
      - Four bursts in flight
      - abc bmc3
@@ -1273,7 +1273,7 @@ so we moved the assumption to the writer, and that change now fails.
    * - ``report_bounded``
      - ``ctl_rpt_ok`` or ``ctl_rpt_fail`` after the run ends (the later of
        ``pk_done`` and ``gpc_done``, or the end of the abort wait)
-     - 443 cycles
+     - 442 cycles
    * - ``dispatch_bounded``
      - ``ctl_job_start`` after the queue is idle with a job queued and every
        unit idle (one idle cycle, 34 of descriptor read and one of checks)
@@ -1284,8 +1284,9 @@ so we moved the assumption to the writer, and that change now fails.
      - 479 cycles
 
 The report bound is 205 cycles of drain, one of ring room, 32 of feed and
-204 of wait, plus the cycle of the pulse. A job refused by a stream
-mismatch or marked by a flush takes the same path from the check state.
+204 of wait, and the pulse comes in the last cycle of the wait. A job
+refused by a stream mismatch or marked by a flush takes the same path from
+the check state.
 The queue bound adds to the 442 cycles in the report states the idle
 cycle, 34 cycles of load and two cycles of abort state. Together with the abort wait this means that a job
 in the queue never waits forever while the engine is idle. It waits for
@@ -1294,7 +1295,7 @@ most 479 cycles.
 
 ``ctl_progress:reach`` runs the same harness with one push in cycle 2,
 idle units and immediate ``pk_done`` and ``gpc_done``, and asserts that no
-report is ever written. abc bmc3 breaks this at cycle 126, so the
+report is ever written. abc bmc3 breaks this at cycle 125, so the
 assumptions leave the normal path of a job open.
 
 Chain units
@@ -1416,8 +1417,8 @@ chain's own order decides.
      - A job reaches its report
      - abc bmc3
      - up to 160 cycles
-     - witness at cycle 126
-     - 221 s (94 s)
+     - witness at cycle 125
+     - 72 s (73 s)
    * - ``<unit>_prog:abort``
      - Abort bound of each unit (six jobs)
      - smtbmc, Yices
