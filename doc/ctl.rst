@@ -321,7 +321,9 @@ It checks the APB and AXI handshakes (stable request while waiting, no
 ``bready`` high out of reset, every access done within 48 cycles), at most
 four bursts in flight, no burst across a 4 KiB boundary, no report burst
 while a dump burst waits for its response, job starts only with idle
-units, and that reports finish in sequence order, one per accepted push.
+units, a job taken or a report started only while the ring has room and
+the holding registers are free, and that reports finish in sequence order,
+one per accepted push.
 
 The unit testbench in ``dv/tests/ctl`` drives ``mgn_ctl`` alone. An APB
 master and a write-only AXI slave with random stalls on all three channels
@@ -380,6 +382,13 @@ checkers included.
        response
    * - ``ring_full``
      - Two-entry ring, writer stalls until ``RING_RD`` moves, nothing lost
+   * - ``queue_waits_for_ring_room``
+     - One-entry ring, ``CONFIG`` jobs queued behind a full ring, ``RING_RD``
+       written while jobs wait, write responses after 0 to 40 cycles: one
+       job leaves the queue per freed entry
+   * - ``queue_waits_for_held_report``
+     - Both bursts of a report answered ``SLVERR`` with a job queued, rings
+       of 1, 2 and 4 entries: the job waits for ``HELD_ACK``
    * - ``core_reset_mid_traffic``
      - Core reset with three bursts in flight, access in the first cycle
        after it, sequence numbers from zero, next dump and report land
@@ -388,7 +397,7 @@ checkers included.
        dumps and reports) with a firmware-style consumer of ring and held
        reports
 
-All 17 tests pass on both seeds. The slave model gives ``SLVERR`` only, so
+All 20 tests pass on both seeds. The slave model gives ``SLVERR`` only, so
 the testbench rewrites error responses to ``DECERR`` for ``dump_error``. The
 same tests were also run once under Verilator with line coverage (seed 1).
 They reached every line of ``rtl/ctl`` except the default arms of the two

@@ -1,8 +1,8 @@
 // APB4 slave of the block and master of the internal register bus.
 // An access phase is registered and answered one access at a time: window 0
-// goes to the control registers over a local request/ack pair, windows 1 to 7
-// become one register bus request to their unit, everything else fails at
-// once. pready, pslverr and prdata are flops, so they sit at zero in reset.
+// goes to the control registers over a local request/ack pair, windows 1 to 11
+// become one register bus request to their unit, windows 12 to 15 fail after
+// one wait state. pready, pslverr and prdata are flops, so they sit at zero in reset.
 module mgn_ctl_apb (
     input  wire        clk_core,
     input  wire        core_rst_n,
