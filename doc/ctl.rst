@@ -116,10 +116,12 @@ The head descriptor is read out of the RAM into ``ctl_job_desc``. Then ``BAND`` 
 job's stream (``fe_a_band`` and ``fe_a_rate``, or the ``fe_b_`` pair). On a
 mismatch the job ends at once with status ``CONFIG`` and no unit sees it.
 Otherwise ``ctl_job_start`` pulses with ``ctl_job_seq`` set, and the job
-runs until ``pk_done`` pulses. ``ctl_job_desc`` does not change until the
-next job leaves the queue.
+runs until both ``pk_done`` and ``gpc_done`` have pulsed, in either order
+(a job without confirmation gets ``gpc_done`` two cycles after
+``det_done``). ``ctl_job_desc`` does not change until the next job leaves
+the queue.
 
-After ``pk_done`` we wait until the last dump burst has its write
+Once both have come we wait until the last dump burst has its write
 response, then write the report. Word 0 is built here from ``SEQ``,
 ``TAG``, ``STATUS`` and ``DUMP_ERR``. Its bits [50:48] come from
 ``pk_rpt_word`` for a job that ended with ``STATUS`` 0 and are zero for any
@@ -132,10 +134,11 @@ Abort and snapshot errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An ``ABORT`` or ``ABORT_FLUSH`` write is taken only while the named job is
-running, that is between ``ctl_job_start`` and ``pk_done``. A write that
-names another number, or that arrives after ``pk_done``, changes nothing.
-When ``pk_done`` and the abort write meet in one cycle, the job ends
-normally. A taken abort pulses ``ctl_job_abort``, waits until every chain
+running, that is from ``ctl_job_start`` until both ``pk_done`` and
+``gpc_done`` have come. A write that names another number, or that arrives
+later, changes nothing. When the last of the two and the abort write meet
+in one cycle, the job ends normally. A GPCDD or MCDD job aborted after
+``pk_done`` and before ``gpc_done`` therefore ends ``ABORTED``. A taken abort pulses ``ctl_job_abort``, waits until every chain
 unit is idle, lets the writer finish the dump words it already holds, and
 writes the report with status ``ABORTED``.
 
@@ -172,8 +175,8 @@ as bursts of 8 (up to the boundary), 16, 16 words.
 
 Dump words are taken on ``det_dump_valid`` while ``ctl_dump_ready`` is
 high, which follows the FIFO space. The dump stream ends with
-``det_dump_last``. If no last word came, it ends at ``det_done``,
-``pk_done`` or the end of an abort, and the words already taken are still
+``det_dump_last``. If no last word came, it ends at ``det_done``, at the
+end of the job's results or at the end of an abort, and the words already taken are still
 written. Dump words offered outside a dumping job are taken and dropped, so a
 misbehaving unit cannot hang the writer.
 
@@ -298,11 +301,11 @@ Ports
      - 1
      - out
      - Dump stream ready
-   * - ``det_done``, ``pk_done``
+   * - ``det_done``, ``pk_done``, ``gpc_done``
      - 1
      - in
      - Job progress pulses
-   * - ``ctl_rpt_idx``, ``pk_rpt_word``
+   * - ``ctl_rpt_idx``, ``pk_rpt_word``, ``fft_rpt_word``, ``gpc_rpt_word``
      - 5, 64
      - out, in
      - Report word read
