@@ -66,7 +66,10 @@ module mgn_snap_reader (
   reg               rd_err_pending_q;
   reg  [       1:0] rd_last_err_q;
 
-  // setup
+  // session check
+  wire              setup_session = cap_session && !cap_rearm_wait;
+  wire              setup_waits = (rd_state_q == ST_SETUP) && cap_running && !setup_session;
+
   // setup: the start tick less T0, then plus R - 1, modulo 2^48; a sum that
   // is before zero in tick order means the window reaches back before the
   // session
@@ -263,6 +266,9 @@ module mgn_snap_reader (
 
       case (rd_state_q)
         ST_IDLE: begin
+          if (req) begin
+            out_remain_q <= req_len;
+          end
           if (req && (req_len != {LEN_W{1'b0}})) begin
             rd_state_q       <= ST_SETUP;
             rd_start_q       <= req_tick;
@@ -276,7 +282,7 @@ module mgn_snap_reader (
           rd_step_q    <= cap_tick_step;
           setup_diff_q <= rd_start_q - cap_t0;
           // A re-armed capture hides the old session until its first sample.
-          if (cap_session && !cap_rearm_wait) begin
+          if (setup_session) begin
             rd_state_q <= ST_OFFSET;
           end else if (!cap_running) begin
             rd_err_code_q <= ERR_NO_DATA;
@@ -319,7 +325,6 @@ module mgn_snap_reader (
           issue_addr_q <= finish_number[NUM_W-1:3];
           issue_lane_q <= finish_number[2:0];
           issue_remain_q <= rd_len_q;
-          out_remain_q <= rd_len_q;
           rd_state_q <= ST_RUN;
         end
 
@@ -359,7 +364,8 @@ module mgn_snap_reader (
   assign rd_want = issue_wants && check_ok;
   assign rd_addr = issue_addr_q;
   assign busy = (rd_state_q != ST_IDLE);
-  assign waiting = issue_wants && !check_restart && !check_lapped && check_unwritten && cap_running;
+  assign waiting = setup_waits ||
+      (issue_wants && !check_restart && !check_lapped && check_unwritten && cap_running);
   assign remain = out_remain_q;
   assign last_err = rd_last_err_q;
 
