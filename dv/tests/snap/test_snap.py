@@ -194,6 +194,42 @@ class Bench(regbus.FallingEdgeRegisters):
         for index, (got, want) in enumerate(zip(samples, expected)):
             assert got == want, f"{what}: sample {index} is {got}, expected {want}"
 
+    def signature(self, start_tick, length):
+        signature = 0
+        for code_i, code_q in self.expected(start_tick, length):
+            signature = ((signature << 4) | (signature >> 28)) & 0xFFFFFFFF
+            signature ^= (code_q << 2) | code_i
+        return signature
+
+    def held(self, start_tick, length):
+        """Samples of a window that the store holds, from its first one on."""
+        expected = self.expected(start_tick, length)
+        return expected.index(None) if None in expected else length
+
+    async def reg_window(self, start_tick, length):
+        await self.reg_write(REG_RD1_TICK_LO, start_tick & 0xFFFFFFFF)
+        await self.reg_write(REG_RD1_TICK_HI, start_tick >> 32)
+        await self.reg_write(REG_RD1_LEN, length)
+        await self.reg_write(REG_RD1_CMD, 1)
+
+    async def reg_window_end(self, limit=4000):
+        for _ in range(limit // 20):
+            status = await self.reg_read(REG_RD1_STATUS)
+            if status & 1 == 0:
+                return status
+            await self.cycles(20)
+        raise AssertionError(f"reader 1 still busy after {limit} cycles")
+
+    async def check_status(self, reader, want, what):
+        got = await self.reg_read(REG_RD1_STATUS if reader else REG_RD0_STATUS)
+        assert got == want, (f"{what}: RD{reader}_STATUS {got:#010x} (BUSY {got & 1}, WAIT {got >> 1 & 1}, "
+                             f"ERR {got >> 4 & 3}, REMAIN {got >> 8}), expected {want:#010x}")
+
+
+def status_word(busy, wait, err, remain):
+    """RDn_STATUS as the register table gives it."""
+    return remain << 8 | err << 4 | wait << 1 | busy
+
 
 @cocotb.test()
 @watchdog(67_000)
@@ -453,11 +489,7 @@ async def both_readers_and_priority(dut):
         if (await bench.reg_read(REG_RD1_STATUS)) & 1 == 0:
             break
     assert await bench.reg_read(REG_RD1_COUNT) == length
-    signature = 0
-    for code_i, code_q in bench.expected(start, length):
-        signature = ((signature << 4) | (signature >> 28)) & 0xFFFFFFFF
-        signature ^= (code_q << 2) | code_i
-    assert await bench.reg_read(REG_RD1_SIG) == signature
+    assert await bench.reg_read(REG_RD1_SIG) == bench.signature(start, length)
     await bench.reg_write(REG_RD1_CTRL, 0)
 
     # cancel and abort end a window at once, without an error
@@ -620,6 +652,108 @@ async def windows_across_the_tick_wrap(dut):
         assert error == 0, f"window from {start} ended with error {error}"
         assert bench.model.first_of_window(start) == first
         bench.check_samples(samples, start, 50, f"window from 2^48 - {TICK_MODULUS - start}")
+
+
+@cocotb.test()
+@watchdog(40_000)
+async def status_while_waiting_after_rearm(dut):
+    """A window that ended with the no-data error with samples left, then capture re-armed in a gap of
+    the stream and a new window requested before the first sample of the new session: the status reads
+    BUSY and WAIT with the new length in REMAIN while the reader waits, and the window then streams the
+    new session. The last error code stays. Both readers, reader 1 from the registers."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.set_thresh(6)
+    await bench.arm(stream=0)
+    await bench.play(0, 2000, 800)
+    await bench.stop()
+    last = bench.model.last_tick
+    await bench.reg_write(REG_RD1_CTRL, 1)
+
+    t1 = 6000
+    for reader in (1, 0):
+        # a window past the end of stopped capture
+        start, length = last - 19, 64
+        held = bench.held(start, length)
+        if reader:
+            await bench.reg_window(start, length)
+            await bench.reg_window_end()
+            assert await bench.reg_read(REG_RD1_COUNT) == held
+            assert await bench.reg_read(REG_RD1_SIG) == bench.signature(start, held)
+        else:
+            samples, error, _ = await bench.window(0, start, length)
+            assert error == ERR_NO_DATA and len(samples) == held
+            bench.check_samples(samples, start, held, "before the stop")
+        await bench.check_status(reader, status_word(0, 0, ERR_NO_DATA, length - held), "after no data")
+
+        # re-armed between bursts, a window of the coming session
+        await bench.arm(stream=0)
+        start, length = t1 + 37, 24
+        if reader:
+            await bench.reg_window(start, length)
+        else:
+            task = cocotb.start_soon(bench.window(0, start, length, timeout=4000))
+            await bench.cycles(2)
+        await bench.check_status(reader, status_word(1, 1, ERR_NO_DATA, length), "request after re-arm")
+        await bench.cycles(200)
+        await bench.check_status(reader, status_word(1, 1, ERR_NO_DATA, length), "waiting for the session")
+
+        await bench.play(0, t1, 400)
+        if reader:
+            await bench.reg_window_end()
+            assert await bench.reg_read(REG_RD1_COUNT) == length
+            assert await bench.reg_read(REG_RD1_SIG) == bench.signature(start, length)
+        else:
+            samples, error, _ = await task
+            assert error == 0, f"window after re-arm ended with error {error}"
+            bench.check_samples(samples, start, length, "after re-arm")
+        await bench.check_status(reader, status_word(0, 0, ERR_NO_DATA, 0), "after the window")
+        await bench.stop()
+        last = bench.model.last_tick
+        t1 += 1000
+
+    # a window of length 0 leaves nothing to deliver
+    start, length = last + 50, 30
+    samples, error, _ = await bench.window(0, start, length)
+    assert samples == [] and error == ERR_NO_DATA
+    await bench.check_status(0, status_word(0, 0, ERR_NO_DATA, length), "window after the end")
+    dut.wipe_rd_tick.value = last - 40
+    dut.wipe_rd_len.value = 0
+    dut.wipe_rd_req.value = 1
+    await FallingEdge(dut.clk_core)
+    dut.wipe_rd_req.value = 0
+    await bench.check_status(0, status_word(0, 0, ERR_NO_DATA, 0), "window of length 0")
+
+
+@cocotb.test()
+@watchdog(20_000)
+async def status_while_waiting_after_first_arming(dut):
+    """Windows requested after the first arming and before the first sample read BUSY and WAIT with
+    their length in REMAIN, then stream the session."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.arm(stream=1)
+    await bench.reg_write(REG_RD1_CTRL, 1)
+    t0 = 31_000 + 5 * bench.rng.randrange(100)
+    start0, length0 = t0 + 5 * 40 + 2, 150
+    start1, length1 = t0 - 4, 24
+    task = cocotb.start_soon(bench.window(0, start0, length0, timeout=6000))
+    await bench.reg_window(start1, length1)
+    await bench.check_status(0, status_word(1, 1, 0, length0), "reader 0 before the first sample")
+    await bench.check_status(1, status_word(1, 1, 0, length1), "reader 1 before the first sample")
+    await bench.cycles(100)
+    await bench.check_status(0, status_word(1, 1, 0, length0), "reader 0 waiting")
+    await bench.check_status(1, status_word(1, 1, 0, length1), "reader 1 waiting")
+
+    await bench.play(1, t0, 600, rate=RATE_4M)
+    samples, error, _ = await task
+    assert error == 0, f"reader 0 ended with error {error}"
+    bench.check_samples(samples, start0, length0, "reader 0")
+    await bench.reg_window_end()
+    assert await bench.reg_read(REG_RD1_COUNT) == length1
+    assert await bench.reg_read(REG_RD1_SIG) == bench.signature(start1, length1)
+    await bench.check_status(0, status_word(0, 0, 0, 0), "reader 0 after its window")
+    await bench.check_status(1, status_word(0, 0, 0, 0), "reader 1 after its window")
 
 
 @cocotb.test()
