@@ -38,10 +38,10 @@ module mgn_snap_rd_chk (
 
 endmodule
 
-// End-of-read bound of one reader, bound into mgn_snap_reader. A read that
-// is never held up from outside (capture behind, bank lost, consumer not
-// ready) is idle again within L + 32 cycles of its request, or L + 9 at a
-// step of one tick.
+// End-of-read bound and status rules of one reader, bound into
+// mgn_snap_reader. A read that is never held up from outside (capture
+// behind, bank lost, consumer not ready) is idle again within L + 32 cycles
+// of its request, or L + 9 at a step of one tick.
 module mgn_snap_rd_bound_chk (
     input logic        clk,
     input logic        rst_n,
@@ -50,6 +50,7 @@ module mgn_snap_rd_bound_chk (
     input logic        cancel,
     input logic        busy,
     input logic        waiting,
+    input logic [23:0] remain,
     input logic        rd_want,
     input logic        rd_grant,
     input logic        out_valid,
@@ -104,6 +105,33 @@ module mgn_snap_rd_bound_chk (
         elapsed_q,
         rd_len
     );
+
+  // RDn_STATUS: WAIT while setup waits for a session, REMAIN from the request on
+  wait_for_session :
+  assert property (rd_state == StSetup && cap_running && !(cap_session && !cap_rearm_wait) |-> waiting)
+  else $error("mgn_snap: reader waits for the first sample of a session with WAIT clear");
+
+  wait_only_while_busy :
+  assert property (waiting |-> busy && cap_running)
+  else $error("mgn_snap: WAIT set while the reader is idle or capture is stopped");
+
+  logic taken;
+  logic delivered;
+
+  assign taken = !busy && req;
+  assign delivered = out_valid && out_ready;
+
+  remain_from_request :
+  assert property (taken && !cancel |=> remain == $past(req_len))
+  else $error("mgn_snap: REMAIN %0d after a request of %0d samples", remain, $past(req_len));
+
+  remain_counts_samples :
+  assert property (!taken && !cancel && delivered |=> remain == $past(remain) - 24'd1)
+  else $error("mgn_snap: REMAIN not decremented by a delivered sample");
+
+  remain_held :
+  assert property (!taken && !cancel && !delivered |=> $stable(remain))
+  else $error("mgn_snap: REMAIN changed without a request or a delivered sample");
 
 endmodule
 
@@ -259,6 +287,7 @@ bind mgn_snap_reader mgn_snap_rd_bound_chk u_mgn_snap_rd_bound_chk (
     .cancel        (cancel),
     .busy          (busy),
     .waiting       (waiting),
+    .remain        (remain),
     .rd_want       (rd_want),
     .rd_grant      (rd_grant),
     .out_valid     (out_valid),

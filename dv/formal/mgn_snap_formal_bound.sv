@@ -175,6 +175,9 @@ module mgn_snap_formal_bound (
       inv_setup_clean :
       assert (!(state == ST_SETUP || state == ST_OFFSET || state == ST_DIVIDE ||
                 state == ST_FINISH) || !err_pending);
+      inv_setup_remain :
+      assert (!(state == ST_SETUP || state == ST_OFFSET || state == ST_DIVIDE ||
+                state == ST_FINISH) || out_remain == length);
       inv_step :
       assert (state <= ST_OFFSET && (step == 4'd1 || step == 4'd5 || step == 4'd10));
       inv_accounting :
