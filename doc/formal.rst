@@ -84,7 +84,7 @@ so ``make -j4 formal`` runs them side by side.
      - 7.9 min (7.5 min) each
    * - ``snap_bound:prove``
      - A reader that is not held up ends its read in time, a cancel ends
-       it at once (two assertions, 19 helpers)
+       it at once (two assertions, 20 helpers)
      - smtbmc, Bitwuzla
      - k-induction, k = 3
      - proved
@@ -613,11 +613,12 @@ there, so the bound is tight.
 
 The helpers tie the state to the cycle count of a clean read (1 in setup,
 2 in the offset state, 3 plus the step count in the divider and so on),
-keep the sample count of the words in flight and in the buffer equal to
-the difference of the two remaining counts, and give the minimum number
-of samples the head word must still hold when the next word is one, two
-or three cycles away, so that a clean read delivers one sample per cycle
-from its first sample on. ``snap_bound:prove`` closes at k = 3.
+hold the count of samples still to deliver at the window length from
+setup to the end of the divide, keep the sample count of the words in
+flight and in the buffer equal to the difference of the two remaining
+counts, and give the minimum number of samples the head word must still
+hold when the next word is one, two or three cycles away, so that a
+clean read delivers one sample per cycle from its first sample on. ``snap_bound:prove`` closes at k = 3.
 ``snap_bound:cover`` reaches the last sample of a clean read, an error
 at the bound and a cancel of a clean read.
 

@@ -235,7 +235,10 @@ rate change, a window far ahead, lapping, no data, a read of the word
 being written, capture across a front-end gap, both readers at once,
 capture priority on a bank, windows requested between a re-arm and
 its first sample (one inside the new session, one before it, and one after
-capture is stopped again), and windows across the tick wrap
+capture is stopped again), the ``RD0_STATUS`` and ``RD1_STATUS`` words of
+windows that wait for the first sample of a session (after the first
+arming, and after a re-arm that follows a window ended by the no-data
+error), and windows across the tick wrap
 (``windows_across_the_tick_wrap``: a session at 20.46 Msps from 3,000 ticks
 below 2^48, a window requested ahead of capture that waits and then
 streams across the wrap, windows from both readers that straddle or follow
@@ -243,4 +246,5 @@ it, one before the session, and at 4.092 Msps, with the bench's player
 keeping the 5-tick step, windows from 1 and 4 ticks below 2^48). The model
 compares ticks in tick order as the readers do. The bound checker ``mgn_snap_chk`` asserts
 that no read precedes the write of its sample, that every completed word
-is written in the next cycle, and the reader stream rules.
+is written in the next cycle, the reader stream rules, and the ``WAIT``
+and ``REMAIN`` rules of the reader status.

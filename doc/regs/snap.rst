@@ -87,9 +87,15 @@ two halves always belong together.
      - ``RD0_STATUS``
      - RO
      - 0
-     - [0] ``BUSY``. [1] ``WAIT``, the reader is waiting for capture. [5:4]
-       ``ERR``, error code of the last window that ended with an error.
-       [31:8] ``REMAIN``, samples of the window not yet delivered.
+     - [0] ``BUSY``. [1] ``WAIT``, the reader is waiting for capture. It is
+       set while capture runs and the reader either waits in setup for the
+       first sample of a session after an arming or waits to read a word
+       that capture has not yet written. [5:4] ``ERR``, error code of the
+       last window that ended with an error. [31:8] ``REMAIN``, samples of
+       the window not yet delivered. It is loaded with the length when the
+       idle reader takes a request (0 for a window of length 0), drops by
+       one for each delivered sample, keeps the undelivered count when the
+       window ends with an error, and is cleared by a cancel.
    * - ``0x034``
      - ``RD1_STATUS``
      - RO
