@@ -1,7 +1,8 @@
 // Dual-clock FIFO with gray-coded pointers.
-// Each side runs on its own reset synchronizer fed by the AND of both
-// active-low domain resets, so a reset on either side empties the FIFO on
-// both sides and neither side runs while the other is in reset.
+// The write side is reset by either domain reset, the read side only by its
+// own. A write-side reset reaches the read side as a synchronized flag that
+// holds rd_valid low and clears the read pointer on rd_clk, so the read side
+// never changes state between its own clock edges.
 module mgn_fifo_async #(
     parameter integer WIDTH  = 8,
     parameter integer ADDR_W = 2
@@ -25,6 +26,7 @@ module mgn_fifo_async #(
   wire             fifo_rst_n;
   wire             wr_side_rst_n;
   wire             rd_side_rst_n;
+  wire             rd_wr_run;
 
   reg  [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
 
@@ -39,10 +41,11 @@ module mgn_fifo_async #(
   reg  [PTR_W-1:0] rd_gray_q;
   wire [PTR_W-1:0] rd_bin_next;
   wire [PTR_W-1:0] rd_wr_gray_sync;
+  reg  [PTR_W-1:0] rd_wr_gray_q;
   wire             rd_empty;
   wire             rd_pop;
 
-  // combined reset into each domain
+  // resets of each side
   assign fifo_rst_n = wr_rst_n & rd_rst_n;
 
   mgn_rst_sync u_wr_rst_sync (
@@ -53,8 +56,22 @@ module mgn_fifo_async #(
 
   mgn_rst_sync u_rd_rst_sync (
       .clk      (rd_clk),
-      .rst_n_in (fifo_rst_n),
+      .rst_n_in (rd_rst_n),
       .rst_n_out(rd_side_rst_n)
+  );
+
+  // The write pointer jumps to zero when the write side is reset, and that
+  // jump may be sampled half-changed. The flag below has two stages and the
+  // write pointer three, so the read side always stops before it can see
+  // the jump, and it starts again before the first new entry reaches it.
+  // A reset of the write side alone must keep it in reset for three rd_clk
+  // periods, so that the read pointer is cleared before the write side
+  // samples it again.
+  mgn_sync2 u_wr_run_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (wr_side_rst_n),
+      .q    (rd_wr_run)
   );
 
   // write side
@@ -89,14 +106,17 @@ module mgn_fifo_async #(
   );
 
   // read side
-  assign rd_empty = (rd_gray_q == rd_wr_gray_sync);
-  assign rd_valid = rd_side_rst_n & ~rd_empty;
+  assign rd_empty = (rd_gray_q == rd_wr_gray_q);
+  assign rd_valid = rd_wr_run & ~rd_empty;
   assign rd_pop = rd_valid & rd_ready;
   assign rd_bin_next = rd_bin_q + 1'b1;
   assign rd_data = fifo_mem[rd_bin_q[ADDR_W-1:0]];
 
   always @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
+      rd_bin_q  <= {PTR_W{1'b0}};
+      rd_gray_q <= {PTR_W{1'b0}};
+    end else if (!rd_wr_run) begin
       rd_bin_q  <= {PTR_W{1'b0}};
       rd_gray_q <= {PTR_W{1'b0}};
     end else if (rd_pop) begin
@@ -113,5 +133,14 @@ module mgn_fifo_async #(
       .d    (wr_gray_q),
       .q    (rd_wr_gray_sync)
   );
+
+  // third stage of the write pointer
+  always @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_wr_gray_q <= {PTR_W{1'b0}};
+    end else begin
+      rd_wr_gray_q <= rd_wr_gray_sync;
+    end
+  end
 
 endmodule
