@@ -70,6 +70,52 @@ module mgn_fe_stream_chk (
 
 endmodule
 
+module mgn_fe_tick_chk #(
+    parameter int ENTRY_W = 75
+) (
+    input logic               clk_core,
+    input logic               core_rst_n,
+    input logic               fifo_valid,
+    input logic [ENTRY_W-1:0] fifo_data,
+    input logic               entry_valid,
+    input logic [       47:0] entry_tick,
+    input logic [        3:0] entry_phase
+);
+
+  // edge times below in picoseconds
+  timeunit 1ps; timeprecision 1ps;
+
+  // The tick registers are reset by the core reset alone, so what they load
+  // must change only on clk_core edges while it is released. A front-end
+  // reset that reached them between edges would load some flops and not
+  // others.
+  time core_edge_time = 0;
+
+  always @(posedge clk_core) core_edge_time = $time;
+
+  always @(fifo_valid) begin
+    if (core_rst_n === 1'b1 && $time != core_edge_time) begin
+      $error("mgn_fe: FIFO valid to the tick changed between clk_core edges at %0t", $time);
+    end
+  end
+
+  always @(fifo_data) begin
+    if (core_rst_n === 1'b1 && fifo_valid === 1'b1 && $time != core_edge_time) begin
+      $error("mgn_fe: FIFO entry to the tick changed between clk_core edges at %0t", $time);
+    end
+  end
+
+  default clocking @(posedge clk_core);
+  endclocking
+  default disable iff (!core_rst_n);
+
+  // phase counter in step with the tick
+  phase_matches_tick :
+  assert property (entry_valid |-> entry_phase == entry_tick % 10)
+  else $error("mgn_fe: entry phase %0d on tick %0d", entry_phase, entry_tick);
+
+endmodule
+
 module mgn_fe_chk (
     input logic        clk_core,
     input logic        core_rst_n,
@@ -251,4 +297,16 @@ bind mgn_fe mgn_fe_chk u_fe_chk (
     .b_flush       (b_flush),
     .flush_pending ({u_stream_b.flush_pending_q, u_stream_a.flush_pending_q}),
     .restart_pending({u_stream_b.restart_pending_q, u_stream_a.restart_pending_q})
+);
+
+bind mgn_fe_tick mgn_fe_tick_chk #(
+    .ENTRY_W(ENTRY_W)
+) u_fe_tick_chk (
+    .clk_core   (clk_core),
+    .core_rst_n (core_rst_n),
+    .fifo_valid (fifo_valid),
+    .fifo_data  (fifo_data),
+    .entry_valid(entry_valid),
+    .entry_tick (entry_tick),
+    .entry_phase(entry_phase)
 );

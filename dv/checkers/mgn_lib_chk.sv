@@ -68,7 +68,9 @@ module mgn_fifo_async_chk #(
     input logic [ ADDR_W:0] wr_gray_q,
     input logic [ ADDR_W:0] wr_rd_gray_sync,
     input logic             rd_clk,
+    input logic             rd_rst_n,
     input logic             rd_side_rst_n,
+    input logic             rd_wr_run,
     input logic             rd_valid,
     input logic             rd_ready,
     input logic [WIDTH-1:0] rd_data,
@@ -76,6 +78,9 @@ module mgn_fifo_async_chk #(
     input logic [ ADDR_W:0] rd_gray_q,
     input logic [ ADDR_W:0] rd_wr_gray_sync
 );
+
+  // edge times below in picoseconds
+  timeunit 1ps; timeprecision 1ps;
 
   localparam int Depth = 1 << ADDR_W;
   localparam int PtrW = ADDR_W + 1;
@@ -125,25 +130,52 @@ module mgn_fifo_async_chk #(
 
   // read side
   rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_fill <= Depth)
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !rd_wr_run) rd_fill <= Depth)
   else $error("mgn_fifo_async: read pointer passed the write pointer");
 
   rd_empty_blocks :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) rd_fill == 0 |-> !rd_valid)
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !rd_wr_run) rd_fill == 0 |-> !rd_valid)
   else $error("mgn_fifo_async: valid while empty");
 
   rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) ##1 $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !rd_wr_run) ##1 $countones(
       rd_gray_q ^ $past(rd_gray_q)
   ) <= 1)
   else $error("mgn_fifo_async: read gray pointer changed in more than one bit");
 
   rd_stable :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n || !rd_wr_run)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ))
   else $error("mgn_fifo_async: output changed before it was taken");
+
+  // The read side changes only on rd_clk edges unless its own reset input is
+  // asserted, so a write-side reset must reach it through a synchronizer.
+  // The write side may be reset at once by either reset.
+  time wr_edge_time = 0;
+  time rd_edge_time = 0;
+
+  always @(posedge wr_clk) wr_edge_time = $time;
+  always @(posedge rd_clk) rd_edge_time = $time;
+
+  always @(wr_ready) begin
+    if (wr_side_rst_n === 1'b1 && $time != wr_edge_time) begin
+      $error("mgn_fifo_async: wr_ready changed between wr_clk edges at %0t", $time);
+    end
+  end
+
+  always @(rd_valid) begin
+    if (rd_rst_n === 1'b1 && $time != rd_edge_time) begin
+      $error("mgn_fifo_async: rd_valid changed between rd_clk edges at %0t", $time);
+    end
+  end
+
+  always @(rd_data) begin
+    if (rd_rst_n === 1'b1 && rd_valid === 1'b1 && $time != rd_edge_time) begin
+      $error("mgn_fifo_async: rd_data changed between rd_clk edges at %0t", $time);
+    end
+  end
 
 endmodule
 
@@ -235,13 +267,15 @@ bind mgn_fifo_async mgn_fifo_async_chk #(
     .wr_gray_q      (wr_gray_q),
     .wr_rd_gray_sync(wr_rd_gray_sync),
     .rd_clk         (rd_clk),
+    .rd_rst_n       (rd_rst_n),
     .rd_side_rst_n  (rd_side_rst_n),
+    .rd_wr_run      (rd_wr_run),
     .rd_valid       (rd_valid),
     .rd_ready       (rd_ready),
     .rd_data        (rd_data),
     .rd_bin_q       (rd_bin_q),
     .rd_gray_q      (rd_gray_q),
-    .rd_wr_gray_sync(rd_wr_gray_sync)
+    .rd_wr_gray_sync(rd_wr_gray_q)
 );
 
 bind mgn_ram_1p mgn_ram_1p_chk u_ram_1p_chk (
