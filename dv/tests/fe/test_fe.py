@@ -313,6 +313,49 @@ async def gap_fe_reset(dut):
 
 @cocotb.test()
 @watchdog(20_000, clock="clk_fe")
+async def gap_fe_reset_off_core_edge(dut):
+    """Front-end resets alone, each a few ns after a clk_core edge while entries flow: the tick goes on from
+    the last entry every time, and the 2.046 Msps stream stays on ticks that are 9 modulo 10."""
+    _, env, _, samples_a, samples_b = await gap_case(dut, 50, fe_ref.RATE_2M, 2400)
+    env.queue(samples_a, samples_b)
+    offsets_ps = [700, 2900, 6100, 9400, 13300, 15800]
+    for offset in offsets_ps:
+        for _ in range(300):
+            await FallingEdge(dut.clk_fe)
+        await RisingEdge(dut.clk_core)
+        await Timer(offset, unit="ps")
+        dut.fe_rst_n.value = 0
+        for _ in range(6):
+            await RisingEdge(dut.clk_fe)
+        await Timer(100, unit="ps")
+        dut.fe_rst_n.value = 1
+    await env.wait_fed(20)
+
+    # stream B shows every entry, so its ticks run on without a hole across every reset
+    runs_b = split_runs(env.outputs["b"])
+    assert len(runs_b) == len(offsets_ps) + 1, f"stream B has {len(runs_b)} runs"
+    for earlier, later in zip(runs_b, runs_b[1:]):
+        assert later[0].tick == earlier[-1].tick + 1, \
+            f"tick {later[0].tick} after a front-end reset, last entry before it {earlier[-1].tick}"
+    ticks_b = [out.tick for out in env.outputs["b"]]
+    assert ticks_b == list(range(ticks_b[0], ticks_b[0] + len(ticks_b))), "stream B ticks not consecutive"
+    indices = counter_indices(env.outputs["b"], 0)
+    position = 0
+    for run in runs_b:
+        run_indices = indices[position:position + len(run)]
+        assert run_indices == list(range(run_indices[0], run_indices[0] + len(run))), "stream B lost a sample"
+        position += len(run)
+
+    # stream A keeps the residues of the tick
+    ticks_a = [out.tick for out in env.outputs["a"]]
+    assert len(ticks_a) >= 150, f"only {len(ticks_a)} stream A samples"
+    assert all(tick % 10 == 9 for tick in ticks_a), "stream A sample off the modulo-10 grid"
+    assert all(tick % 5 == 4 for tick in ticks_a)
+    assert [out.gap for out in env.outputs["a"]].count(1) == len(offsets_ps) + 1
+
+
+@cocotb.test()
+@watchdog(20_000, clock="clk_fe")
 async def gap_core_reset(dut):
     """A core reset alone mid-stream: registers and tick restart, access in the first cycle after it."""
     _, env, freq_a, samples_a, samples_b = await gap_case(dut, 40, fe_ref.RATE_4M, 1500)

@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.simtime import get_sim_time
 
 from mgn_watchdog import watchdog
 
@@ -102,6 +103,7 @@ class AsyncFifoScoreboard:
         self.reads = 0
         self.writes = 0
         self.writer_done = False
+        self.old_words_until = 0
 
 
 async def async_writer(dut, board, rng, cycles, probability, stop):
@@ -139,6 +141,12 @@ async def async_reader(dut, board, rng, cycles, probability):
         dut.af_rd_ready.value = ready
         if ready and value(dut.af_rd_valid):
             word = value(dut.af_rd_data)
+            continues = board.last_read is not None and word == (board.last_read + 1) & 0xFFFF
+            if continues and get_sim_time("ps") < board.old_words_until:
+                # a word queued before a write-side reset, read while the reset crosses
+                board.last_read = word
+                board.reads += 1
+                continue
             if board.last_read is not None and board.last_read_resets == board.resets:
                 assert word == (board.last_read + 1) & 0xFFFF, f"read {word:#x} after {board.last_read:#x}"
             else:
@@ -150,9 +158,10 @@ async def async_reader(dut, board, rng, cycles, probability):
     dut.af_rd_ready.value = 0
 
 
-async def pulse_reset(dut, board, signal, clock, low_cycles):
+async def pulse_reset(dut, board, signal, clock, low_cycles, old_words_ps=0):
     board.resets += 1
     board.floor_after_reset = board.presented
+    board.old_words_until = get_sim_time("ps") + old_words_ps
     signal.value = 0
     for _ in range(low_cycles):
         await RisingEdge(clock)
@@ -184,7 +193,10 @@ async def async_fifo_traffic(dut, period_a, period_b, seed):
         state["read_probability"] = rng.choice([0.2, 0.6, 1.0])
         await Timer(rng.randint(1, 9999), unit="ps")
         if step % 2 == 0:
-            await pulse_reset(dut, board, dut.rst_a_n, dut.clk_a, rng.randint(1, 6))
+            # the write side must stay in reset for three read clocks
+            shortest = -(-3 * period_b // period_a)
+            await pulse_reset(dut, board, dut.rst_a_n, dut.clk_a, rng.randint(shortest, shortest + 5),
+                              old_words_ps=3 * period_b)
         else:
             await pulse_reset(dut, board, dut.rst_b_n, dut.clk_b, rng.randint(1, 6))
     await writer
@@ -235,23 +247,40 @@ async def fifo_async_full_empty(dut):
 @cocotb.test()
 @watchdog(50_000, clock="clk_a")
 async def fifo_async_reset_empties(dut):
-    """A write-side reset with words queued leaves both sides empty."""
+    """A write-side reset with words queued empties the read side within three read clocks, and the
+    first word written after it comes out."""
     start_clocks(dut, 10000, 13370)
     await reset_all(dut)
     board = AsyncFifoScoreboard()
     rng = random.Random(24 + 1000 * cocotb.RANDOM_SEED)
     await cocotb.start_soon(async_writer(dut, board, rng, 6, lambda: 1.0, lambda: False))
     await FallingEdge(dut.clk_b)
+    assert value(dut.af_rd_valid) == 1, "no word queued before the reset"
     dut.rst_a_n.value = 0
     await Timer(1, unit="ns")
-    assert value(dut.af_rd_valid) == 0, "read side still offers data during a write-side reset"
     assert value(dut.af_wr_ready) == 0, "write side ready during its reset"
+    for _ in range(3):
+        await RisingEdge(dut.clk_b)
+    await Timer(1, unit="ns")
+    assert value(dut.af_rd_valid) == 0, "read side still offers data three clocks into a write-side reset"
     await Timer(40, unit="ns")
     dut.rst_a_n.value = 1
     for _ in range(10):
         await FallingEdge(dut.clk_b)
         assert value(dut.af_rd_valid) == 0, "words survived the reset"
     assert value(dut.af_wr_ready) == 1
+
+    # the first word after the reset is kept
+    await FallingEdge(dut.clk_a)
+    dut.af_wr_valid.value = 1
+    dut.af_wr_data.value = 0x5A5A
+    await FallingEdge(dut.clk_a)
+    dut.af_wr_valid.value = 0
+    for _ in range(8):
+        await FallingEdge(dut.clk_b)
+        if value(dut.af_rd_valid):
+            break
+    assert value(dut.af_rd_valid) == 1 and value(dut.af_rd_data) == 0x5A5A, "the first word after the reset was lost"
 
 
 # RAM wrappers
