@@ -26,9 +26,10 @@ module mgn_fifo_async #(
   wire             fifo_rst_n;
   wire             wr_side_rst_n;
   wire             rd_side_rst_n;
+  reg              wr_run_q;
   wire             rd_wr_run;
 
-  reg  [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
+  reg  [WIDTH-1:0] fifo_mem          [0:DEPTH-1];
 
   reg  [PTR_W-1:0] wr_bin_q;
   reg  [PTR_W-1:0] wr_gray_q;
@@ -41,6 +42,7 @@ module mgn_fifo_async #(
   reg  [PTR_W-1:0] rd_gray_q;
   wire [PTR_W-1:0] rd_bin_next;
   wire [PTR_W-1:0] rd_wr_gray_sync;
+  reg  [PTR_W-1:0] rd_wr_gray_late_q;
   reg  [PTR_W-1:0] rd_wr_gray_q;
   wire             rd_empty;
   wire             rd_pop;
@@ -60,17 +62,27 @@ module mgn_fifo_async #(
       .rst_n_out(rd_side_rst_n)
   );
 
-  // The write pointer jumps to zero when the write side is reset, and that
-  // jump may be sampled half-changed. The flag below has two stages and the
-  // write pointer three, so the read side always stops before it can see
-  // the jump, and it starts again before the first new entry reaches it.
-  // A reset of the write side alone must keep it in reset for three rd_clk
-  // periods, so that the read pointer is cleared before the write side
-  // samples it again.
+  // A write-side reset reaches the read side only as rd_wr_run, which holds
+  // rd_valid low and clears the read pointer. The write pointer jumps to
+  // zero in that reset and may be sampled half-changed, so it crosses
+  // through four stages against the flag's two. With the flag's path
+  // bounded to half a read period, the read side stops before it can see
+  // the jump. The read pointer is cleared to zero, not to the write pointer,
+  // so the first entry written after the release is always kept.
+  // A reset of the write side alone must last six rd_clk periods, so that
+  // the cleared read pointer is what the write side samples afterwards.
+  always @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_run_q <= 1'b0;
+    end else begin
+      wr_run_q <= 1'b1;
+    end
+  end
+
   mgn_sync2 u_wr_run_sync (
       .clk  (rd_clk),
       .rst_n(rd_side_rst_n),
-      .d    (wr_side_rst_n),
+      .d    (wr_run_q),
       .q    (rd_wr_run)
   );
 
@@ -134,12 +146,14 @@ module mgn_fifo_async #(
       .q    (rd_wr_gray_sync)
   );
 
-  // third stage of the write pointer
+  // third and fourth stages of the write pointer
   always @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
-      rd_wr_gray_q <= {PTR_W{1'b0}};
+      rd_wr_gray_late_q <= {PTR_W{1'b0}};
+      rd_wr_gray_q      <= {PTR_W{1'b0}};
     end else begin
-      rd_wr_gray_q <= rd_wr_gray_sync;
+      rd_wr_gray_late_q <= rd_wr_gray_sync;
+      rd_wr_gray_q      <= rd_wr_gray_late_q;
     end
   end
 
