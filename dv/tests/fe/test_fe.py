@@ -259,7 +259,10 @@ async def gap_missing_sample(dut):
     assert [out.tick for out in expected if out.flush] == [expected[0].tick]
 
     # freeze the entry stream so that both miss counts are read at the same tick
+    # (the read side of the FIFO stops within three core cycles of the reset)
     dut.fe_rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk_core)
     miss_a = await env.read(STREAM_BASE["a"] + MISS_COUNT)
     miss_b = await env.read(STREAM_BASE["b"] + MISS_COUNT)
     assert miss_a - miss_b == missing, f"MISS_COUNT A {miss_a}, B {miss_b}, {missing} samples missing"

@@ -193,8 +193,8 @@ async def async_fifo_traffic(dut, period_a, period_b, seed):
         state["read_probability"] = rng.choice([0.2, 0.6, 1.0])
         await Timer(rng.randint(1, 9999), unit="ps")
         if step % 2 == 0:
-            # the write side must stay in reset for three read clocks
-            shortest = -(-3 * period_b // period_a)
+            # the write side must stay in reset for six read clocks
+            shortest = -(-6 * period_b // period_a)
             await pulse_reset(dut, board, dut.rst_a_n, dut.clk_a, rng.randint(shortest, shortest + 5),
                               old_words_ps=3 * period_b)
         else:
@@ -263,7 +263,7 @@ async def fifo_async_reset_empties(dut):
         await RisingEdge(dut.clk_b)
     await Timer(1, unit="ns")
     assert value(dut.af_rd_valid) == 0, "read side still offers data three clocks into a write-side reset"
-    await Timer(40, unit="ns")
+    await Timer(60, unit="ns")
     dut.rst_a_n.value = 1
     for _ in range(10):
         await FallingEdge(dut.clk_b)
