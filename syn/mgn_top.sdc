@@ -71,7 +71,7 @@ if {$has_fe_clock} {
     set_false_path -hold -from $read_pointer -to $read_pointer_sync
   }
 
-  # An entry is read two core cycles after its write pointer reaches the
+  # An entry is read four core cycles after its write pointer reaches the
   # synchronizer at the earliest. Bounding the entry at one core period
   # keeps it settled by then whatever the pointer path takes.
   set fifo_entries [get_cells -quiet *u_fifo?fifo_mem*]
@@ -80,12 +80,16 @@ if {$has_fe_clock} {
     set_false_path -hold -from $fifo_entries -to [get_clocks clk_core]
   }
 
-  # The FIFO reset is asserted from the front-end side on the read-side
-  # synchronizer, which releases it on clk_core.
-  set fifo_reset [get_cells -quiet *u_port_rst_sync?rst_out_q*]
-  if {[llength $fifo_reset] > 0} {
-    set_max_delay $fe_period -ignore_clock_latency -from $fifo_reset -to [get_clocks clk_core]
-    set_false_path -hold -from $fifo_reset -to [get_clocks clk_core]
+  # The write-side reset reaches the read side only as the run flag. The
+  # write pointer jumps to zero in that reset and has two more stages, so the
+  # read side stops before it can see the jump as long as the flag arrives
+  # within a core period of it. Half a period leaves the other half for skew
+  # between the resets of the two flops.
+  set run_flag [get_cells -quiet *u_fifo?wr_run_q*]
+  set run_flag_sync [get_cells -quiet *u_fifo?u_wr_run_sync?sync_meta_q*]
+  if {[llength $run_flag] > 0 && [llength $run_flag_sync] > 0} {
+    set_max_delay [expr {$core_period * 0.5}] -ignore_clock_latency -from $run_flag -to $run_flag_sync
+    set_false_path -hold -from $run_flag -to $run_flag_sync
   }
 
   # In mgn_top the core reset also clears the front-end reset synchronizers,
