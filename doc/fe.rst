@@ -38,10 +38,19 @@ plus one plus the drop count that it carries (see below). ``fe_tick`` shows
 the tick of the newest entry taken and is zero during the core reset.
 
 While the front end is in reset no entry is written, so the tick stands
-still. The FIFO reset is the AND of the front-end reset and the core reset
-(both active low), so the first entry after either reset starts from an
-empty FIFO. That entry carries a *fresh* flag, which counts as a gap for
-both streams.
+still. The core reset clears both sides of the FIFO at once. The front-end
+reset clears only the write side at once and reaches the core side through
+a synchronizer on ``clk_core`` (see Library cells), so the read side stops
+two to four core cycles later, on a core clock edge. Entries read before
+it stops are ordinary entries. The tick and its modulo-10 counter, which
+only the core reset clears, therefore go on from the last entry taken. The
+first entry after either reset starts from an empty FIFO and carries a
+*fresh* flag, which counts as a gap for both streams.
+
+The FIFO needs its write side held in reset for six core periods after a
+front-end reset. The two reset synchronizers in series on ``clk_fe`` hold
+it for at least three ``clk_fe`` periods, which is enough whenever
+``clk_core`` runs at least twice as fast as ``clk_fe``.
 
 Overflow
 ~~~~~~~~
@@ -388,7 +397,11 @@ output sample left the tap 29 cycles earlier with the same tick and gap
 flag, that the tap flush flag comes only with the gap flag, that the first
 gap-flagged tap sample after a register write that changes ``RATE``,
 ``BAND`` or ``IF_FREQ`` carries the flush flag, that a pending flush
-always has a pending restart, and the one-cycle register response. ``mgn_lib_chk.sv`` covers the FIFO.
+always has a pending restart, and the one-cycle register response. A
+second checker in the same file is bound to ``mgn_fe_tick``. It fails when
+the FIFO valid, or the FIFO entry while valid, changes between
+``clk_core`` edges while the core reset is released, and asserts that the
+entry phase is the tick modulo 10. ``mgn_lib_chk.sv`` covers the FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -414,6 +427,11 @@ always has a pending restart, and the one-cycle register response. ``mgn_lib_chk
        entry, both streams restart with a gap flag at the output and the
        tap, and with the flush flag at the tap, register access right after
        the reset
+   * - ``gap_fe_reset_off_core_edge``
+     - Six front-end resets alone while entries flow, each asserted 0.7 to
+       15.8 ns after a ``clk_core`` edge. Stream B's ticks run on without a
+       hole across every reset, no sample is lost within a run, and every
+       2.046 Msps sample of stream A is on a tick that is 9 modulo 10.
    * - ``gap_core_reset``
      - Core reset alone mid-stream, ``fe_tick`` zero in reset, register
        access in the first cycle after it, restart from tick 0 with reset

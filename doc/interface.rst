@@ -37,19 +37,25 @@ Clocks and resets
 A reset of one domain alone behaves as follows.
 
 * While ``rst_fe_n`` is low, input samples are dropped and the
-  front-end FIFO is held empty on both sides. The tick advances by one for
+  front-end FIFO is held empty on both sides, the core side from a few
+  ``clk_core`` cycles after the assertion. The tick advances by one for
   every FIFO entry (one per ``clk_fe`` cycle) and by the drop count after
-  an overflow, so it stands still while the front end is in reset. The
-  first sample of each stream after the reset therefore carries the gap
-  flag, which sets the stream's sticky gap status and its interrupt (see
-  Front end).
+  an overflow, so it stands still while the front end is in reset and
+  goes on from the last entry afterwards, with its residues modulo 5 and
+  10 intact. The first sample of each stream after the reset therefore
+  carries the gap flag, which sets the stream's sticky gap status and its
+  interrupt (see Front end).
 * While ``rst_core_n`` is low, the FIFO write side is held in reset too,
   ``pready`` stays low, ``pslverr`` and ``prdata`` are zero, and the AXI
   master drives ``awvalid``, ``wvalid`` low and ``bready`` low. Every
   register returns to its reset value, the job queue is emptied, the job
   sequence number restarts at zero and the tick restarts at zero.
-* The FIFO reset is the OR of both domain resets, synchronized into each
-  side, so neither side runs while the other is in reset.
+* The core reset is the only asynchronous reset of ``clk_core``
+  registers. ``rst_fe_n`` reaches the core domain only through a
+  synchronizer on ``clk_core``, so there it asserts as well as releases on
+  a ``clk_core`` edge. ``rst_core_n`` also clears the ``clk_fe`` side of the
+  FIFO and the capture logic at once, and that side leaves reset through
+  synchronizers on ``clk_fe``.
 
 No port accepts a transfer while the logic behind it is in reset. The
 first APB access is accepted in the first ``clk_core`` cycle after

@@ -405,14 +405,16 @@ passing unseen.
      - ``fifo_mem`` (``clk_fe``)
      - ``clk_core`` registers
      - 16.29 ns
-     - An entry is read two core cycles after its pointer reaches the
+     - An entry is read four core cycles after its pointer reaches the
        synchronizer at the earliest, so it has settled by then.
-   * - FIFO reset
-     - ``u_port_rst_sync`` (``clk_fe``)
-     - ``u_rd_rst_sync`` clear
-     - 48.87 ns
-     - Asserted asynchronously, released on ``clk_core`` by the
-       synchronizer.
+   * - FIFO run flag
+     - ``wr_run_q`` (``clk_fe``)
+     - first stage of ``u_wr_run_sync``
+     - 8.15 ns
+     - The flag stops the read side in a front-end reset. It must arrive
+       within a core period of the write pointer's jump to zero, which has
+       two more stages. Half a period leaves the rest for skew between the
+       two flops' resets.
    * - Core reset into the front end
      - ``core_rst_n`` (unit port) or ``u_core_rst_sync`` (``mgn_top``)
      - ``clk_fe`` reset synchronizers

@@ -31,16 +31,41 @@ later cycle, even when a word is read in the same cycle. ``count`` is the
 number of words held.
 
 ``mgn_fifo_async`` moves words between two unrelated clocks. The pointers
-cross in gray code through ``mgn_sync2``, so ``wr_ready`` and ``rd_valid``
-are conservative by the two-flop delay. With equal clocks a word written at
-a steady rate therefore sits in the FIFO for three to four read cycles.
+cross in gray code through ``mgn_sync2``. The read pointer takes two stages
+into ``wr_clk`` and the write pointer four into ``rd_clk`` (the reason is
+given below), so ``wr_ready`` and ``rd_valid`` are conservative by that
+delay. With equal clocks a word written at a steady rate therefore sits in
+the FIFO for five to six read cycles.
 
-The FIFO has one reset, the AND of ``wr_rst_n`` and ``rd_rst_n``, and it is
-synchronized into each side by its own ``mgn_rst_sync``. A reset on either
-side therefore clears both pointers at once and the FIFO comes back empty.
-Words that were queued are lost. While either side is in reset,
-``wr_ready`` and ``rd_valid`` are both low. Each side leaves reset two of
-its own clock edges after the later of the two reset inputs is released.
+Each side has its own ``mgn_rst_sync``. The write side's is fed the AND of
+``wr_rst_n`` and ``rd_rst_n``, so either reset clears the write side at
+once and holds ``wr_ready`` low. The read side's is fed ``rd_rst_n`` alone,
+so only the read reset acts on the read side asynchronously. A write-side
+reset reaches the read side as a run flag (``wr_run_q``), which is cleared
+with the write pointer, set on the first ``wr_clk`` edge after the
+release, and crosses through a two-stage ``mgn_sync2``. While the flag is
+low on the read side, ``rd_valid`` is low and the read pointer is cleared
+on every ``rd_clk`` edge. The read side therefore changes state only on
+``rd_clk`` edges, and stops within four ``rd_clk`` edges after the write
+side enters reset. Words that were queued are lost, apart from those read
+before it stops. Each side leaves reset two of its own clock edges after
+its reset input is released, and the read side starts again two or three
+``rd_clk`` edges after the flag rises.
+
+The write pointer jumps to zero in a write-side reset, and the read side
+may sample that jump half-changed. The jump has two more synchronizer
+stages to pass than the flag, so the read side stops first, as long as the
+flag arrives within a read period of the jump. The constraints bound the
+flag's path to half a core period for that reason. The read pointer is
+cleared to zero rather than to the write pointer, so the first word written
+after the release is never discarded, whichever of the two reaches the read
+side first.
+
+A reset of the write side alone must keep the write side in reset (the
+output of its ``mgn_rst_sync`` low) for at least six ``rd_clk`` periods.
+The read pointer's clear then reaches the write side before the write
+side samples the read pointer again. ``mgn_fe`` meets this with room to
+spare (see Front end).
 
 RAMs
 ----
@@ -215,15 +240,18 @@ only.
        valid and ready
    * - ``fifo_async_slow_writer``, ``fifo_async_fast_writer``
      - Unrelated clocks (10 ns and 6.13 ns, 4.87 ns and 11.03 ns), random
-       valid and ready, six resets of one side alone mid-traffic. Words read
-       must be consecutive, and after a reset they must have been written
-       after it.
+       valid and ready, six resets of one side alone mid-traffic, write-side
+       ones at least six read periods long. Words read must be consecutive.
+       After a reset they must have been written after it, except words
+       read within three read periods of a write-side reset, which may
+       still continue the words from before it.
    * - ``fifo_async_full_empty``
      - Exactly eight words enter with the reader stalled, and all of them
        come out before ``rd_valid`` falls
    * - ``fifo_async_reset_empties``
-     - A write-side reset drops ``rd_valid`` at once and no queued word
-       survives
+     - A write-side reset with words queued drops ``rd_valid`` within three
+       read clocks, no queued word survives, and the first word written
+       after the release comes out
    * - ``ram_1p_random``
      - Random reads and writes on a 300x40 (tiled) and a 64x40 (flop) RAM,
        data two cycles after a read and held otherwise
@@ -244,7 +272,12 @@ The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
 and RAM wrapper instance in every bench. They assert that neither FIFO
 overflows or underflows, that the gray pointers change in one bit at a time,
 that a word offered on the output holds until it is taken, and that the
-producer holds its word until it is taken. On the RAM wrappers they assert
+producer holds its word until it is taken. On ``mgn_fifo_async`` they also
+check that ``rd_valid``, and ``rd_data`` while ``rd_valid`` is high,
+change only on ``rd_clk`` edges while ``rd_rst_n`` is high, and
+``wr_ready`` only on ``wr_clk`` edges while the write side is out of
+reset. The read-side assertions are off while the run flag holds the read
+side empty. On the RAM wrappers they assert
 that the array write enable and the read valid are never unknown while
 ``rst_n`` is high. Verilator takes ``$isunknown`` as 0, so these two only
 act in the event-driven simulator.

@@ -259,7 +259,7 @@ async def gap_missing_sample(dut):
     assert [out.tick for out in expected if out.flush] == [expected[0].tick]
 
     # freeze the entry stream so that both miss counts are read at the same tick
-    # (the read side of the FIFO stops within three core cycles of the reset)
+    # (the read side of the FIFO stops a few core cycles after the reset)
     dut.fe_rst_n.value = 0
     for _ in range(4):
         await RisingEdge(dut.clk_core)
