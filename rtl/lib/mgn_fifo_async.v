@@ -1,7 +1,8 @@
 // Dual-clock FIFO with gray-coded pointers.
-// Each side runs on its own reset synchronizer fed by the AND of both
-// active-low domain resets, so a reset on either side empties the FIFO on
-// both sides and neither side runs while the other is in reset.
+// The write side is reset by either domain reset, the read side only by its
+// own. A write-side reset reaches the read side as a synchronized flag that
+// holds rd_valid low and clears the read pointer on rd_clk, so the read side
+// never changes state between its own clock edges.
 module mgn_fifo_async #(
     parameter integer WIDTH  = 8,
     parameter integer ADDR_W = 2
@@ -25,8 +26,10 @@ module mgn_fifo_async #(
   wire             fifo_rst_n;
   wire             wr_side_rst_n;
   wire             rd_side_rst_n;
+  reg              wr_run_q;
+  wire             rd_wr_run;
 
-  reg  [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
+  reg  [WIDTH-1:0] fifo_mem          [0:DEPTH-1];
 
   reg  [PTR_W-1:0] wr_bin_q;
   reg  [PTR_W-1:0] wr_gray_q;
@@ -39,10 +42,12 @@ module mgn_fifo_async #(
   reg  [PTR_W-1:0] rd_gray_q;
   wire [PTR_W-1:0] rd_bin_next;
   wire [PTR_W-1:0] rd_wr_gray_sync;
+  reg  [PTR_W-1:0] rd_wr_gray_late_q;
+  reg  [PTR_W-1:0] rd_wr_gray_q;
   wire             rd_empty;
   wire             rd_pop;
 
-  // combined reset into each domain
+  // resets of each side
   assign fifo_rst_n = wr_rst_n & rd_rst_n;
 
   mgn_rst_sync u_wr_rst_sync (
@@ -53,8 +58,32 @@ module mgn_fifo_async #(
 
   mgn_rst_sync u_rd_rst_sync (
       .clk      (rd_clk),
-      .rst_n_in (fifo_rst_n),
+      .rst_n_in (rd_rst_n),
       .rst_n_out(rd_side_rst_n)
+  );
+
+  // A write-side reset reaches the read side only as rd_wr_run, which holds
+  // rd_valid low and clears the read pointer. The write pointer jumps to
+  // zero in that reset and may be sampled half-changed, so it crosses
+  // through four stages against the flag's two. With the flag's path
+  // bounded to half a read period, the read side stops before it can see
+  // the jump. The read pointer is cleared to zero, not to the write pointer,
+  // so the first entry written after the release is always kept.
+  // A reset of the write side alone must last six rd_clk periods, so that
+  // the cleared read pointer is what the write side samples afterwards.
+  always @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_run_q <= 1'b0;
+    end else begin
+      wr_run_q <= 1'b1;
+    end
+  end
+
+  mgn_sync2 u_wr_run_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_side_rst_n),
+      .d    (wr_run_q),
+      .q    (rd_wr_run)
   );
 
   // write side
@@ -89,14 +118,17 @@ module mgn_fifo_async #(
   );
 
   // read side
-  assign rd_empty = (rd_gray_q == rd_wr_gray_sync);
-  assign rd_valid = rd_side_rst_n & ~rd_empty;
+  assign rd_empty = (rd_gray_q == rd_wr_gray_q);
+  assign rd_valid = rd_wr_run & ~rd_empty;
   assign rd_pop = rd_valid & rd_ready;
   assign rd_bin_next = rd_bin_q + 1'b1;
   assign rd_data = fifo_mem[rd_bin_q[ADDR_W-1:0]];
 
   always @(posedge rd_clk or negedge rd_side_rst_n) begin
     if (!rd_side_rst_n) begin
+      rd_bin_q  <= {PTR_W{1'b0}};
+      rd_gray_q <= {PTR_W{1'b0}};
+    end else if (!rd_wr_run) begin
       rd_bin_q  <= {PTR_W{1'b0}};
       rd_gray_q <= {PTR_W{1'b0}};
     end else if (rd_pop) begin
@@ -113,5 +145,16 @@ module mgn_fifo_async #(
       .d    (wr_gray_q),
       .q    (rd_wr_gray_sync)
   );
+
+  // third and fourth stages of the write pointer
+  always @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_wr_gray_late_q <= {PTR_W{1'b0}};
+      rd_wr_gray_q      <= {PTR_W{1'b0}};
+    end else begin
+      rd_wr_gray_late_q <= rd_wr_gray_sync;
+      rd_wr_gray_q      <= rd_wr_gray_late_q;
+    end
+  end
 
 endmodule
