@@ -61,6 +61,15 @@ cleared to zero rather than to the write pointer, so the first word written
 after the release is never discarded, whichever of the two reaches the read
 side first.
 
+The array's write address is a copy of the low write-pointer bits that
+only the read reset clears asynchronously (through a third
+``mgn_rst_sync`` on ``wr_clk``). A write-side reset that lands next to a
+``wr_clk`` edge can tear the word written in that edge, but only in the
+slot at that address, which the read side never sees as written. The copy
+is cleared on ``wr_clk`` while the write side is held in reset. Were the
+address taken from the pointer itself, which the reset clears at once, the
+torn word could land in slot 0 while the read side still holds it unread.
+
 A reset of the write side alone must keep the write side in reset (the
 output of its ``mgn_rst_sync`` low) for at least six ``rd_clk`` periods.
 The read pointer's clear then reaches the write side before the write

@@ -23,29 +23,31 @@ module mgn_fifo_async #(
   localparam integer PTR_W = ADDR_W + 1;
   localparam [PTR_W-1:0] FULL_MASK = 3 << (PTR_W - 2);
 
-  wire             fifo_rst_n;
-  wire             wr_side_rst_n;
-  wire             rd_side_rst_n;
-  reg              wr_run_q;
-  wire             rd_wr_run;
+  wire              fifo_rst_n;
+  wire              wr_side_rst_n;
+  wire              wr_core_rst_n;
+  wire              rd_side_rst_n;
+  reg               wr_run_q;
+  wire              rd_wr_run;
 
-  reg  [WIDTH-1:0] fifo_mem          [0:DEPTH-1];
+  reg  [ WIDTH-1:0] fifo_mem          [0:DEPTH-1];
 
-  reg  [PTR_W-1:0] wr_bin_q;
-  reg  [PTR_W-1:0] wr_gray_q;
-  wire [PTR_W-1:0] wr_bin_next;
-  wire [PTR_W-1:0] wr_rd_gray_sync;
-  wire             wr_full;
-  wire             wr_push;
+  reg  [ PTR_W-1:0] wr_bin_q;
+  reg  [ PTR_W-1:0] wr_gray_q;
+  reg  [ADDR_W-1:0] wr_addr_q;
+  wire [ PTR_W-1:0] wr_bin_next;
+  wire [ PTR_W-1:0] wr_rd_gray_sync;
+  wire              wr_full;
+  wire              wr_push;
 
-  reg  [PTR_W-1:0] rd_bin_q;
-  reg  [PTR_W-1:0] rd_gray_q;
-  wire [PTR_W-1:0] rd_bin_next;
-  wire [PTR_W-1:0] rd_wr_gray_sync;
-  reg  [PTR_W-1:0] rd_wr_gray_late_q;
-  reg  [PTR_W-1:0] rd_wr_gray_q;
-  wire             rd_empty;
-  wire             rd_pop;
+  reg  [ PTR_W-1:0] rd_bin_q;
+  reg  [ PTR_W-1:0] rd_gray_q;
+  wire [ PTR_W-1:0] rd_bin_next;
+  wire [ PTR_W-1:0] rd_wr_gray_sync;
+  reg  [ PTR_W-1:0] rd_wr_gray_late_q;
+  reg  [ PTR_W-1:0] rd_wr_gray_q;
+  wire              rd_empty;
+  wire              rd_pop;
 
   // resets of each side
   assign fifo_rst_n = wr_rst_n & rd_rst_n;
@@ -54,6 +56,12 @@ module mgn_fifo_async #(
       .clk      (wr_clk),
       .rst_n_in (fifo_rst_n),
       .rst_n_out(wr_side_rst_n)
+  );
+
+  mgn_rst_sync u_wr_core_rst_sync (
+      .clk      (wr_clk),
+      .rst_n_in (rd_rst_n),
+      .rst_n_out(wr_core_rst_n)
   );
 
   mgn_rst_sync u_rd_rst_sync (
@@ -94,7 +102,23 @@ module mgn_fifo_async #(
 
   always @(posedge wr_clk) begin
     if (wr_push) begin
-      fifo_mem[wr_bin_q[ADDR_W-1:0]] <= wr_data;
+      fifo_mem[wr_addr_q] <= wr_data;
+    end
+  end
+
+  // The array's write address copies the low pointer bits but is left out of
+  // the write-side reset, which can land next to a wr_clk edge. Otherwise a
+  // push in that edge could write into slot 0 while the read side still
+  // holds it as unread. Here only slot wr_addr_q, which no reader sees as
+  // written, can take a torn word. The copy is cleared on the clock while the
+  // write side is held, so it is back in step before the next push.
+  always @(posedge wr_clk or negedge wr_core_rst_n) begin
+    if (!wr_core_rst_n) begin
+      wr_addr_q <= {ADDR_W{1'b0}};
+    end else if (wr_push) begin
+      wr_addr_q <= wr_bin_next[ADDR_W-1:0];
+    end else if (!wr_run_q) begin
+      wr_addr_q <= {ADDR_W{1'b0}};
     end
   end
 
