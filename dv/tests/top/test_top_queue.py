@@ -1,4 +1,5 @@
 """Job queue, push refusals, the report ring and AXI errors, seen at the ports."""
+import itertools
 import os
 import random
 
@@ -317,3 +318,109 @@ async def irq_follows_status_and_enable(tb):
     await env.cycles(4)
     assert int(tb.irq.value) == 0, "irq still high after the status was cleared"
     assert await fw.read("IRQ_STATUS") & IRQ_REFUSED == 0
+
+
+def response_delay(cycles):
+    """Pause generator for the B channel: each response waits up to the given number of cycles."""
+    return itertools.cycle([True] * cycles + [False])
+
+
+async def queue_state(fw):
+    queue = await fw.read("QUEUE_STATUS")
+    return queue & 0x1F, bool(queue >> 9 & 1), queue
+
+
+@cocotb.test()
+async def one_entry_ring_holds_the_next_job(tb):
+    """One-entry ring: a job waits in the queue, SEQ_VALID clear, until RING_RD frees the entry."""
+    env = TopEnv(tb)
+    failures = []
+    for round_index, delay in enumerate((0, 3, 17, 40)):
+        await env.start()
+        fw = Firmware(env)
+        await fw.setup_ring(log2=0)
+        env.mem.b_channel.clear_pause_generator()
+        env.mem.b_channel.pause = False
+        if delay:
+            env.mem.b_channel.set_pause_generator(response_delay(delay))
+        tags = [0x40 + 4 * round_index + k for k in range(3)]
+        for tag in tags:
+            assert (await fw.push(config_job(tag=tag))).accepted
+
+        (report,) = await fw.wait_reports(1, timeout_cycles=20000, poll_cycles=200)
+        assert (report.seq, report.tag, report.status) == (0, tags[0], ST_CONFIG), f"delay {delay}: {report}"
+        await env.cycles(300)
+        count, seq_valid, raw = await queue_state(fw)
+        if (count, seq_valid) != (2, False):
+            failures.append(f"delay {delay}, ring full after report 0: QUEUE_STATUS 0x{raw:03x}, "
+                            "expected COUNT 2 and SEQ_VALID clear")
+
+        await fw.consume(1)
+        (report,) = await fw.wait_reports(1, timeout_cycles=20000, poll_cycles=200)
+        assert (report.seq, report.tag) == (1, tags[1]), f"delay {delay}: report 1 is {report}"
+        await env.cycles(300)
+        count, seq_valid, raw = await queue_state(fw)
+        if (count, seq_valid) != (1, False):
+            failures.append(f"delay {delay}, ring full after report 1: QUEUE_STATUS 0x{raw:03x}, "
+                            "expected COUNT 1 and SEQ_VALID clear")
+        if await fw.written() != 2:
+            failures.append(f"delay {delay}: RING_WR {await fw.written()} with a full ring, expected 2")
+
+        await fw.consume(1)
+        (report,) = await fw.wait_reports(1, timeout_cycles=20000, poll_cycles=200)
+        if (report.seq, report.tag, report.status) != (2, tags[2], ST_CONFIG):
+            failures.append(f"delay {delay}: entry 0 holds SEQ {report.seq} tag {report.tag:#x}, "
+                            f"expected SEQ 2 tag {tags[2]:#x}")
+        count, seq_valid, raw = await queue_state(fw)
+        if raw != 0:
+            failures.append(f"delay {delay}: QUEUE_STATUS 0x{raw:03x} after the last report")
+    env.mem.set_pause(None)
+    for failure in failures:
+        tb._log.error(failure)
+    assert not failures, f"{len(failures)} queue states differ"
+
+
+@cocotb.test()
+async def held_report_holds_the_next_job(tb):
+    """Both bursts of report 0 fail with job 1 queued: job 1 waits, SEQ_VALID clear, until HELD_ACK."""
+    env = TopEnv(tb)
+    failures = []
+    for ring_log2 in (0, 1, 2):
+        await env.start()
+        fw = Firmware(env)
+        await fw.setup_ring(log2=ring_log2)
+        await fw.write("AXI_ERR", 0xF)
+        entry = fw.entry_address(0)
+        env.mem.b_channel.clear_pause_generator()
+        env.mem.b_channel.pause = True
+        env.mem.fail_address = lambda address: entry <= address < entry + 256
+        tags = (0x60 + 2 * ring_log2, 0x61 + 2 * ring_log2)
+        for tag in tags:
+            assert (await fw.push(config_job(tag=tag))).accepted
+        await env.cycles(200)
+        env.mem.b_channel.pause = False
+
+        await env.wait_for(lambda: len(env.mem.beats) >= 32, timeout_cycles=20000)
+        waited = 0
+        while not await fw.read("HELD_STATUS") & 1:
+            assert waited < 20000, f"{1 << ring_log2} entries: report 0 not held"
+            await env.cycles(100)
+            waited += 100
+        env.mem.fail_address = None
+        assert await fw.read("HELD_SEQ") == 0
+        await env.cycles(300)
+        count, seq_valid, raw = await queue_state(fw)
+        if (count, seq_valid) != (1, False):
+            failures.append(f"{1 << ring_log2} entries, report 0 held: QUEUE_STATUS 0x{raw:03x}, "
+                            "expected COUNT 1 and SEQ_VALID clear")
+
+        await fw.write("HELD_ACK", 1)
+        (report,) = await fw.wait_reports(1, timeout_cycles=20000, poll_cycles=200)
+        if (report.seq, report.tag, report.status) != (1, tags[1], ST_CONFIG):
+            failures.append(f"{1 << ring_log2} entries: entry 0 holds SEQ {report.seq} tag {report.tag:#x}")
+        if await fw.read("HELD_STATUS") & 1:
+            failures.append(f"{1 << ring_log2} entries: HELD_STATUS still set after HELD_ACK")
+        env.mem.beats.clear()
+    for failure in failures:
+        tb._log.error(failure)
+    assert not failures, f"{len(failures)} queue states differ"
