@@ -1,4 +1,5 @@
-"""Jobs on decimated streams with an IF and DC removal through the model's front end, and a job across a capture re-arm."""
+"""Jobs on decimated streams with an IF and DC removal through the model's front end, a job across a capture re-arm,
+and reader 1 status while a window waits for the first sample of a session."""
 import os
 
 import cocotb
@@ -181,3 +182,120 @@ async def job_pushed_between_rearm_and_first_sample(tb):
     expected = model_job.run(desc, codes_i[start - t0:], codes_q[start - t0:])
     check_report(report, expected, desc, result.seq)
     compare_dump(env.mem.qwords(DUMP_BASE, len(expected.dump)), expected.dump, desc)
+
+
+RD_BUSY, RD_WAIT = 1 << 0, 1 << 1
+EVENT_RD1_ERR = 1 << 2
+
+
+async def fe_tick(env):
+    low = await env.read("fe", "TICK_LO")
+    return low | (await env.read("fe", "TICK_HI")) << 32
+
+
+async def request_reader1(env, tick, length):
+    await env.write("snap", "RD1_CTRL", 1)
+    await env.write("snap", "RD1_TICK_LO", tick & top_fe.MASK32)
+    await env.write("snap", "RD1_TICK_HI", tick >> 32)
+    await env.write("snap", "RD1_LEN", length)
+    await env.write("snap", "RD1_CMD", 1)
+
+
+async def waiting_status(env, length, session_tick, polls=3):
+    """RD1_STATUS polled while no session sample has arrived; returns the readings that are not BUSY
+    and WAIT with REMAIN equal to the window length."""
+    wrong = []
+    for _ in range(polls):
+        status = await env.read("snap", "RD1_STATUS")
+        if status & (RD_BUSY | RD_WAIT) != RD_BUSY | RD_WAIT or status >> 8 != length:
+            wrong.append(f"RD1_STATUS 0x{status:08x}")
+        await env.cycles(200)
+    assert await fe_tick(env) < session_tick, "the session started while the status was polled"
+    return wrong
+
+
+async def finish_reader1(env, expected_i, expected_q):
+    """Wait for the window to end; it must deliver the expected codes without an error."""
+    waited = 0
+    while await env.read("snap", "RD1_STATUS") & RD_BUSY:
+        assert waited < 40000, "reader 1 window did not finish"
+        await env.cycles(200)
+        waited += 200
+    count = await env.read("snap", "RD1_COUNT")
+    sig = await env.read("snap", "RD1_SIG")
+    events = await env.read("snap", "EVENTS")
+    assert not events & EVENT_RD1_ERR, f"the window ended with an error (RD1_STATUS 0x{await env.read('snap', 'RD1_STATUS'):08x})"
+    assert count == len(expected_i), f"reader 1 delivered {count} of {len(expected_i)} samples"
+    want = top_fe.signature(expected_i, expected_q)
+    assert sig == want, f"RD1_SIG 0x{sig:08x}, expected 0x{want:08x}"
+
+
+@cocotb.test()
+async def reader1_waits_after_rearm_in_gap(tb):
+    """A window that ended with the no-data error, capture re-armed in a gap, and a new window requested for
+    the coming session: RD1_STATUS reads BUSY and WAIT with REMAIN the new length until the session starts."""
+    env = TopEnv(tb)
+    await env.start()
+    stream = top_jobs.StreamSetup(env)
+    await stream.configure(rate=top_jobs.RATE_20M)
+    await stream.start_capture()
+    rng = np.random.default_rng(seed() + 51)
+    first, gap, second = 1500, 1200, 600
+    played = model_gen.front_end(model_gen.Stream(rate=model_gen.FS_FE), first + gap + second, rng, bits=2,
+                                 gaps=[(first, gap)])
+    await stream.play_samples(played, name="reader_rearm_samples.txt")
+    await env.cycles(3 * (top_jobs.LEAD_IN + 100))
+    t0 = await stream.session_tick()
+    new_t0 = t0 + first + gap
+    while await fe_tick(env) < t0 + first + 100:
+        await env.cycles(150)
+
+    # a window past the end of the first part waits, and stopping capture ends it with no data
+    last = await stream.last_tick()
+    await request_reader1(env, last - 15, 60)
+    await env.cycles(100)
+    await env.write("snap", "CTRL", 0)
+    await env.cycles(50)
+    status = await env.read("snap", "RD1_STATUS")
+    assert status & RD_BUSY == 0 and status >> 4 & 3 == 2, f"RD1_STATUS 0x{status:08x} after the stop"
+    assert await env.read("snap", "RD1_COUNT") == 16
+
+    await env.write("snap", "EVENTS", 0xF)
+    await env.write("snap", "CTRL", 1)
+    await request_reader1(env, new_t0 + 40, 24)
+    wrong = await waiting_status(env, 24, new_t0)
+    for text in wrong:
+        env.log.error(f"waiting for the session at {new_t0}: {text}, expected BUSY, WAIT and REMAIN 24")
+
+    codes_i, codes_q = top_fe.snapshot_codes(played, stream.threshold)
+    await finish_reader1(env, codes_i[first + 40:first + 64], codes_q[first + 40:first + 64])
+    assert await stream.session_tick() == new_t0
+    assert not wrong, f"{len(wrong)} RD1_STATUS readings wrong while the window waited for the session"
+
+
+@cocotb.test()
+async def reader1_waits_for_first_session(tb):
+    """A window requested after the first arming and before any sample: RD1_STATUS reads BUSY and WAIT with
+    REMAIN the length until the session starts, then the window delivers its samples."""
+    env = TopEnv(tb)
+    await env.start()
+    stream = top_jobs.StreamSetup(env)
+    await stream.configure(rate=top_jobs.RATE_20M)
+    await stream.start_capture()
+    await env.write("snap", "EVENTS", 0xF)
+    start = await fe_tick(env) + 1500
+    await request_reader1(env, start, 24)
+    wrong = await waiting_status(env, 24, start - 1000, polls=2)
+    for text in wrong:
+        env.log.error(f"waiting for the first session: {text}, expected BUSY, WAIT and REMAIN 24")
+
+    rng = np.random.default_rng(seed() + 52)
+    played = model_gen.front_end(model_gen.Stream(rate=model_gen.FS_FE), 2000, rng, bits=2)
+    await stream.play_samples(played, name="reader_first_samples.txt")
+    await env.cycles(3 * (top_jobs.LEAD_IN + 100))
+    t0 = await stream.session_tick()
+    offset = start - t0
+    assert 0 <= offset <= 2000 - 32, f"window at {start} is not inside the session from {t0}"
+    codes_i, codes_q = top_fe.snapshot_codes(played, stream.threshold)
+    await finish_reader1(env, codes_i[offset:offset + 24], codes_q[offset:offset + 24])
+    assert not wrong, f"{len(wrong)} RD1_STATUS readings wrong while the window waited for the session"

@@ -640,6 +640,61 @@ async def latches_stay_valid_until_read(tb):
     top.env.log.info(f"{len(seen)} latches read a third of a period after their epochs, all valid and exact")
 
 
+async def epochs_with_stream_b_silent(tb, b_enabled):
+    """Stream A at 20.46 Msps with one channel, stream B disabled or without valid samples: the time base
+    completes an epoch every 300 ticks and the channel's latches equal the model's."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    if not b_enabled:
+        await top.env.write("fe", "B_CTRL", trksig.RATE_20M << 1 | 2 << 3)
+    rng = np.random.default_rng(seed() * 7 + 17 + int(b_enabled))
+    samples = 4_600
+    watched, signal = make_channel(top, rng, 5, 0, 0.45)
+    await top.lpa_write("OVERRIDE", 1 << watched.channel)
+    await top.play([signal], [], samples, rng, valid_b=not b_enabled)
+    await start_on(top, watched, signal, 1_200)
+    period = 30
+    first = lpa.first_epoch(top.t0 + 2_000)
+    await start_epochs(top, period, top.t0 + 2_000)
+    await top.lpa_write("IRQ_STATUS", 0xFFFFFFFF)
+    await top.wait_tick(first - 100)
+
+    seen = {}
+    count = await top.lpa_read("EPOCH_COUNT")
+    problems = []
+    for k in range(4):
+        count, last = await next_epoch(top, count, 10 * period + 600)
+        assert last == first + 10 * period * k, f"epoch {k} at tick {last}, expected {first + 10 * period * k}"
+        seen[last] = await read_latch(top, watched.channel)
+        status = await top.lpa_read("IRQ_STATUS")
+        if not status >> 6 & 1:
+            problems.append(f"epoch {k}: no EPOCH event (IRQ_STATUS {status:#x})")
+        await top.lpa_write("IRQ_STATUS", 1 << 6)
+    valid = await top.trk_read(TRK_LATCH_VALID)
+    if valid & ~(1 << watched.channel):
+        problems.append(f"LATCH_VALID {valid:#x}: a channel other than {watched.channel} latched")
+
+    model = top.model_run(watched, epoch_ticks=sorted(seen)).latches
+    for tick, latch in seen.items():
+        if model.get(tick) != latch:
+            problems.append(f"tick {tick}: design {latch}, model {model.get(tick)}")
+    top.check_problems(problems, "problems")
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def epochs_with_stream_b_disabled(tb):
+    """B_CTRL.ENABLE clear: epochs go on with the stream-A channel latching at each one."""
+    await epochs_with_stream_b_silent(tb, b_enabled=False)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def epochs_with_stream_b_without_samples(tb):
+    """Stream B enabled with fe_b_valid held low: epochs go on with the stream-A channel latching."""
+    await epochs_with_stream_b_silent(tb, b_enabled=True)
+
+
 async def drain_words(top, watched, quiet_cycles=600):
     """Poll the channel's words while the loop assist drains its queue, so that every update is seen.
 

@@ -111,10 +111,13 @@ class TrackingTop:
         await top_jobs.configure_front_end(self.env, 1, rate_b, band_b)
         self.rates = {0: rate_a, 1: rate_b}
 
-    async def play(self, signals_a, signals_b, samples, rng, bits=4):
-        """Play both streams from port samples and learn the tick of the first sample from the snapshot."""
+    async def play(self, signals_a, signals_b, samples, rng, bits=4, valid_b=True):
+        """Play both streams from port samples and learn the tick of the first sample from the snapshot.
+        With valid_b clear, fe_b_valid stays low for the whole play."""
         ports_a, _ = trksig.port_samples(signals_a, samples, rng, bits=bits)
         ports_b, _ = trksig.port_samples(signals_b, samples, rng, bits=bits)
+        if not valid_b:
+            ports_b = model_gen.idle(samples)
         self.ports = {0: ports_a, 1: ports_b}
         # A decimated stream's first output is not its first input, so the tick comes from a capture of
         # stream B at full rate, whose first sample is on the same line, and stream A is captured after it
