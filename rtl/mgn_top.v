@@ -817,6 +817,7 @@ module mgn_top (
       .fe_b_out_tick     (fe_b_out_tick),
       .fe_b_out_gap      (fe_b_out_gap),
       .fe_b_rate         (fe_b_rate),
+      .fe_tick           (fe_tick),
       .trk_dump_valid    (trk_dump_valid),
       .trk_dump_ch       (trk_dump_ch),
       .trk_dump_gen      (trk_dump_gen),

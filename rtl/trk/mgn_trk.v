@@ -1,7 +1,7 @@
 // Tracking channels: 24 channels as eight lanes of three. The unit top holds
 // the two stream buffers, routes commands, hand-offs and loop-assist updates
 // to the lanes, sends closed dumps to the loop assist one per cycle, and
-// decides when a measurement epoch is complete on both streams.
+// decides when a measurement epoch is complete.
 module mgn_trk (
     input  wire         clk_core,
     input  wire         core_rst_n,
@@ -25,6 +25,7 @@ module mgn_trk (
     input  wire [ 47:0] fe_b_out_tick,
     input  wire         fe_b_out_gap,
     input  wire [  1:0] fe_b_rate,
+    input  wire [ 47:0] fe_tick,
     output wire         trk_dump_valid,
     output wire [  4:0] trk_dump_ch,
     output wire [  3:0] trk_dump_gen,
@@ -422,27 +423,59 @@ module mgn_trk (
   end
 
   // epochs
+  // A stream with no sample at or after the epoch tick by the time the entry
+  // tick is TRK_EPOCH_SILENT_TICKS past it is silent for that epoch, so that a
+  // disabled or idle stream cannot hold the time base. The slowest stream
+  // output (2.046 Msps) is 40 cycles behind its entry, far inside the bound.
+  localparam [MGN_TICK_W-1:0] TRK_EPOCH_SILENT_TICKS = 48'd64;
+
   reg epoch_seen_q;
-  reg [47:0] epoch_prev_q;
+  reg [MGN_TICK_W-1:0] epoch_prev_q;
+  reg [MGN_TICK_W-1:0] epoch_silent_tick_q;
   reg epoch_pend_q;
   reg epoch_pass_a_q;
   reg epoch_pass_b_q;
+  reg epoch_silent_a_q;
+  reg epoch_silent_b_q;
   reg epoch_done_q;
 
   wire epoch_new = lpa_epoch_arm && (!epoch_seen_q || lpa_epoch_tick != epoch_prev_q);
+
+  // stream samples at or after the armed tick
+  wire epoch_sample_a = lpa_epoch_arm && fe_a_out_valid && mgn_tick_at_or_after(
+      fe_a_out_tick, lpa_epoch_tick
+  );
+  wire epoch_sample_b = lpa_epoch_arm && fe_b_out_valid && mgn_tick_at_or_after(
+      fe_b_out_tick, lpa_epoch_tick
+  );
+
+  // flags of the armed tick, none in the cycle it changes
+  wire epoch_pass_a = epoch_pass_a_q && !epoch_new;
+  wire epoch_pass_b = epoch_pass_b_q && !epoch_new;
+  wire epoch_silent_a = epoch_silent_a_q && !epoch_new;
+  wire epoch_silent_b = epoch_silent_b_q && !epoch_new;
+  wire epoch_overdue = lpa_epoch_arm && epoch_seen_q && !epoch_new && mgn_tick_at_or_after(
+      fe_tick, epoch_silent_tick_q
+  );
+
+  // lanes count the channels of a silent stream as passed
   wire epoch_chan_ok = ((chan_running & ~chan_passed) == 24'd0);
-  wire epoch_complete = epoch_pend_q && !epoch_new && epoch_pass_a_q && epoch_pass_b_q &&
+  wire epoch_complete = epoch_pend_q && !epoch_new &&
+      (epoch_pass_a_q || epoch_silent_a_q) && (epoch_pass_b_q || epoch_silent_b_q) &&
       epoch_chan_ok;
 
   always @(posedge clk_core or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      epoch_seen_q      <= 1'b0;
-      epoch_prev_q      <= 48'd0;
-      epoch_pend_q      <= 1'b0;
-      epoch_pass_a_q    <= 1'b0;
-      epoch_pass_b_q    <= 1'b0;
-      epoch_done_q      <= 1'b0;
-      epoch_done_tick_q <= 48'd0;
+      epoch_seen_q        <= 1'b0;
+      epoch_prev_q        <= {MGN_TICK_W{1'b0}};
+      epoch_silent_tick_q <= {MGN_TICK_W{1'b0}};
+      epoch_pend_q        <= 1'b0;
+      epoch_pass_a_q      <= 1'b0;
+      epoch_pass_b_q      <= 1'b0;
+      epoch_silent_a_q    <= 1'b0;
+      epoch_silent_b_q    <= 1'b0;
+      epoch_done_q        <= 1'b0;
+      epoch_done_tick_q   <= {MGN_TICK_W{1'b0}};
     end else begin
       epoch_done_q <= epoch_complete;
       if (epoch_complete) begin
@@ -450,20 +483,17 @@ module mgn_trk (
         epoch_done_tick_q <= epoch_prev_q;
       end
       if (epoch_new) begin
-        epoch_seen_q   <= 1'b1;
-        epoch_prev_q   <= lpa_epoch_tick;
-        epoch_pend_q   <= 1'b1;
-        epoch_pass_a_q <= 1'b0;
-        epoch_pass_b_q <= 1'b0;
+        epoch_seen_q        <= 1'b1;
+        epoch_prev_q        <= lpa_epoch_tick;
+        epoch_silent_tick_q <= lpa_epoch_tick + TRK_EPOCH_SILENT_TICKS;
+        epoch_pend_q        <= 1'b1;
       end
-      if (lpa_epoch_arm && fe_a_out_valid &&
-          mgn_tick_at_or_after(fe_a_out_tick, lpa_epoch_tick)) begin
-        epoch_pass_a_q <= 1'b1;
-      end
-      if (lpa_epoch_arm && fe_b_out_valid &&
-          mgn_tick_at_or_after(fe_b_out_tick, lpa_epoch_tick)) begin
-        epoch_pass_b_q <= 1'b1;
-      end
+
+      // a stream either passes the tick or falls silent, never both
+      epoch_pass_a_q   <= epoch_pass_a || (epoch_sample_a && !epoch_silent_a);
+      epoch_pass_b_q   <= epoch_pass_b || (epoch_sample_b && !epoch_silent_b);
+      epoch_silent_a_q <= epoch_silent_a || (epoch_overdue && !epoch_pass_a && !epoch_sample_a);
+      epoch_silent_b_q <= epoch_silent_b || (epoch_overdue && !epoch_pass_b && !epoch_sample_b);
     end
   end
 
@@ -493,6 +523,7 @@ module mgn_trk (
           .buf_a_wr        (buf_a_wr_q),
           .buf_b_wr        (buf_b_wr_q),
           .epoch_arm       (lpa_epoch_arm),
+          .epoch_silent    ({epoch_silent_b, epoch_silent_a}),
           .epoch_tick      (lpa_epoch_tick),
           .epoch_clear     (epoch_new),
           .start_valid     (start_go && start_lane == LANE_INDEX),

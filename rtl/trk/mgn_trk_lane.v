@@ -12,6 +12,7 @@ module mgn_trk_lane (
     input  wire [  4:0] buf_a_wr,
     input  wire [  4:0] buf_b_wr,
     input  wire         epoch_arm,
+    input  wire [  1:0] epoch_silent,
     input  wire [ 47:0] epoch_tick,
     input  wire         epoch_clear,
     input  wire         start_valid,
@@ -225,7 +226,8 @@ module mgn_trk_lane (
   // tick comparisons, in tick order
   wire                   s0_at_start = mgn_tick_at_or_after(s0_tick, `TRK_PICK3(start_tick_q, s0));
   wire                   s0_at_stop = mgn_tick_at_or_after(s0_tick, `TRK_PICK3(stop_tick_q, s0));
-  wire                   s0_at_epoch = epoch_arm && (s0_tick == epoch_tick);
+  wire                   s0_epoch_live = epoch_arm && !epoch_silent[s0_stream];
+  wire                   s0_at_epoch = s0_epoch_live && (s0_tick == epoch_tick);
   wire                   s0_past_epoch = epoch_arm && mgn_tick_at_or_after(s0_tick, epoch_tick);
 
   // state machine of the slot
@@ -669,11 +671,16 @@ module mgn_trk_lane (
     end
   end
 
+  // channels of a silent stream count as passed
+  wire [2:0] silent_slots = {
+    epoch_silent[stream_q[2]], epoch_silent[stream_q[1]], epoch_silent[stream_q[0]]
+  };
+
   assign state      = {state_q[2], state_q[1], state_q[0]};
   assign gen        = {gen_q[2], gen_q[1], gen_q[0]};
   assign latched    = latch_hit_q;
   assign latch_set  = (s0_take && s0_at_epoch) ? (3'b001 << s0) : 3'b000;
-  assign passed     = passed_q;
+  assign passed     = passed_q | silent_slots;
   assign ev_dump    = corr_ev_close;
   assign ev_overrun = corr_ev_overrun;
   assign ev_missed  = s0_missed;

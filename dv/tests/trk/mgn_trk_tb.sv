@@ -77,9 +77,7 @@ module mgn_trk_tb (
   logic [ 7:0] fe_b_out_q;
   logic [47:0] fe_b_out_tick;
   logic        fe_b_out_gap;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [47:0] fe_tick;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mgn_trk_player player (
       .clk_core      (clk_core),
@@ -126,6 +124,7 @@ module mgn_trk_tb (
       .fe_b_out_q        (fe_b_out_q),
       .fe_b_out_tick     (fe_b_out_tick),
       .fe_b_out_gap      (fe_b_out_gap),
+      .fe_tick           (fe_tick),
       .trk_dump_valid    (trk_dump_valid),
       .trk_dump_ch       (trk_dump_ch),
       .trk_dump_gen      (trk_dump_gen),
