@@ -2,7 +2,7 @@
 import numpy as np
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, Timer, with_timeout
 
 from mgn_model import boc, cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
@@ -115,11 +115,11 @@ class Scenario:
                 await self.env.cycles(100)
                 waited += 100
 
-    def play(self):
+    def play(self, delays=(0, 0)):
         env = self.env
         self.base = env.now()
         self.placed = env.play(self.first_tick, self.last_tick, self.streams[0], self.rates[0], self.streams[1],
-                               self.rates[1])
+                               self.rates[1], delays=delays)
 
     async def finish(self):
         limit = 3 * (self.last_tick - self.first_tick) + 4000
@@ -688,6 +688,148 @@ async def latch_valid_rule(dut):
     assert first == model[4_009], f"latch at 4009 {first}, model {model[4_009]}"
     assert second == model[9_009], f"latch at 9009 {second}, model {model[9_009]}"
     scenario.check_dumps(plans=scenario.plans[:1], minimum=2)
+
+
+# Entry ticks past an epoch tick after which a stream with no sample at or after it is silent for that epoch
+# (trk.rst, Measurement epochs).
+SILENT_TICKS = 64
+EPOCH_PERIOD_TICKS = 300
+
+
+async def held_epochs(scenario, first_tick, count, channels):
+    """Arms epoch ticks 300 ticks apart and holds each one until 200 ticks past it, as the loop assist
+    holds its tick until the next; returns LATCH_VALID and the latches read after each epoch end.
+
+    Every armed tick must end within the bound of the rule, and nothing may latch at a tick
+    once its end has been reported.
+    """
+    env = scenario.env
+    dut = env.dut
+    results = {}
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_arm.value = 1
+    for index in range(count):
+        tick = first_tick + index * EPOCH_PERIOD_TICKS
+        dut.lpa_epoch_tick.value = tick
+        bound = max(scenario.tick_cycle(tick + SILENT_TICKS) - env.now(), 0) + 400
+        try:
+            await with_timeout(RisingEdge(dut.trk_epoch_done), bound * CLOCK_PS, "ps")
+        except SimTimeoutError:
+            raise AssertionError(f"no epoch end for tick {tick} within {bound} cycles of arming it") from None
+        await FallingEdge(env.clk)
+        valid = await env.read(LATCH_VALID)
+        seen = {channel: await read_latch(env, channel) for channel in channels if valid >> channel & 1}
+        low = await env.read(EPOCH_TICK_LO)
+        high = await env.read(EPOCH_TICK_HI)
+        assert low | high << 32 == tick, f"EPOCH_TICK {low | high << 32}, armed {tick}"
+        await scenario.wait_tick(tick + 200)
+        late = await env.read(LATCH_VALID)
+        assert late == 0, f"LATCH_VALID {late:#x} after the end of epoch {tick}: a channel latched after it"
+        results[tick] = (valid, seen)
+    await FallingEdge(env.clk)
+    dut.lpa_epoch_arm.value = 0
+    return results
+
+
+def check_held_latches(scenario, results, silent_plans=()):
+    """Latches against the model for every plan, except that the channels of silent_plans never latch."""
+    problems = []
+    for plan in scenario.plans:
+        ticks = list(results)
+        model = {} if plan in silent_plans else plan.model().run(scenario.streams[plan.stream], ticks).latches
+        for tick, (valid, seen) in results.items():
+            if tick in model:
+                if plan.channel not in seen:
+                    problems.append(f"channel {plan.channel}: no latch at tick {tick}")
+                elif seen[plan.channel] != model[tick]:
+                    problems.append(f"channel {plan.channel} tick {tick}: latch {seen[plan.channel]}, "
+                                    f"model {model[tick]}")
+            elif valid >> plan.channel & 1:
+                problems.append(f"channel {plan.channel}: latch valid at tick {tick} without a sample")
+    check_problems(scenario.env, problems, "latch mismatches")
+
+
+def one_stream_plans(scenario, rng, channels_a, channels_b, rate_b):
+    """Test-code channels on stream A at 20.46 Msps and on stream B; returns the signals per stream."""
+    signals = {0: [], 1: []}
+    for channels, stream, rate in ((channels_a, 0, trksig.RATE_20M), (channels_b, 1, rate_b)):
+        for channel in channels:
+            start_tick = 600 + int(rng.integers(0, 200))
+            plan, signal = short_plan(channel, stream, rate, rng, start_tick, steps=rng.uniform(0.3, 0.8))
+            scenario.plans.append(plan)
+            signals[stream].append(signal)
+    return signals
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def epochs_stream_b_empty(dut):
+    """Stream B delivers no sample at all, as when it is disabled or at RATE 3: an epoch ends for every
+    tick armed 300 ticks apart, the stream-A channels latch as the model does and the channel set to
+    stream B, which never starts, does not."""
+    env, rng, scenario = await open_scenario(dut, "epochs_b_empty", 23, 0, 6_000)
+    signals = one_stream_plans(scenario, rng, (0, 4, 13), (5,), trksig.RATE_20M)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.wait_tick(2_500)
+    assert await env.read(RUNNING) == 1 << 0 | 1 << 4 | 1 << 13, "channels running other than those on A"
+    results = await held_epochs(scenario, 3_009, 8, [p.channel for p in scenario.plans])
+    await scenario.finish()
+    _, _, epochs = env.events()
+    assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
+    check_held_latches(scenario, results, silent_plans=scenario.plans[3:])
+    scenario.check_dumps(plans=scenario.plans[:3], minimum=2)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def epochs_stream_b_stops(dut):
+    """Stream B at 4.092 Msps stops delivering while two channels run on it: epochs before the stop
+    latch on both streams, and after it every armed tick still ends, with only the A channels latched."""
+    env, rng, scenario = await open_scenario(dut, "epochs_b_stops", 24, 0, 6_000)
+    signals = one_stream_plans(scenario, rng, (0, 4), (5, 18), trksig.RATE_4M)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], trksig.RATE_4M, rng)
+    stream_b = scenario.streams[1]
+    kept = stream_b.tick < 3_700
+    scenario.streams[1] = trksig.StreamSamples(tick=stream_b.tick[kept], i=stream_b.i[kept], q=stream_b.q[kept],
+                                               gap=stream_b.gap[kept])
+    await scenario.program_and_start()
+    scenario.play()
+    await scenario.wait_tick(2_500)
+    assert await env.read(RUNNING) == 1 << 0 | 1 << 4 | 1 << 5 | 1 << 18
+    results = await held_epochs(scenario, 3_009, 8, [p.channel for p in scenario.plans])
+    assert await env.read(RUNNING) == 1 << 0 | 1 << 4 | 1 << 5 | 1 << 18, "channels left RUN"
+    await scenario.finish()
+    _, _, epochs = env.events()
+    assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
+    latched_b = [tick for tick, (valid, _) in results.items() if valid >> 5 & 1]
+    assert latched_b == [3_009, 3_309, 3_609], f"channel 5 latched at {latched_b}"
+    check_held_latches(scenario, results)
+    scenario.check_dumps(minimum=2)
+
+
+@cocotb.test()
+@watchdog(60_000)
+async def epochs_stream_b_late(dut):
+    """Stream B delivers each sample 120 ticks after its entry, past the silent bound, so it is silent at
+    every epoch: the epochs end on stream A alone, and the B channels, which do take the sample of each
+    epoch tick later, never latch. Their dumps still equal the model."""
+    env, rng, scenario = await open_scenario(dut, "epochs_b_late", 25, 0, 6_000)
+    signals = one_stream_plans(scenario, rng, (0, 4), (5, 18), trksig.RATE_20M)
+    scenario.add_stream(0, signals[0], trksig.RATE_20M, rng)
+    scenario.add_stream(1, signals[1], trksig.RATE_20M, rng)
+    await scenario.program_and_start()
+    scenario.play(delays=(0, 3 * 120))
+    await scenario.wait_tick(2_500)
+    assert await env.read(RUNNING) == 1 << 0 | 1 << 4 | 1 << 5 | 1 << 18
+    results = await held_epochs(scenario, 3_009, 8, [p.channel for p in scenario.plans])
+    await scenario.finish()
+    _, _, epochs = env.events()
+    assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
+    check_held_latches(scenario, results, silent_plans=scenario.plans[2:])
+    scenario.check_dumps(minimum=2)
 
 
 @cocotb.test()

@@ -94,7 +94,8 @@ class TrkEnv:
         return data
 
     # stream player
-    def play(self, first_tick, last_tick, stream_a=None, rate_a=None, stream_b=None, rate_b=None, jitter=True):
+    def play(self, first_tick, last_tick, stream_a=None, rate_a=None, stream_b=None, rate_b=None, jitter=True,
+             delays=(0, 0)):
         """Write a player file and start it; returns the core cycle offsets of the samples."""
         self.files += 1
         path = self.build_dir / f"streams{self.files}.txt"
@@ -102,7 +103,7 @@ class TrkEnv:
         if jitter:
             import numpy as np
             rng = np.random.default_rng(self.seed * 1000 + self.files)
-        placed = write_player_file(path, first_tick, last_tick, stream_a, rate_a, stream_b, rate_b, rng)
+        placed = write_player_file(path, first_tick, last_tick, stream_a, rate_a, stream_b, rate_b, rng, delays)
         player = self.dut.player
         player.path.value = int.from_bytes(str(path.resolve()).encode(), "big")
         current = player.load.value

@@ -23,19 +23,22 @@ def _field(valid, gap, tick, i, q):
 
 
 def write_player_file(path, first_tick, last_tick, stream_a=None, rate_a=None, stream_b=None, rate_b=None,
-                      rng=None):
-    """Write the player file and return the core cycle of each sample, per stream."""
+                      rng=None, delays=(0, 0)):
+    """Write the player file and return the core cycle of each sample, per stream.
+
+    delays holds extra core cycles per stream between an entry and its output sample.
+    """
     ticks, cycles = entry_cycles(first_tick, last_tick, rng)
     events = {}
     for tick, cycle in zip(ticks.tolist(), cycles.tolist()):
         events[cycle] = [0, 0, tick]
     placed = []
-    for slot, (stream, rate) in enumerate(((stream_a, rate_a), (stream_b, rate_b))):
+    for slot, (stream, rate, delay) in enumerate(((stream_a, rate_a, delays[0]), (stream_b, rate_b, delays[1]))):
         if stream is None:
             placed.append(None)
             continue
         index = stream.tick - first_tick
-        at = cycles[index] + OUTPUT_LATENCY[rate]
+        at = cycles[index] + OUTPUT_LATENCY[rate] + delay
         for cycle, tick, i, q, gap in zip(at.tolist(), stream.tick.tolist(), stream.i.tolist(), stream.q.tolist(),
                                           stream.gap.tolist()):
             entry = events.get(cycle)
