@@ -130,7 +130,8 @@ For each stream X (``a``, ``b``), at the stream's rate, no back-pressure:
      - The stream's current rate and band settings
    * - ``fe_tick``
      - 48
-     - Tick of the newest FIFO entry taken by the core side
+     - Tick of the newest FIFO entry taken by the core side, to ``mgn_lpa``
+       (hand-off targets) and ``mgn_trk`` (silent streams at an epoch)
 
 Events to ``mgn_ctl``: ``fe_evt_gap_a``, ``fe_evt_gap_b``,
 ``fe_evt_ovf``, ``fe_evt_hist``. Each cycle in which one is high counts as
@@ -605,8 +606,9 @@ Time base. ``mgn_lpa`` keeps the next measurement epoch on
 ``lpa_epoch_tick`` (48) with ``lpa_epoch_arm`` high. Every running
 channel latches its code phase and carrier phase after it has taken the
 sample of its stream whose tick equals ``lpa_epoch_tick``, and
-``mgn_trk`` pulses ``trk_epoch_done`` once both streams have passed that
-tick. Epoch ticks are 9 modulo 10, so every stream rate has a sample on
+``mgn_trk`` pulses ``trk_epoch_done`` once each stream has passed that
+tick or has stayed silent until ``fe_tick`` is a fixed number of ticks past
+it (:doc:`trk`, Measurement epochs). Epoch ticks are 9 modulo 10, so every stream rate has a sample on
 them. The latched phases are read in the tracking window.
 
 Confirmation
