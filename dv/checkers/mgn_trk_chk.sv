@@ -38,7 +38,14 @@ module mgn_trk_chk (
     input logic [ 3:0] refuse_reason,
     input logic        start_go,
     input logic [ 4:0] start_ch,
-    input logic [47:0] chan_state
+    input logic [47:0] chan_state,
+    input logic        lpa_epoch_arm,
+    input logic [47:0] lpa_epoch_tick,
+    input logic        fe_a_out_valid,
+    input logic [47:0] fe_a_out_tick,
+    input logic        fe_b_out_valid,
+    input logic [47:0] fe_b_out_tick,
+    input logic [47:0] fe_tick
 );
 
   default clocking @(posedge clk_core);
@@ -155,6 +162,50 @@ module mgn_trk_chk (
   epoch_done_pulse :
   assert property (trk_epoch_done |=> !trk_epoch_done)
   else $error("mgn_trk: epoch completion longer than one cycle");
+
+  // epoch end: each stream has delivered a sample at or after the armed tick,
+  // or the entry tick is 64 ticks past it and the stream counts as silent
+  localparam logic [47:0] EPOCH_SILENT_TICKS = 48'd64;
+
+  function automatic logic at_or_after(input logic [47:0] tick_a, input logic [47:0] tick_b);
+    logic [47:0] difference;
+    difference = tick_a - tick_b;
+    return !difference[47];
+  endfunction
+
+  logic        epoch_known_q;
+  logic [47:0] epoch_tick_q;
+  logic        epoch_seen_a_q;
+  logic        epoch_seen_b_q;
+
+  wire         epoch_fresh = lpa_epoch_arm && (!epoch_known_q || lpa_epoch_tick != epoch_tick_q);
+  wire         epoch_late = at_or_after(fe_tick, epoch_tick_q + EPOCH_SILENT_TICKS);
+
+  always_ff @(posedge clk_core or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      epoch_known_q  <= 1'b0;
+      epoch_tick_q   <= '0;
+      epoch_seen_a_q <= 1'b0;
+      epoch_seen_b_q <= 1'b0;
+    end else begin
+      if (epoch_fresh) begin
+        epoch_known_q  <= 1'b1;
+        epoch_tick_q   <= lpa_epoch_tick;
+        epoch_seen_a_q <= 1'b0;
+        epoch_seen_b_q <= 1'b0;
+      end
+      if (lpa_epoch_arm && fe_a_out_valid && at_or_after(fe_a_out_tick, lpa_epoch_tick)) begin
+        epoch_seen_a_q <= 1'b1;
+      end
+      if (lpa_epoch_arm && fe_b_out_valid && at_or_after(fe_b_out_tick, lpa_epoch_tick)) begin
+        epoch_seen_b_q <= 1'b1;
+      end
+    end
+  end
+
+  epoch_end_waits_for_streams :
+  assert property (trk_epoch_done |-> (epoch_seen_a_q || epoch_late) && (epoch_seen_b_q || epoch_late))
+  else $error("mgn_trk: epoch %0d ended before a stream passed it or fell silent", epoch_tick_q);
 
 endmodule
 
@@ -351,6 +402,13 @@ bind mgn_trk mgn_trk_chk u_mgn_trk_chk (
     .start_go(start_go),
     .start_ch(start_ch),
     .chan_state(chan_state),
+    .lpa_epoch_arm(lpa_epoch_arm),
+    .lpa_epoch_tick(lpa_epoch_tick),
+    .fe_a_out_valid(fe_a_out_valid),
+    .fe_a_out_tick(fe_a_out_tick),
+    .fe_b_out_valid(fe_b_out_valid),
+    .fe_b_out_tick(fe_b_out_tick),
+    .fe_tick(fe_tick),
     .lane_slots({
       g_lane[7].u_lane.lane_slot_q,
       g_lane[6].u_lane.lane_slot_q,
