@@ -431,3 +431,16 @@ bind mgn_ctl mgn_ctl_progress_chk u_mgn_ctl_progress_chk (
     .m_axi_bvalid (m_axi_bvalid),
     .m_axi_bready (m_axi_bready)
 );
+
+// The grid's dump FIFO drains on an abort, so the word that the writer could not take yet is
+// withdrawn in the cycle after ctl_job_abort. We allow that on the writer's word FIFO in the
+// abort cycle and in no other.
+module mgn_ctl_writer_chk (
+    input logic ctl_job_abort
+);
+
+  assign u_axi.u_word_fifo.u_fifo_sync_chk.in_withdraw = ctl_job_abort;
+
+endmodule
+
+bind mgn_ctl mgn_ctl_writer_chk u_mgn_ctl_writer_chk (.ctl_job_abort(ctl_job_abort));

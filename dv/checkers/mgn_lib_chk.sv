@@ -20,8 +20,15 @@ module mgn_fifo_sync_chk #(
   logic push;
   logic pop;
 
+  // Withdrawal allowed in this cycle. Only the checker of a block whose producer may drop a word
+  // drives this net, by a hierarchical assignment (mgn_ctl_writer_chk). It floats on every other
+  // FIFO, where the producer must hold its word until it is taken.
+  wire  in_withdraw;
+  logic withdraw_ok;
+
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
+  assign withdraw_ok = (in_withdraw === 1'b1);
 
   default clocking @(posedge clk);
   endclocking
@@ -50,7 +57,7 @@ module mgn_fifo_sync_chk #(
   else $error("mgn_fifo_sync: output changed before it was taken");
 
   in_stable :
-  assert property (in_valid && !in_ready |=> in_valid && $stable(in_data))
+  assert property (in_valid && !in_ready |=> in_valid && $stable(in_data) || !in_valid && $past(withdraw_ok))
   else $error("mgn_fifo_sync: producer dropped or changed a word before it was taken");
 
 endmodule
