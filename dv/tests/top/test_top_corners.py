@@ -2,9 +2,11 @@
 import os
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 import top_jobs
 from mgn_model import firmware as model_fw
+from mgn_model import job as model_job
 from test_top_jobs import JobBench, job, satellite, seed
 from top_env import TopEnv
 from top_fw import (IRQ_AXI_ERR, IRQ_REPORT, ST_ABORTED, ST_LAPPED, ST_NODATA, ST_OK, Descriptor,
@@ -109,6 +111,62 @@ async def abort_mid_fft(tb):
     await bench.run(job(log2n=8, detector=model_fw.DET_PCND, nrot=4, rot_first=-2, passes=2, dump=True,
                         det_scale=model_fw.det_scale(ref_exp=2)), offset=5000)
 
+
+async def dump_addresses_taken(env, tb, count, timeout_cycles=2000):
+    """The addresses of the next count AW handshakes."""
+    await env.wait_signal(tb.m_axi_awvalid, 1, timeout_cycles=400000)
+    taken = []
+    for _ in range(timeout_cycles):
+        await RisingEdge(env.clk)
+        if int(tb.m_axi_awvalid.value) and int(tb.m_axi_awready.value):
+            taken.append(int(tb.m_axi_awaddr.value))
+            if len(taken) == count:
+                return taken
+    raise AssertionError(f"{len(taken)} of {count} write addresses taken in {timeout_cycles} cycles")
+
+
+@cocotb.test()
+async def abort_in_stalled_dump(tb):
+    """An abort while the grid dump waits on a stalled W channel with the writer's word FIFO full: the
+    words written are a prefix of the model's dump, the report says ABORTED, and the next job is bit-exact."""
+    bench = JobBench(tb)
+    await bench.capture([satellite(cn0=50.0, doppler=600.0)], samples=24000, rng_seed=seed() + 16)
+    env, fw = bench.env, bench.fw
+
+    aborted = job(log2n=8, detector=model_fw.DET_PCND, nrot=4, rot_first=-2, passes=2, dump=True, tag=0x75,
+                  det_scale=model_fw.det_scale(ref_exp=2))
+    offset = 1000
+    desc = bench.place(aborted, offset)
+    expected = model_job.run(desc, bench.codes_i[offset:], bench.codes_q[offset:]).dump
+    dump_addr = model_fw.unpack(desc, "dump_addr")
+    env.mem.w_channel.pause = True
+    result = await fw.push(desc)
+
+    # The writer plans a burst for every 16 words, so its second address comes with 32 words held, which
+    # fills its word FIFO behind the stalled W channel while the grid offers the next word.
+    taken = await dump_addresses_taken(env, tb, 2)
+    assert taken == [dump_addr, dump_addr + 128], f"write addresses {[hex(a) for a in taken]}"
+    await env.cycles(4)
+    await fw.write("ABORT", result.seq)
+    await env.cycles(50)
+    env.mem.w_channel.pause = False
+
+    (report,) = await fw.wait_reports(1, timeout_cycles=200000)
+    await fw.consume(1)
+    assert report.seq == result.seq and report.tag == 0x75
+    assert report.status == ST_ABORTED, f"status {report.status}, expected ABORTED"
+    assert report.words[1:] == [0] * 31, "an aborted job's report words 1 to 31 must be zero"
+    written = sorted({address for address, _ in env.mem.beats
+                      if dump_addr <= address < dump_addr + 8 * len(expected)})
+    count = len(written)
+    assert written == [dump_addr + 8 * k for k in range(count)], "the aborted dump is not a prefix"
+    assert count == 32, f"aborted dump wrote {count} words, the writer held 32"
+    words = env.mem.qwords(dump_addr, count)
+    mismatches = [k for k in range(count) if words[k] != int(expected[k]) & (2**64 - 1)]
+    assert not mismatches, f"{len(mismatches)} of {count} dump words differ, first at {mismatches[0]}"
+
+    await bench.run(job(log2n=8, detector=model_fw.DET_PCND, nrot=4, rot_first=-2, passes=2, dump=True, tag=0x76,
+                        det_scale=model_fw.det_scale(ref_exp=2)), offset=3000)
 
 @cocotb.test()
 async def abort_flush_and_late_abort(tb):
