@@ -179,6 +179,9 @@ module mgn_trk_lane_chk (
     input logic [ 1:0] ev_slot_corr,
     input logic        seek_busy,
     input logic [ 1:0] seek_slot,
+    input logic [ 2:0] seek_mem_state,
+    input logic        seek_done,
+    input logic [ 1:0] seek_done_slot,
     input logic [31:0] code_freq_0,
     input logic [31:0] code_freq_1,
     input logic [31:0] code_freq_2,
@@ -202,7 +205,10 @@ module mgn_trk_lane_chk (
 );
 
   localparam logic [1:0] RUN = 2'd3;
+  localparam logic [1:0] SEEK = 2'd1;
   localparam logic [1:0] IDLE = 2'd0;
+  // MEM_DRAIN of mgn_cgen_seek
+  localparam logic [2:0] MEM_DRAIN = 3'd4;
 
   default clocking @(posedge clk);
   endclocking
@@ -233,10 +239,19 @@ module mgn_trk_lane_chk (
   assert property (ev_dump |-> !pend[ev_slot_corr])
   else $error("mgn_trk_lane: dump closed while the previous one was still pending");
 
-  // the seek engine only ever works for a channel that waits for it
+  // The seek engine works only for a channel that waits for it. A seek cancelled while memory
+  // fetches are out keeps the engine busy until they are back, and its channel may be idle by then.
   seek_for_seeking_channel :
-  assert property (seek_busy |-> state[seek_slot*2+:2] == 2'd1)
+  assert property (seek_busy && seek_mem_state != MEM_DRAIN |-> state[seek_slot*2+:2] == SEEK)
   else $error("mgn_trk_lane: seek engine busy for slot %0d, which is not seeking", seek_slot);
+
+  seek_loads_seeking_channel :
+  assert property (seek_done |-> state[seek_done_slot*2+:2] == SEEK)
+  else $error("mgn_trk_lane: seek engine loaded slot %0d, which is not seeking", seek_done_slot);
+
+  drain_loads_nothing :
+  assert property (seek_mem_state == MEM_DRAIN |-> !seek_done)
+  else $error("mgn_trk_lane: seek engine loaded slot %0d while draining", seek_done_slot);
 
   // a jump is pending or under way only while its channel runs
   jump_only_in_run :
@@ -384,6 +399,9 @@ bind mgn_trk_lane mgn_trk_lane_chk u_mgn_trk_lane_chk (
     .ev_slot_corr (u_corr.corr_slot_s4),
     .seek_busy    (u_cgen.seek_busy),
     .seek_slot    (u_cgen.seek_slot_q),
+    .seek_mem_state(u_cgen.u_seek.mem_state_q),
+    .seek_done    (cgen_done),
+    .seek_done_slot(cgen_done_slot),
     .code_freq_0  (u_page.code_freq_q[0]),
     .code_freq_1  (u_page.code_freq_q[1]),
     .code_freq_2  (u_page.code_freq_q[2]),
