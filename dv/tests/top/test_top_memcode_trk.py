@@ -10,6 +10,7 @@ import top_fe
 from mgn_model import boc, lpa, trk, trksig
 from mgn_model import firmware as model_fw
 from mgn_model import job as model_job
+from mgn_model.tickorder import diff
 from mgn_watchdog import watchdog
 from test_top_jobs import DUMP_BASE, check_report, compare_dump, seed
 from test_top_trk import loop_coefficients, start_on
@@ -231,6 +232,62 @@ async def all_channels_in_memory_mode(tb):
     top_memcode.check_waits(waits)
     assert waits[1] > 0, "MEM_WAIT shows no lane channel read with 24 channels running"
 
+
+@cocotb.test()
+@watchdog(600_000)
+async def memory_starts_missed_while_seeking(tb):
+    """18 memory-code channels with memory overlays started one after another for one tick 800 ticks
+    ahead, more than their seeks serve in time: a channel whose start tick passes while it still seeks ends
+    IDLE with MISSED. The others run, the missed ones are started again with time for the seek, and every
+    channel's dumps equal the model."""
+    top = TrackingTop(tb)
+    await top.start(rate_b=trksig.RATE_20M)
+    rng = np.random.default_rng(seed() * 7 + 61)
+    codes = top_memcode.CodeSet(base=0x0040)
+    channels = list(range(18))
+    await top.lpa_write("OVERRIDE", sum(1 << c for c in channels))
+    chosen = []
+    for channel in channels:
+        length = (97, 129, 161)[channel % 3]
+        chosen.append(memory_channel(codes, channel, 0, length, 0.2 + 0.01 * (channel % 5), top.rates[0], rng,
+                                     overlay_len=boc.E1C_OVERLAY, cn0=58.0))
+    await top_memcode.load_memory(top.env, codes.image)
+    samples = 14_000
+    await top.play([signal for _, signal in chosen], [], samples, rng)
+
+    async def start_at(watched, signal, local_tick):
+        watched.config.start_period = start_period(watched, signal, top, local_tick)
+        await start_on(top, watched, signal, local_tick)
+
+    target = diff(top.now_tick(), top.t0) + 800
+    for watched, signal in chosen:
+        await start_at(watched, signal, target)
+        # the OVERRIDE write and the start each bump the generation
+        watched.gen = 2
+    await top.wait_tick(top.t0 + target + 300)
+    missed = []
+    for watched, signal in chosen:
+        status = await top.trk_read(PAGE * watched.channel + TRK_REG["STATUS"])
+        if status & 3 == 0:
+            assert status >> 9 & 1, f"channel {watched.channel} idle without MISSED, STATUS {status:#x}"
+            missed.append((watched, signal))
+        else:
+            assert status & 3 == 3, f"channel {watched.channel} STATUS {status:#x} after its start tick"
+    top.env.log.info("%d of %d channels missed their start", len(missed), len(chosen))
+    assert missed, "every seek finished in time, so no start was missed"
+
+    restart = diff(top.now_tick(), top.t0) + 1500
+    for watched, signal in missed:
+        await start_at(watched, signal, restart)
+        watched.gen = 3
+    await top.follow(channels, top.t0 + samples - 1500, loops=False)
+
+    problems = []
+    for watched, _ in chosen:
+        if len(watched.dumps) < 2:
+            problems.append(f"channel {watched.channel}: only {len(watched.dumps)} dumps read")
+        problems += top.compare_dumps(watched, top.model_run(watched).dumps)
+    top.check_problems(problems)
 
 def refusal_cases():
     """(name, generator fields, CODE_FREQ) at each channel limit and one step past it."""

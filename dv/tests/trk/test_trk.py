@@ -7,10 +7,11 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, with_timeo
 from mgn_model import boc, cgen, codes, trk, trksig
 from mgn_watchdog import watchdog
 from trk_env import CLOCK_PS, TrkEnv
-from trk_plan import (CMD, CMD_DIR, CMD_TICK_HI, CMD_TICK_LO, DUMP_READY, EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE,
-                      IRQ_STATUS, LATCH_CARR, LATCH_CHIP, LATCH_CODE, LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID,
-                      OP_JUMP, OP_START, OP_STOP, RATE_HZ, RUNNING, Plan, code_rate_word, command, compare_dumps,
-                      nh_bits, program, read_dump, reg, short_fields, short_signal, standard_fields, start)
+from trk_plan import (CMD, CMD_CARR_PHASE, CMD_CHIP, CMD_CODE_PHASE, CMD_DIR, CMD_TICK_HI, CMD_TICK_LO, DUMP_READY,
+                      EPOCH_TICK_HI, EPOCH_TICK_LO, IRQ_ENABLE, IRQ_STATUS, LATCH_CARR, LATCH_CHIP, LATCH_CODE,
+                      LATCH_CYCLES, LATCH_PERIOD, LATCH_VALID, OP_JUMP, OP_START, OP_STOP, RATE_HZ, RUNNING, Plan,
+                      code_rate_word, command, compare_dumps, nh_bits, program, read_dump, reg, short_fields,
+                      short_signal, standard_fields, start)
 
 RATES = (trksig.RATE_20M, trksig.RATE_4M, trksig.RATE_2M)
 DRAIN = 200
@@ -1202,6 +1203,61 @@ async def memory_refusals(dut):
     await command(env, channel, OP_START, far)
     await env.cycles(4)
     assert await refuse_of(env, channel) == (REFUSE_MEM_OVL, count + 1), "OVL_MEM in mode 0 not refused"
+
+
+async def start_near(env, scenario, plan, ahead):
+    """START for the tick that the stream reaches about ahead ticks after the command lands."""
+    s = plan.start
+    await env.write(CMD_TICK_HI, 0)
+    await env.write(CMD_CHIP, s.chip)
+    await env.write(CMD_CODE_PHASE, s.code_phase)
+    before = env.now()
+    await env.write(CMD_CARR_PHASE, s.carr_phase)
+    write_cycles = env.now() - before
+    landing = env.now() + 2 * write_cycles
+    tick = scenario.first_tick + (landing - scenario.base - 12) // 3 + ahead
+    await env.write(CMD_TICK_LO, tick)
+    await env.write(CMD, plan.channel | OP_START << 8)
+    return tick
+
+
+@cocotb.test()
+@watchdog(80_000)
+async def memory_seek_missed(dut):
+    """Memory codes with memory overlays on the three channels of lane 0, started two ticks ahead, miss the
+    start while their seek still fetches: each ends IDLE with MISSED, and started again with time for the
+    seek gives dumps equal to the model."""
+    env, rng, scenario = await open_scenario(dut, "memory_seek_missed", 19, 0, 16_000)
+    restart_tick = 6_000
+    signals = []
+    for channel in (0, 1, 2):
+        base = 0x200 * (channel + 1)
+        plan, signal, words = memory_plan(channel, rng, restart_tick + 100 * channel, bool(channel & 1), base=base,
+                                          overlay_base=base + 0x100)
+        await load_memory(env, words)
+        scenario.plans.append(plan)
+        signals.append(signal)
+    scenario.add_stream(0, signals, trksig.RATE_20M, rng)
+    scenario.add_stream(1, [], trksig.RATE_4M, rng)
+    for plan in scenario.plans:
+        await program(env, plan)
+    scenario.play()
+    await scenario.wait_tick(2_000)
+
+    for plan in scenario.plans:
+        await start_near(env, scenario, plan, 2)
+    await env.cycles(100)
+    for plan in scenario.plans:
+        status = await env.read(reg(plan.channel, "STATUS"))
+        assert status & 3 == 0 and status >> 9 & 1, f"channel {plan.channel} STATUS {status:#x} after a missed start"
+    assert not any(env.dumps_of(plan.channel) for plan in scenario.plans), "a missed channel dumped"
+
+    # the second start moves the generation again
+    for plan in scenario.plans:
+        plan.gens = [(0, 2)]
+    await scenario.program_and_start()
+    await scenario.finish()
+    scenario.check_dumps(minimum=4)
 
 
 @cocotb.test()
