@@ -318,6 +318,8 @@ It checks the APB and AXI handshakes (stable request while waiting, no
 four bursts in flight, no burst across a 4 KiB boundary, no report burst
 while a dump burst waits for its response, job starts only with idle
 units, and that reports finish in sequence order, one per accepted push.
+Its ``mgn_ctl_writer_chk`` gives the writer's word FIFO checker the abort
+allowance of :doc:`verification` (Assertions).
 
 The unit testbench in ``dv/tests/ctl`` drives ``mgn_ctl`` alone. An APB
 master and a write-only AXI slave with random stalls on all three channels

@@ -244,7 +244,8 @@ The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
 and RAM wrapper instance in every bench. They assert that neither FIFO
 overflows or underflows, that the gray pointers change in one bit at a time,
 that a word offered on the output holds until it is taken, and that the
-producer holds its word until it is taken. On the RAM wrappers they assert
+producer holds its word until it is taken (with the one allowance given in
+:doc:`verification`, Assertions). On the RAM wrappers they assert
 that the array write enable and the read valid are never unknown while
 ``rst_n`` is high. Verilator takes ``$isunknown`` as 0, so these two only
 act in the event-driven simulator.

@@ -268,6 +268,14 @@ Corner cases (``test_top_corners``)
        the job ``ABORTED`` with words 1 to 31 zero; the next job is
        bit-exact. Long: the capture wraps during the job.
      - Abort while the snapshot wraps, COVER_R13
+   * - ``abort_in_stalled_dump``
+     - A PCND job with a grid dump runs with the W channel stalled. Once
+       the writer's second dump address is taken, its 32-word FIFO is
+       full and the grid offers the next word, and ``ABORT`` follows a few
+       cycles later. The report says ``ABORTED`` with words 1 to 31 zero,
+       exactly the 32 held words are written, at the first 32 addresses and
+       equal to the model's dump, and the next job is bit-exact.
+     - Abort in a stalled dump
    * - ``abort_flush_and_late_abort``
      - ``ABORT_FLUSH`` reports the running job and every queued one as
        ``ABORTED`` in order with their tags; an abort after a job ended
@@ -1346,6 +1354,14 @@ subcarrier from a wrong one.
        reads, seek fetches, APB), the last must show lane reads, and every
        dump and the job are bit-exact.
      - Arbiter bounds (B4)
+   * - ``memory_starts_missed_while_seeking``
+     - 18 memory-code channels with 25-bit memory overlays are programmed
+       and started one after another for one tick 800 ticks ahead. After
+       that tick every channel is either running or ``IDLE`` with
+       ``MISSED``, and at least one has missed. The missed ones are
+       started again 1,500 ticks ahead, and every channel's dumps equal
+       the model.
+     - Missed start during a memory seek
    * - ``channel_start_refusals``
      - Channel starts at each ``MEM_RANGE``, ``MEM_OVL`` and ``BOC_RATE``
        limit and one step past it (``BOC_K`` × ``CODE_FREQ`` 2^31 + 2^20
@@ -2092,6 +2108,38 @@ Its cover points are ``cover_four_in_flight``, ``cover_aw_stall``,
 ``cover_w_stall``, ``cover_report_written``, ``cover_dump_then_report``
 and ``cover_error_response``. They are counted in the Verilator coverage
 run.
+
+Two rules of the unit checkers would forbid what the design is specified to
+do, so each has one allowance and holds in every other case. Where the
+grid's dump meets the writer, an abort drains the grid's dump FIFO
+(:doc:`ctl`, Abort and snapshot errors), and the word that the writer could
+not take yet disappears. In a tracking lane, a seek cancelled while memory
+fetches are out keeps the seek engine busy until they are back
+(:doc:`cgen`, Memory codes), while its channel is already ``IDLE`` after a
+missed start or a stop.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Property
+     - Rule
+   * - ``mgn_fifo_sync_chk.in_stable``
+     - A word offered while the FIFO is not ready is offered again,
+       unchanged, in the next cycle. On the writer's word FIFO
+       (``u_axi.u_word_fifo`` of ``mgn_ctl``) it may instead be withdrawn
+       in the cycle after ``ctl_job_abort``. The checker's ``in_withdraw``
+       net carries the allowance. ``mgn_ctl_writer_chk`` drives it from
+       ``ctl_job_abort`` on that FIFO alone, and it floats on every other
+       FIFO.
+   * - ``mgn_trk_lane_chk.seek_for_seeking_channel``
+     - While the seek engine is busy, the channel it works for is in
+       ``SEEK``, except while the engine drains the fetches of a cancelled
+       seek (``MEM_DRAIN`` of ``mgn_cgen_seek``).
+   * - ``mgn_trk_lane_chk.seek_loads_seeking_channel``
+     - A finished seek loads only a channel in ``SEEK``.
+   * - ``mgn_trk_lane_chk.drain_loads_nothing``
+     - The engine finishes no seek while it drains.
 
 Coverage
 --------
