@@ -281,7 +281,8 @@ The checkers in ``dv/checkers/mgn_lib_chk.sv`` are bound to every FIFO
 and RAM wrapper instance in every bench. They assert that neither FIFO
 overflows or underflows, that the gray pointers change in one bit at a time,
 that a word offered on the output holds until it is taken, and that the
-producer holds its word until it is taken. On ``mgn_fifo_async`` they also
+producer holds its word until it is taken (with the one allowance given in
+:doc:`verification`, Assertions). On ``mgn_fifo_async`` they also
 check that ``rd_valid``, and ``rd_data`` while ``rd_valid`` is high,
 change only on ``rd_clk`` edges while ``rd_rst_n`` is high, and
 ``wr_ready`` only on ``wr_clk`` edges while the write side is out of
