@@ -69,22 +69,23 @@ Results
 
 Every unit was laid out at its full size on the release RTL (commit
 ``309b5ce``) by one call of ``make -j3 pnr PNR_CORES=2``. The units whose
-RTL changed for the BOC addition and the tick order (``mgn_trk``,
-``mgn_lpa``, ``mgn_fe``, ``mgn_snap``, ``mgn_ctl``, ``mgn_wipe`` and
-``mgn_cgen``, which now holds the code memory macro) were laid out again
-with ``make pnr-<unit>``, and their rows below come from those runs.
-``mgn_fe`` and ``mgn_snap`` ran at commit ``26f3636``. The closing work
-changed ``mgn_cgen``, ``mgn_wipe`` and ``mgn_trk`` (shared include
-functions, the one-chip seek), ``mgn_ctl`` and ``mgn_trk`` (the BOC rate
-margin) and ``mgn_lpa`` (the queue's ``JUMP`` carry and the segmented
-hand-off), so those five ran again: ``mgn_cgen`` and ``mgn_wipe`` at
-``e2d21bf``, whose netlists and figures came out identical to the
-earlier runs, ``mgn_trk`` and ``mgn_ctl`` at ``7f45ce8``, and ``mgn_lpa``
-at ``6b1ecc0``. None of their RTL changed after. The other
-five units (``mgn_fft``, ``mgn_gpc``, ``mgn_det``, ``mgn_pk`` and
-``mgn_icm``) keep their release rows: their logic did not change, and
-their sources changed only by new localparams in the shared include and
-the size guard of the SRAM cell wrappers, which no shipped size reaches.
+RTL changed after that were laid out again with ``make pnr-<unit>``, and
+their rows below come from their latest runs. The BOC addition and the tick
+order changed ``mgn_lpa``, ``mgn_wipe`` and ``mgn_cgen`` (which now holds
+the code memory macro), whose rows come from runs at ``e2d21bf``
+(``mgn_cgen``, ``mgn_wipe``) and ``6b1ecc0`` (``mgn_lpa``). The repairs of
+the queue start, the one-stream time base, the front-end reset crossing and
+the snapshot reader status changed ``mgn_ctl``, ``mgn_trk``, ``mgn_fe``
+(its asynchronous FIFO and the constraint on the FIFO's run flag) and
+``mgn_snap``. Those four were laid out at ``6c1f79d``, whose RTL and
+constraints are those of this tree (``mgn_fe`` ran at ``bd4f2ee``, whose
+front-end sources and constraints are identical). ``mgn_ctl`` and
+``mgn_snap`` also ran once before the FIFO change, at ``549ada9`` and
+``fe5fc78``, and gave the same figures. The other five units (``mgn_fft``,
+``mgn_gpc``, ``mgn_det``, ``mgn_pk`` and ``mgn_icm``) keep their release
+rows: their logic did not change, and their sources changed only by new
+localparams in the shared include and the size guard of the SRAM cell
+wrappers, which no shipped size reaches.
 The table is the summary as ``python3 pnr/summary.py build/pnr <units>
 --rst`` gives it. Slacks are in ns, the worst over all path groups of the
 corner (``clk_core``, ``clk_fe``, ``asynchronous`` for recovery and
@@ -106,12 +107,12 @@ cells of the routed netlist, without fill and tap cells.
      - Unrouted
      - Equivalence
    * - trk
-     - 597,505
-     - 8,099,353
+     - 595,711
+     - 8,108,978
      - 47 %
-     - +1.26
-     - +0.16
-     - +7.86
+     - +2.69
+     - +0.20
+     - +8.36
      - +0.16
      - 0
      - 0
@@ -161,35 +162,35 @@ cells of the routed netlist, without fill and tap cells.
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - fe
-     - 230,654
-     - 2,832,102
+     - 233,955
+     - 2,829,506
      - 45 %
-     - +8.20
-     - +0.23
-     - +10.61
-     - +0.19
+     - +7.67
+     - +0.26
+     - +7.95
+     - +0.18
      - 0
      - 0
-     - equivalent (mode replace, layout paired)
+     - equivalent (mode replace, x as don't-care, layout paired)
    * - snap
-     - 12,617 + 4 SRAM
-     - 3,947,791
+     - 12,965 + 4 SRAM
+     - 3,950,050
      - 25 %
-     - +6.80
-     - +0.25
-     - +9.98
-     - +0.20
+     - +6.47
+     - +0.35
+     - +9.89
+     - +0.18
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
    * - ctl
-     - 41,935 + 1 SRAM
-     - 801,671
+     - 41,865 + 1 SRAM
+     - 800,439
      - 48 %
-     - +5.37
-     - +0.15
-     - +6.96
-     - +0.15
+     - +6.30
+     - +0.16
+     - +7.36
+     - +0.17
      - 0
      - 0
      - equivalent (mode replace, x as don't-care, layout paired)
@@ -242,12 +243,18 @@ Every unit routes with no router violation and no unrouted net, meets
 setup and hold at both corners, and is proved equal to its RTL. The hold
 repair aims at 0.2 ns, and several units end below that aim while still
 positive. ``mgn_trk`` grew by the subcarrier per tap, the start checks
-and the code jump (409,000 to 598,000 cells), and its worst setup slack
-fell from +3.62 ns to +1.26 ns, the lowest of any unit. Its hold slack was
-+0.01 ns at the slow corner in the first BOC layout and is +0.16 ns now.
-``mgn_det``, ``mgn_ctl`` and ``mgn_wipe`` end at +0.15 and +0.16 ns at the
-slow corner, and most units between +0.10 and +0.18 ns at the fast
-corner.
+and the code jump (409,000 to 596,000 cells). Its worst setup slack,
++2.69 ns after the time-base repair (+1.26 ns in the layout before it, a
+different placement of much the same logic), is the lowest of any unit,
+with ``mgn_det`` next at +3.15 ns. ``mgn_det`` and ``mgn_ctl`` end at
++0.15 and +0.16 ns of hold at the slow corner, and most units between
++0.10 and +0.18 ns at the fast corner, ``mgn_wipe`` lowest at +0.10 ns.
+
+The four layouts of the repairs took 2 (``mgn_ctl``), 3 (``mgn_snap``),
+8 (``mgn_fe``) and 13 (``mgn_trk``) minutes of wall time, with
+``PNR_CORES=2`` and 4 for ``mgn_trk``, on a machine shared with
+simulations and synthesis (load average 4 to 8 on 8 cores). The
+equivalence check of ``mgn_trk`` proved it in both modes in the first call.
 
 The seven layouts of the BOC addition took 10, 8, 16 and 7 minutes of
 wall time (``make -j2 pnr-fe pnr-snap pnr-ctl pnr-wipe PNR_CORES=2``,
