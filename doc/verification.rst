@@ -198,6 +198,19 @@ acquisition chain.
        register are set, the next report waits for ``HELD_ACK`` and goes
        to the same entry, ``QUEUE_EMPTY`` follows the last report
      - COVER_R14, COVER_S6
+   * - ``one_entry_ring_holds_the_next_job``
+     - A one-entry ring and three ``CONFIG`` jobs pushed back to back, with
+       write responses delayed by up to 0, 3, 17 and 40 cycles. After each
+       report and ``RING_RD`` write, ``QUEUE_STATUS`` shows one job less
+       and ``SEQ_VALID`` clear, and the late report lands in the right
+       entry
+     - Queue start against a full ring
+   * - ``held_report_holds_the_next_job``
+     - Rings of 1, 2 and 4 entries, job 0's report answered ``SLVERR`` and
+       job 1 pushed before the responses return. Once the report is held,
+       job 1 stays queued (``COUNT`` 1, ``SEQ_VALID`` clear) until
+       ``HELD_ACK``, then its report goes to entry 0
+     - Queue start against a held report
    * - ``back_pressure_on_reports``
      - 12 reports under random stalls on AW, W and B (70 % busy) arrive in
        order and intact
@@ -363,6 +376,17 @@ starts at the new session's first sample. The snapshot threshold is
        for the new session's first sample and is bit-exact, instead of
        ending with the old session's gap status.
      - Snapshot re-arm
+   * - ``reader1_waits_after_rearm_in_gap``
+     - A reader 1 window ends with the no-data error with samples left,
+       capture is armed again inside a gap and a 24-sample window of the
+       coming session is requested. ``RD1_STATUS`` shows ``BUSY``,
+       ``WAIT`` and ``REMAIN`` 24 while it waits, and the window then
+       delivers the model's 24 samples without an error
+     - Reader status
+   * - ``reader1_waits_for_first_session``
+     - The same for a window requested after the first arming, before any
+       sample
+     - Reader status
 
 Error responses (``test_top_errors``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -979,6 +1003,16 @@ dump of C/A.
        which it does not latch. Every latch read equals the model's
        integral of the words.
      - ``LATCH_VALID``
+   * - ``epochs_with_stream_b_disabled``
+     - Stream A at 20.46 Msps with one channel under ``OVERRIDE``, stream B
+       with ``B_CTRL.ENABLE`` clear, epochs every 300 ticks. Each epoch
+       raises ``EPOCH_COUNT`` by one, moves ``EPOCH_LAST`` by 300 ticks
+       and sets the ``EPOCH`` status, only the channel on stream A shows in
+       ``LATCH_VALID``, and its latches equal the model's
+     - Time base with one stream
+   * - ``epochs_with_stream_b_without_samples``
+     - The same with stream B enabled and ``fe_b_valid`` held low
+     - Time base with one stream
    * - ``queue_overflow_under_hold``
      - One channel with closed loops. ``HOLD`` is set with the queue empty,
        40 dumps arrive, and ``HOLD`` is cleared, so the last 8 are dropped.
