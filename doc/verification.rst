@@ -3148,7 +3148,7 @@ its point lies within a quarter chip of that phase and its carrier within
 
    * - Run
      - Outcome
-   * - Seed 3 at commit ``6b1ecc0`` (the RTL of this tree)
+   * - Seed 3 at commit ``6b1ecc0`` (the RTL before the repairs)
      - Fails its bin check. All 18 reports and grid dumps equal the
        model's. The strongest job is the second half-code job of the
        −500 Hz bin (PSNR 11.87 dB, point 12,493, the signal at 12,492.99),
