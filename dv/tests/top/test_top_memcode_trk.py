@@ -130,6 +130,16 @@ async def memory_overlays_across_the_wrap(tb):
         assert len(signs) == 1, f"channel {w.channel}: prompt changes sign with the overlay wiped"
 
 
+def check_chosen_dumps(top, chosen):
+    """At least two dumps of every chosen channel, all equal to the model."""
+    problems = []
+    for watched, _ in chosen:
+        if len(watched.dumps) < 2:
+            problems.append(f"channel {watched.channel}: only {len(watched.dumps)} dumps read")
+        problems += top.compare_dumps(watched, top.model_run(watched).dumps)
+    top.check_problems(problems)
+
+
 async def memory_traffic(tb, channels, loads, dump_ms):
     """Memory-mode channels started on one tick while a memory-code job runs on stream A and APB loads
     and reads words no generator uses. Dumps, report and grid dump equal the model, and every word read
@@ -201,12 +211,7 @@ async def memory_traffic(tb, channels, loads, dump_ms):
     check_report(report, expected_job, desc, result.seq)
     compare_dump(top.env.mem.qwords(DUMP_BASE, len(expected_job.dump)), expected_job.dump, desc)
 
-    problems = []
-    for watched, _ in chosen:
-        if len(watched.dumps) < 2:
-            problems.append(f"channel {watched.channel}: only {len(watched.dumps)} dumps read")
-        problems += top.compare_dumps(watched, top.model_run(watched).dumps)
-    top.check_problems(problems)
+    check_chosen_dumps(top, chosen)
     waits = await top_memcode.read_waits(top.env)
     top.env.log.info("MEM_WAIT: %s; longest MEM_DATA answer %d wait states", dict(zip(top_memcode.WAIT_FIELDS, waits)),
                      max(apb_waits))
@@ -282,12 +287,7 @@ async def memory_starts_missed_while_seeking(tb):
         watched.gen = 3
     await top.follow(channels, top.t0 + samples - 1500, loops=False)
 
-    problems = []
-    for watched, _ in chosen:
-        if len(watched.dumps) < 2:
-            problems.append(f"channel {watched.channel}: only {len(watched.dumps)} dumps read")
-        problems += top.compare_dumps(watched, top.model_run(watched).dumps)
-    top.check_problems(problems)
+    check_chosen_dumps(top, chosen)
 
 def refusal_cases():
     """(name, generator fields, CODE_FREQ) at each channel limit and one step past it."""

@@ -159,11 +159,14 @@ class Scenario:
         dut.lpa_epoch_arm.value = 0
         return valid, seen
 
-    def check_latches(self, plans=None):
+    def check_latches(self, plans=None, latches=None, silent_plans=()):
+        """Latches against the model for every plan, except that the channels of silent_plans never latch."""
+        latches = self.latches if latches is None else latches
         problems = []
         for plan in plans or self.plans:
-            model = plan.model().run(self.streams[plan.stream], list(self.latches)).latches
-            for tick, (valid, seen) in self.latches.items():
+            model = {} if plan in silent_plans else plan.model().run(self.streams[plan.stream],
+                                                                     list(latches)).latches
+            for tick, (valid, seen) in latches.items():
                 if tick in model:
                     if plan.channel not in seen:
                         problems.append(f"channel {plan.channel}: no latch at tick {tick}")
@@ -732,24 +735,6 @@ async def held_epochs(scenario, first_tick, count, channels):
     return results
 
 
-def check_held_latches(scenario, results, silent_plans=()):
-    """Latches against the model for every plan, except that the channels of silent_plans never latch."""
-    problems = []
-    for plan in scenario.plans:
-        ticks = list(results)
-        model = {} if plan in silent_plans else plan.model().run(scenario.streams[plan.stream], ticks).latches
-        for tick, (valid, seen) in results.items():
-            if tick in model:
-                if plan.channel not in seen:
-                    problems.append(f"channel {plan.channel}: no latch at tick {tick}")
-                elif seen[plan.channel] != model[tick]:
-                    problems.append(f"channel {plan.channel} tick {tick}: latch {seen[plan.channel]}, "
-                                    f"model {model[tick]}")
-            elif valid >> plan.channel & 1:
-                problems.append(f"channel {plan.channel}: latch valid at tick {tick} without a sample")
-    check_problems(scenario.env, problems, "latch mismatches")
-
-
 def one_stream_plans(scenario, rng, channels_a, channels_b, rate_b):
     """Test-code channels on stream A at 20.46 Msps and on stream B; returns the signals per stream."""
     signals = {0: [], 1: []}
@@ -779,7 +764,7 @@ async def epochs_stream_b_empty(dut):
     await scenario.finish()
     _, _, epochs = env.events()
     assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
-    check_held_latches(scenario, results, silent_plans=scenario.plans[3:])
+    scenario.check_latches(latches=results, silent_plans=scenario.plans[3:])
     scenario.check_dumps(plans=scenario.plans[:3], minimum=2)
 
 
@@ -807,7 +792,7 @@ async def epochs_stream_b_stops(dut):
     assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
     latched_b = [tick for tick, (valid, _) in results.items() if valid >> 5 & 1]
     assert latched_b == [3_009, 3_309, 3_609], f"channel 5 latched at {latched_b}"
-    check_held_latches(scenario, results)
+    scenario.check_latches(latches=results)
     scenario.check_dumps(minimum=2)
 
 
@@ -829,7 +814,7 @@ async def epochs_stream_b_late(dut):
     await scenario.finish()
     _, _, epochs = env.events()
     assert len(epochs) == len(results), f"{len(epochs)} epoch ends for {len(results)} armed ticks"
-    check_held_latches(scenario, results, silent_plans=scenario.plans[2:])
+    scenario.check_latches(latches=results, silent_plans=scenario.plans[2:])
     scenario.check_dumps(minimum=2)
 
 
