@@ -2456,6 +2456,20 @@ below that of the two-core run above (126.2 minutes), which ended in
 63.6 minutes, so a two-core run should end well inside the 120-minute
 limit, but that was not measured.
 
+The tree of the repairs (commit ``8e58e3b``), with the queue start, time
+base, front-end reset and reader status tests at the top level and in
+the ctl, trk, fe, lib and snap benches, and the two corrected checkers with
+their tests, ran the same way on all 8 cores while a netlist simulation
+and a long Verilator run shared the machine (load average 10 to 13). It
+passed in 20.9 minutes of wall time with 121.3 CPU minutes (7,192 s user
+and 89 s system): 463 test results passing, the 39 mutant rows passing
+(29 killed, 8 proved equivalent, 2 waived), the 75 proof jobs with their
+expected results, and coverage of 97.6 % of lines (9,559 of 9,795) and
+95.3 % of branches (3,670 of 3,851). An earlier run of the same RTL and
+checkers (commit ``7db0976``, before two tests shared their checks) gave
+the same counts in 22.6 minutes and 131.7 CPU minutes. Neither was run on
+two cores.
+
 The tree before these changes took 444 CPU minutes. Of that, the coverage
 build took about 21 and the coverage modules about 137 (36 minutes scaled
 by the 3.8 measured on the interference modules), and the pieces that did
