@@ -3480,6 +3480,36 @@ during synthesis and 7 to 33 during the simulations.
        probe again found 54,878 flops still X 16 cycles after reset, 132
        of them with a reset, as on the release netlist.
 
+The netlist of this tree came from commit ``6c1f79d``, whose ``rtl/`` and
+``syn/`` are those of this tree. It has 1,263,239 cells and 178,672
+registers, and synthesis estimates its worst setup slack at +2.90 ns (a
+notch stage of ``mgn_fe``). The machine was shared with the unit layouts,
+two CI runs and a long Verilator run (load average 4 to 20).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make synth SYNTH_THREADS=2``
+     - 5 minutes
+   * - ``make gls-sim GLS_MODULES=test_gls_reset GLS_THREADS=2``
+     - Passes. Every control output is known from the first cycle and
+       stays known, and all 1,476 registers read their reset values, in
+       9,655 core cycles. ``wdata`` and ``wlast`` had X bits in all 9,854
+       sampled cycles (no write was made). 3,903 s of simulation at 2.5
+       cycles a second. The probe found 59,966 flops still X 16 cycles after
+       reset, 212 of them with a reset (the release netlist had 54,878 and
+       132), all of them data or pipeline tags that no register read or
+       control output showed.
+   * - ``make gls-sim GLS_MODULES=test_gls_job GLS_THREADS=1``
+     - Passes. The report (eight valid peaks) and all 256 dump words equal
+       the model's, and no port fault was seen in 2,818 core cycles. The
+       capture session started at core cycle 154 (148 before the repairs)
+       and the report followed 2,664 cycles later, as before. 890 s of
+       simulation.
+
 Earlier netlists, before the tracking, loop-assist, C/N0 and restart
 changes, passed the same reset test (547 registers then) at 2.2 cycles a
 second, and the job test was stopped unfinished on them as well. Both
