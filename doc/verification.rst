@@ -3162,6 +3162,13 @@ its point lies within a quarter chip of that phase and its carrier within
 
    * - Run
      - Outcome
+   * - Seed 0 at commit ``0c36a58``, the RTL of this tree
+     - Passes. All 18 reports and grid dumps equal the model's. The
+       strongest job is the second half-code job of the +125 Hz bin (PSNR
+       12.32 dB, point 11,953, the signal at 11,952.7 and +137 Hz, 0.30
+       point away), as on ``d3cd804``. 4,538 s of simulation after a
+       164 s build, on a machine shared with a netlist simulation and CI
+       (``make acceptance-boc-rtl MGN_BOC_SEED=0``).
    * - Seed 3 at commit ``6b1ecc0`` (the RTL before the repairs)
      - Fails its bin check. All 18 reports and grid dumps equal the
        model's. The strongest job is the second half-code job of the
